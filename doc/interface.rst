@@ -1,0 +1,1132 @@
+Dunkery-ZS interface specification
+==================================
+
+Dunkery-ZS takes 14-bit samples of up to 128 calorimeter channels every bunch crossing,
+suppresses channels that carry no hit or neighbour of a hit, holds the result for the trigger
+latency and sends triggered events as CRC-protected frames on a 32-bit valid/ready link. This
+document fixes what is seen at the ports and registers of ``dky_top``. It is written so that a
+bit-exact transaction-level model can be built from it without reading the RTL, and the
+reference model of the testbench is built from it. Where this document and the RTL disagree,
+this document decides which one is fixed.
+
+All numbers are decimal unless written as ``0x``. Bit fields are written ``[msb:lsb]``.
+"Crossing" is one 40 MHz bunch crossing, eleven cycles of ``clk``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 32 to 128
+     - 128
+     - physics channels
+   * - ``NUM_NEIGHBORS``
+     - 4 or 8
+     - 8
+     - entries of each channel's neighbour list
+   * - ``LATENCY_DEPTH``
+     - 128 to 512
+     - 512
+     - largest trigger latency in crossings
+
+Derived values:
+
+- ``NUM_LANES = ceil((NUM_CHANNELS + 4) / 11)``, 12 for the default build and 4 for 32 channels.
+- ``NUM_SLOTS = 11 * NUM_LANES``.
+- ``BUFFER_CROSSINGS = LATENCY_DEPTH + 160``.
+- ``BITMAP_WORDS = ceil(NUM_CHANNELS / 32)``.
+
+Two builds are shipped and tested: the default build and the minimum build
+(``NUM_CHANNELS = 32``, ``NUM_NEIGHBORS = 4``, ``LATENCY_DEPTH = 128``).
+
+Ports
+-----
+
+There is one clock and no other clock domain. Every input is sampled and every output changes
+on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 440 MHz core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low; release is synchronised inside
+   * - ``test_mode``
+     - in
+     - 1
+     - forces every internal clock gate open; 0 in normal operation
+   * - ``adc_sample``
+     - in
+     - ``14*NUM_CHANNELS``
+     - channel ``c`` at ``[14c+13:14c]``, unsigned, held for the whole crossing
+   * - ``adc_strobe``
+     - in
+     - 1
+     - one-cycle sample strobe, once per crossing
+   * - ``fcmd_bcr``, ``fcmd_ecr``, ``fcmd_resync``, ``fcmd_cal``, ``fcmd_l1a``
+     - in
+     - 1 each
+     - fast commands, valid in the strobe cycle only
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address; bits ``[1:0]`` are ignored
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data, byte strobes, protection (ignored)
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``link_data``
+     - out
+     - 32
+     - frame word
+   * - ``link_valid``
+     - out
+     - 1
+     - ``link_data`` holds a word
+   * - ``link_last``
+     - out
+     - 1
+     - the word is the last of its frame (the CRC word)
+   * - ``link_ready``
+     - in
+     - 1
+     - the serializer takes the word in this cycle
+   * - ``edge_left_out``, ``edge_right_out``
+     - out
+     - 8 each
+     - selected hit bits toward the left and right chips
+   * - ``edge_left_in``, ``edge_right_in``
+     - in
+     - 8 each
+     - hit bits from the left and right chips
+   * - ``cal_inject``
+     - out
+     - 1
+     - calibration pulse request, one crossing long
+   * - ``alarm``
+     - out
+     - 1
+     - level, set by an uncorrectable memory error or a self-test mismatch
+
+Reset
+-----
+
+``rst_n`` low resets the whole block at once (there is one clock domain, so a reset of the
+domain is a reset of the block). While reset is asserted, and until the cycle after the
+synchronised release, no port accepts a transfer:
+
+- ``apb_pready`` is low, ``apb_prdata`` and ``apb_pslverr`` are zero;
+- ``link_valid``, ``link_last`` and ``link_data`` are zero;
+- ``edge_left_out``, ``edge_right_out``, ``cal_inject`` and ``alarm`` are zero;
+- ``adc_strobe`` and the fast commands are ignored.
+
+The release is synchronised by two flops, so the block leaves reset on the second rising edge
+after ``rst_n`` rises. From then on every register has its reset value, the phase lock is lost
+(the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
+contents are not reset and are never read before they are written. An APB access, a strobe and
+an L1A in the first cycle after reset ends are handled normally.
+
+Crossing timing
+---------------
+
+Phase lock
+~~~~~~~~~~
+
+A free-running phase counter (0 to 10) divides time into crossing periods. Before the first
+strobe after reset the block is unlocked and processes nothing. The first strobe locks it. The
+strobe cycle of crossing ``n`` is its *capture cycle*: the ADC words and the fast commands are
+taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, at phases 0 to
+10. While locked, the capture cycle of the next crossing is phase 10 of ``P(n)``.
+
+- A capture takes place at phase 10 of every period, with or without a strobe. Fast commands
+  are taken only when ``adc_strobe`` is high in the capture cycle.
+- A strobe at any other phase is ignored. It sets the sticky ``STROBE_PHASE`` bit and counts in
+  ``STROBE_PHASE_ERRORS``.
+- Realignment: when three ignored strobes arrive in a row exactly 11 cycles apart (the same
+  wrong phase, with no strobe at phase 10 between them), the third is taken as a capture cycle.
+  Its fast commands are taken, the phase counter restarts from it, the sticky ``REALIGN`` bit is
+  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane is cleared. The period that
+  the realignment cut short is processed only for the slots whose phase it reached. An isolated
+  stray strobe never moves the phase.
+
+Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
+orbit number and a run mode, fixed at its capture cycle.
+
+Channel slots
+~~~~~~~~~~~~~
+
+Each of the ``NUM_LANES`` lanes handles 11 slots. Slot ``s`` of lane ``l`` is the global slot
+``q = s * NUM_LANES + l`` and is processed at phase ``s`` of every period. Physics channel ``c``
+is slot ``q = c``. Shadow channel ``j`` (0 to 3) is slot ``q = NUM_SLOTS - 4 + j``. The
+remaining slots are unused: they never hit, are never kept and are idle.
+
+In registers and in the neighbour map, channels are named by a channel index: ``c`` (0 to
+``NUM_CHANNELS - 1``) for a physics channel and ``128 + j`` for shadow channel ``j``.
+
+Crossing timeline
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Period
+     - What happens to crossing ``t``
+   * - capture cycle
+     - ADC words and fast commands taken
+   * - ``P(t)``
+     - slots filtered, pedestal subtracted, over-threshold decided
+   * - ``P(t+1)``
+     - local-peak look-ahead with crossing ``t+1``; hit bits final
+   * - ``P(t+3)``
+     - ``H(t)`` driven on the edge outputs for the whole period; edge inputs sampled at phase 5
+   * - ``P(t+4)``
+     - spatial OR ``S(t)``
+   * - ``P(t+6)``
+     - crossing ``t`` written to the latency buffer with its keep bits (``D_KEEP = 6``)
+   * - ``P(t+7)``
+     - pedestal and noise update with ``y(t)`` and ``gate(t)`` (``D_GATE = 7``)
+
+Edge bits
+~~~~~~~~~
+
+The edge outputs carry bits of ``H(t)``, the final hit bits of crossing ``t`` (see Hit finder).
+Output ``edge_left_out[i]`` is ``H(c, t)`` when entry ``i`` of ``EDGE_LEFT`` is enabled and
+names a physics channel ``c < NUM_CHANNELS``, and 0 otherwise; ``edge_right_out`` likewise with
+``EDGE_RIGHT``. Shadow channels never drive an edge output. Both outputs change on the rising
+edge that starts ``P(t+3)`` and hold for its 11 cycles. They are zero while unlocked and while
+the run mode is OFF.
+
+``edge_left_in`` and ``edge_right_in`` are sampled by the rising edge at the end of the phase-5
+cycle of ``P(t+3)`` and are taken as the adjacent chips' bits for crossing ``t``. The left chip's
+``edge_right_out`` is wired to this chip's ``edge_left_in``, and so on.
+
+Budget: the adjacent chip launches at the start of its own ``P(t+3)``. With its strobe ``d``
+cycles later than ours (``d`` may be negative) and a board delay of ``b`` cycles, its bits are
+stable at our sampling edge when ``-5 <= d + b <= 5`` less setup and hold. We therefore
+tolerate a strobe offset of -4 to +4 cycles with up to one cycle of board delay. The
+constraints give the edge ports matching minimum and maximum delays.
+
+Lane arithmetic
+---------------
+
+Every slot is processed once per crossing in the run modes PEDESTAL and RUN. The values below
+are integers; ``>>>`` is an arithmetic (floor) right shift, ``clamp(v, lo, hi)`` limits ``v``
+to the range.
+
+Capture, saturation and pile-up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sample ``x(q, t)`` of a physics slot is ``adc_sample`` of its channel at the capture cycle.
+A shadow slot takes the shadow stimulus (see Shadow self-test), which is ``SHADOW_BASELINE``
+outside a replay.
+
+- ``sat(q, t) = x(q, t) >= SAT_LEVEL``.
+- ``rise(q, t) = x(q, t) - x(q, t-1) > PILEUP_STEP`` (signed difference, ``x(q, t-1)`` is the
+  previous crossing's sample of the same slot).
+- A per-slot counter ``since(q, t)`` is 0 when ``rise(q, t)``, and otherwise
+  ``min(since(q, t-1) + 1, 15)``. Its reset value is 15.
+- ``pu(q, t) = rise(q, t) and since(q, t-1) + 1 <= PILEUP_WINDOW``. ``PILEUP_WINDOW = 0``
+  turns the flag off.
+
+The sample, ``sat`` and ``pu`` form the 16-bit record ``{x[13:0], sat, pu}``. The pile-up state
+advances at every crossing after lock in every run mode, masked or not.
+
+Pole-zero filter
+~~~~~~~~~~~~~~~~
+
+Coefficients are per channel: ``a`` (zero) and ``b`` (pole) are unsigned U0.16 (value/65536),
+``g`` (gain) is unsigned U6.10 (value/1024). ``y`` is unsigned U14.8 (22 bits). Each slot keeps
+``x1`` (14 bits) and ``y1`` (22 bits), the previous processed sample and output.
+
+::
+
+    v   = (x << 16) - a * x1                    signed, units 2^-16
+    v8  = (v + 2^7) >>> 8                       signed, units 2^-8
+    p   = g * v8                                signed, units 2^-18
+    r   = b * y1                                unsigned, units 2^-24
+    s   = (p << 6) + r                          signed, units 2^-24
+    y   = clamp((s + 2^15) >>> 16, 0, 2^22 - 1) units 2^-8
+    x1 := x ;  y1 := y
+
+The clamp bounds the state, so after a full-scale pulse the recursion forgets it at the rate
+of the pole ``b``; no offset remains. When ``g * (1 - a) = 1 - b`` the DC gain is one and the
+baseline passes unchanged. Reset coefficients are ``a = 0``, ``b = 0``, ``g = 1.0`` (0x0400),
+which pass ``x`` through.
+
+*Prime*: on the first sample of an acquisition (see Acquisition) the filter is primed instead:
+``y = x << 8``, ``x1 := x``, ``y1 := y``.
+
+The filter's white-noise gain is the root sum of squares of its impulse response. For the
+coefficient sets used in the tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``a``
+     - ``b``
+     - ``g``
+     - Noise gain
+   * - pass
+     - 0
+     - 0
+     - 1.0
+     - 1.00
+   * - short
+     - 0.875 (57344)
+     - 0.5 (32768)
+     - 4.0 (4096)
+     - 4.36
+   * - long
+     - 0.9375 (61440)
+     - 0.5 (32768)
+     - 8.0 (8192)
+     - 8.96
+
+Pedestal and noise
+~~~~~~~~~~~~~~~~~~
+
+Each slot keeps an accumulator ``A`` (24 bits, U14.10), a remainder ``R`` (12 bits), a noise
+estimate ``N`` (16 bits, mean absolute deviation in units of 2^-10 count) and its remainder
+``RN`` (12 bits). Let ``Y(t) = y(t) << 2`` (units 2^-10). The pedestal-subtracted value used by
+the hit finder is
+
+::
+
+    D(t) = Y(t) - A          signed, units 2^-10 count
+
+where ``A`` includes the updates of crossings up to and including ``t - 8`` (the update of
+``t - 7`` happens in the same period and is not seen).
+
+The update of crossing ``t`` takes place in ``P(t+7)``, with ``k`` from ``PEDESTAL.K`` clamped
+to 4 to 12 (or 4 during acquisition) and ``A`` including every update up to ``t - 1``:
+
+::
+
+    e   = Y(t) - A
+    u   = e + R
+    A  := A + (u >>> k) ;  R := u mod 2^k
+    m   = min(|e|, 65535)
+    un  = (m - N) + RN
+    N  := N + (un >>> k) ;  RN := un mod 2^k
+
+Carrying the remainder makes the average unbiased: a constant shift with a rounding constant
+would settle up to half a count off at large ``k``, because ``Y`` is quantised. The results
+always stay in range. Reset values are all zero.
+
+The noise in counts RMS is ``1.25 * N / 1024`` for Gaussian noise (mean absolute deviation
+times ``sqrt(pi/2)``, rounded to 1.25).
+
+Gating
+~~~~~~
+
+Outside acquisition, the update of crossing ``t`` of slot ``q`` is skipped (``A``, ``R``, ``N``
+and ``RN`` keep their values) when any of these holds:
+
+1. ``S(q, t')`` is set for some ``t'`` in ``t-2 .. t+2`` (the slot or a mapped neighbour had a
+   hit; see Neighbour keep);
+2. ``over(q, t')`` is set for some ``t'`` in ``t-2 .. t+2`` (the slot's own unqualified
+   over-threshold bit, so that peak-only or time-over-threshold options do not let pulse tails
+   into the average);
+3. ``sat(q, t)``;
+4. the slot was masked for crossing ``t``;
+5. crossing ``t`` lies in a calibration gate window;
+6. decimation skips crossing ``t``: with ``m = PEDESTAL.DECIM``, an update happens only when the
+   low ``m`` bits of ``BCID(t)`` are zero;
+7. the run mode of crossing ``t`` is OFF (nothing is processed).
+
+Acquisition
+~~~~~~~~~~~
+
+A slot starts an acquisition at crossing ``c`` when the run mode of ``c`` is not OFF and the
+mode of ``c - 1`` was OFF (this includes the first crossing after lock, since the mode before it
+counts as OFF), or when the slot is unmasked for ``c`` and was masked for ``c - 1``. Ungating a
+lane always comes with such an unmask.
+
+1. From ``c`` on, the first crossing ``t_p`` whose sample is unmasked and not saturated primes
+   the filter.
+2. The update of ``t_p`` loads instead of updating: ``A := Y(t_p)``, ``R := 8``,
+   ``N := NOISE_DEFAULT``, ``RN := 8``.
+3. The following updates use ``k = 4`` and are skipped only when the sample is masked,
+   saturated or its own ``over`` bit is set. After 64 such updates the acquisition ends.
+4. When 16 updates in a row are skipped because of the slot's own ``over`` bit, the next update
+   whose sample is unmasked and unsaturated loads again as in step 2, and the count of step 3
+   restarts.
+
+A slot is *acquiring* for crossing ``t`` when it started an acquisition at ``c <= t`` and its
+64th fast update belongs to a crossing later than ``t - 8``. While acquiring, its hit bit
+``H(q, t)`` is forced to zero (so it neither keeps nor freezes its neighbours, nor drives an
+edge output) and its hit counter does not count. A new acquisition start abandons the one in
+progress.
+
+Hit finder
+~~~~~~~~~~
+
+With the channel's threshold settings for crossing ``t``:
+
+- counts mode: ``thr = THR_COUNTS << 10``;
+- noise mode: ``sigma = N + (N >> 2)``, ``thr = (THR_MULT * sigma) >> 4`` (``THR_MULT`` is
+  U4.4), with ``N`` as seen by ``D(t)``.
+
+Then, with ``D`` from the previous section:
+
+- ``over(q, t) = D(t) > thr`` and the slot is not masked for ``t``;
+- ``tot(q, t) = over(q, t) ? min(tot(q, t-1) + 1, 15) : 0``;
+- ``peak(q, t) = over(q, t) and D(t) >= D(t-1) and D(t) > D(t+1)``;
+- ``hit(q, t) = over(q, t) and (not PEAK_ONLY or peak(q, t)) and (MIN_TOT = 0 or tot(q, t) >=
+  MIN_TOT or (over(q, t+1) and tot(q, t) + 1 >= MIN_TOT))``;
+- ``H(q, t) = hit(q, t)`` and the slot is not acquiring for ``t``.
+
+``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing; their reset
+values are zero. The hit counter of the channel (16 bits, saturating) counts one for every
+``peak(q, t)`` while the slot is not acquiring.
+
+Neighbour keep
+--------------
+
+Spatial OR
+~~~~~~~~~~
+
+Each channel has a list of ``NUM_NEIGHBORS`` map entries of 8 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Names
+   * - 0 to ``NUM_CHANNELS - 1``
+     - physics channel
+   * - 128 to 131
+     - shadow channel 0 to 3
+   * - 0xE0 to 0xE7
+     - ``edge_left_in[0..7]`` of the same crossing
+   * - 0xE8 to 0xEF
+     - ``edge_right_in[0..7]`` of the same crossing
+   * - anything else (0xFF is the reset value)
+     - nothing
+
+``S(q, t) = H(q, t) OR (OR over the list of q of H(entry, t))``, where for a physics slot only
+physics and edge entries count, and for a shadow slot only shadow entries count. The list is
+read as a gather: a hit on ``p`` keeps ``q`` when ``p`` is in the list of ``q``. The property
+"every hit's mapped neighbours are kept" therefore holds for symmetric maps (``p`` in the list
+of ``q`` exactly when ``q`` is in the list of ``p``), which a tower geometry gives; for an
+asymmetric map it holds in the gather direction only.
+
+Keep and gate
+~~~~~~~~~~~~~
+
+- ``keep(q, t) = (S(q, t-1) OR S(q, t) OR S(q, t+1) OR KEEP_ALL(t))`` and the slot is not
+  masked for ``t``. ``KEEP_ALL(t)`` is the ``WINDOW.KEEP_ALL`` setting active for crossing
+  ``t``.
+- ``gate(q, t) = S(q, t-2) OR ... OR S(q, t+2) OR over(q, t-2) OR ... OR over(q, t+2)``
+  (items 1 and 2 of Gating).
+
+``keep(t)`` is stored with crossing ``t`` in the latency buffer at ``D_KEEP = 6``; ``gate(t)``
+reaches the pedestal update at ``D_GATE = 7``. Both delays are fixed.
+
+Shadow slots never set a physics ``S``, never drive an edge output and are never shipped, so
+the shadow test cannot change a physics result.
+
+Latency buffer
+--------------
+
+Per lane, crossing ``t`` is stored as three 64-bit words: word 0 holds the records of slots 0
+to 3, word 1 slots 4 to 7, word 2 slots 8 to 10 and the 11 keep bits, each protected by a
+(72,64) Hsiao SECDED code. The buffer holds ``BUFFER_CROSSINGS`` crossings. A single-bit error
+is corrected and counted in ``LB_CORRECTED``; a double error is passed as read, counted in
+``LB_UNCORRECTABLE``, sets the sticky ``LB_UNCORRECTABLE`` bit and ``alarm``, and sets the
+ECC-uncorrectable status of the frame.
+
+Lane ``l`` *writes* crossing ``t`` when the run mode of ``t`` is not OFF, the lane is not gated
+for ``t`` (at least one of its used slots unmasked), and the back end is active at the start of
+``P(t+6)``. The back end is active while the run mode of the current crossing is RUN or at least
+one event is outstanding. A lane's *fill count* is the number of consecutive crossings it has
+written, up to the most recent; a crossing not written clears it, and so do reset and
+realignment.
+
+Trigger and timing
+------------------
+
+Counters
+~~~~~~~~
+
+The BCID (12 bits), the orbit number (20 bits, wrapping) and the event counter (24 bits,
+wrapping) are kept per crossing. The first crossing after lock has BCID 0 and orbit 0. Each
+later crossing takes ``BCID = BCID_prev + 1``, or 0 with the orbit incremented when
+``BCID_prev + 1 >= ORBIT_LEN``.
+
+Fast commands of crossing ``n`` are applied in this order:
+
+1. RESYNC: ``BCID(n) = BCID_PRESET``, ``orbit(n) = 0``, event counter cleared, spacing history
+   cleared. Accepted events in the queue keep the IDs they hold.
+2. BCR (ignored when RESYNC is present): ``BCID(n) = BCID_PRESET`` and ``orbit(n) =
+   orbit(n-1) + 1`` (one increment, even when the natural count wraps at the same crossing).
+   When the BCID that ``n`` would have had is not ``BCID_PRESET``, ``BCR_MISALIGNED`` counts and
+   the sticky ``BCR_MISALIGNED`` bit is set.
+3. ECR: event counter cleared.
+4. CAL: ``cal_inject`` is high for the 11 cycles of ``P(n + CAL.DELAY)``, and crossings
+   ``n + CAL.DELAY`` to ``n + CAL.DELAY + CAL.GATE - 1`` form a calibration gate window. A CAL
+   while an earlier one is pending replaces it.
+5. L1A, evaluated after the above with the settings active for crossing ``n``.
+
+Accepting an L1A
+~~~~~~~~~~~~~~~~
+
+Every L1A takes the current event counter value as its event ID and then increments the
+counter. The L1A of crossing ``T`` is rejected, in this order of causes, when the run mode of
+``T`` is not RUN (``REJECTED_MODE``), when 16 events are outstanding (``REJECTED_FULL``), or
+when fewer than ``TRIGGER.MIN_SPACING`` crossings have passed since the last accepted L1A
+(``T - T_last < MIN_SPACING``, a spacing of 0 acts as 1; ``REJECTED_SPACING``). A rejection
+counts once, under its first cause, and sets the *dropped-before* flag of the next accepted
+event. An event is outstanding from its accept until the link takes its last word.
+
+An accepted L1A at crossing ``T`` with latency ``L = clamp(LATENCY, 16, LATENCY_DEPTH)``
+triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
+
+- the event ID;
+- ``BCID(t0) = BCID(T) - L``, plus ``ORBIT_LEN`` with ``orbit(t0) = orbit(T) - 1`` when that is
+  negative, else ``orbit(t0) = orbit(T)`` (one borrow; ``ORBIT_LEN`` must exceed ``L`` for the
+  IDs to be meaningful, and a BCR or RESYNC between ``t0`` and ``T`` is not undone);
+- ``W = WINDOW.W_MINUS_1 + 1`` and ``off = min(WINDOW.OFFSET, W - 1)`` as active for ``T``; the
+  window is crossings ``t0 - off`` to ``t0 - off + W - 1``, which always contains ``t0``;
+- the ``KEEP_ALL`` setting active for ``T`` (header bit only; the channel set follows the keep
+  bits stored with ``t0``);
+- the dropped-before flag;
+- per lane, *writing* (the lane wrote crossing ``T - 7``) and *covered* (writing, and its fill
+  count at the start of ``P(T)`` is at least ``L + off - 6``, so every crossing of the window
+  was written since the lane last started).
+
+Event building
+~~~~~~~~~~~~~~
+
+Events are built and framed in accept order. For each event:
+
+- a covered lane contributes its physics slots ``q`` with ``keep(q, t0)`` set, in slot order
+  (ascending channel), each with its ``W`` samples in time order and two flags: saturated (any
+  ``sat`` in the window) and pile-up (any ``pu`` in the window);
+- a lane that is not covered contributes nothing; when it was writing, the frame is flagged
+  *partial*;
+- shadow and unused slots are never shipped;
+- every word of the window in every covered lane is read and decoded once, and its ECC result
+  counts.
+
+Each lane has a derandomizer memory of 256 items (one item is one 14-bit sample, with a (20,14)
+SECDED code). When an event starts in a lane and ``F`` items are free, only the first
+``floor(F / W)`` of the lane's selected channels are shipped, the rest are dropped, the frame is
+flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. Items are freed as the
+link framer fetches them. Lanes never stall and the builder never waits on the link, so
+truncation depends on link timing; the testbench accepts a truncated frame when its flag is set
+and every shipped channel matches the prediction. An uncorrectable derandomizer item is shipped
+as read, counts in ``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's
+ECC-uncorrectable status; a corrected one counts in ``DR_CORRECTED``. ``DR_HIGH_WATER`` holds
+the largest number of occupied items seen in any one lane since it was last cleared.
+
+Frame format
+------------
+
+A frame is a sequence of 32-bit words. The link presents one word per cycle with ``link_valid``;
+a word is taken in a cycle where both ``link_valid`` and ``link_ready`` are high. Once
+``link_valid`` is high, it and ``link_data`` and ``link_last`` hold until the word is taken.
+``link_last`` marks the CRC word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - H0
+     - ``[31:24]``
+     - marker 0xDC
+   * -
+     - ``[23:20]``
+     - format version 1
+   * -
+     - ``[19:16]``
+     - ``W`` (1 to 8)
+   * -
+     - ``[15:13]``
+     - ``off`` (the window starts ``off`` crossings before ``t0``)
+   * -
+     - ``[12]``
+     - keep-all
+   * -
+     - ``[11:8]``
+     - zero
+   * -
+     - ``[7:0]``
+     - number of shipped channels ``n``
+   * - H1
+     - ``[31:24]``
+     - zero
+   * -
+     - ``[23:0]``
+     - event ID
+   * - H2
+     - ``[31:20]``
+     - ``BCID(t0)``
+   * -
+     - ``[19:0]``
+     - ``orbit(t0)``
+   * - bitmap
+     - ``BITMAP_WORDS`` words
+     - word ``i`` bit ``j`` is set when channel ``32i + j`` is shipped
+   * - flags
+     - ``ceil(2n / 32)`` words
+     - per shipped channel in ascending order, two bits ``{saturated, pile-up}``
+   * - payload
+     - ``ceil(14 n W / 32)`` words
+     - per shipped channel in ascending order, its ``W`` samples in time order, 14 bits each
+   * - T0
+     - ``[31:16]``
+     - word count of the whole frame, both trailer words included
+   * -
+     - ``[15:6]``
+     - zero
+   * -
+     - ``[5:0]``
+     - status: ``[0]`` truncated, ``[1]`` partial, ``[2]`` dropped-before, ``[3]`` ECC
+       uncorrectable, ``[4]`` self-test alarm, ``[5]`` ECC corrected
+   * - T1
+     - ``[31:0]``
+     - CRC-32
+
+The flag section and the payload are each a continuous bit stream packed MSB-first: the first
+bit goes to bit 31 of the first word, and the last word is padded with zeros. With ``n = 0``
+both sections are empty. Status bit 4 is the sticky ``SELFTEST`` bit at the time the trailer is
+formed. Status bit 5 is set when a latency-buffer word or derandomizer item of the event was
+corrected.
+
+CRC-32 is the Ethernet CRC (polynomial 0x04C11DB7, reflected input and output, initial value
+0xFFFFFFFF, final XOR 0xFFFFFFFF) over the bytes of H0 to T0, each word sent most significant
+byte first. It equals zlib's ``crc32`` of the frame's words written big-endian.
+
+Worked example (``NUM_CHANNELS = 128``): event ID 5, ``t0`` at BCID 100 of orbit 3, ``W = 2``,
+``off = 1``, channel 1 with samples 1000 and 1200, channel 7 with samples 16383 (saturated)
+and 900:
+
+::
+
+    H0  0xDC122002      H1  0x00000005      H2  0x06400003
+    bitmap 0x00000082 0x00000000 0x00000000 0x00000000
+    flags  0x20000000
+    payload 0x0FA04B0F 0xFFC38400
+    T0  0x000C0000      T1  0xEA087530
+
+The link framer presents at least 28 bits of payload per cycle when items are waiting, so
+with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not the framer,
+sets the rate.
+
+Run modes
+---------
+
+``RUN_MODE`` selects OFF (0), PEDESTAL (1) or RUN (2); 3 is refused with ``PSLVERR``. The mode
+of a crossing is the register value at its capture cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Lanes and neighbour OR
+     - Buffer, builder, derandomizer, link
+     - L1A
+   * - OFF
+     - idle, edge outputs zero
+     - idle once nothing is outstanding
+     - rejected
+   * - PEDESTAL
+     - run, pedestals track
+     - idle once nothing is outstanding
+     - rejected
+   * - RUN
+     - run
+     - run
+     - accepted by the rules above
+
+Leaving RUN rejects L1As from the next crossing on. Events already accepted are built and
+framed: the lanes keep writing the buffer while any event is outstanding, so their windows stay
+covered. Whether a pause stops the writes depends on when the last outstanding frame leaves, so
+the testbench accepts either outcome for a window that overlaps a pause during which an event
+was outstanding. Leaving OFF starts an acquisition in every slot.
+
+Lanes whose used slots are all masked, and unused slots, are clock-gated and do nothing.
+
+Configuration
+-------------
+
+Staging and commit
+~~~~~~~~~~~~~~~~~~
+
+Registers marked *staged* are written into a staged copy. A write of 1 to ``COMMIT[0]``
+requests a commit. Let the write complete (``apb_pready`` high) in cycle ``w``. The commit takes
+effect for crossing ``B``, the first crossing with BCID 0 whose period starts at cycle ``w + 2``
+or later. Every staged register written since the previous commit is copied to its active,
+triplicated copy so that crossing ``B`` and every later crossing are processed entirely with
+the new values and every earlier crossing entirely with the old ones, whichever pipeline stage
+uses the value. The last copy is made for the pedestal update of crossing ``B`` in ``P(B+7)``.
+
+``ORBIT_LEN`` and ``BCID_PRESET`` shape the BCID of crossing ``B + 1`` and later, since the
+BCID of ``B`` itself is formed at its capture cycle with the old values.
+
+Until the commit completes (the end of ``P(B+7)``), a write to a staged register or to
+``COMMIT`` waits with ``apb_pready`` low. Reads never wait for a commit.
+
+While unlocked (before the first strobe after reset) there are no crossings, so a commit copies
+all written staged registers at once and completes within 4 cycles.
+
+Meeting requests
+~~~~~~~~~~~~~~~~
+
+- APB write and commit on one register: the write waits until the commit completes, so it goes
+  into the next commit.
+- Commit and scrub on one triplicated register in the same cycle: the commit copy wins.
+- Builder write and prefetch read on one derandomizer memory: the builder write goes first, the
+  prefetch read waits.
+- L1A and RESYNC in one crossing: RESYNC first, then the L1A with event ID 0 and no spacing
+  check against earlier accepts.
+- Commit and realignment: the commit follows the BCIDs as they come; realignment does not move
+  ``B``.
+
+Triplication and scrubbing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every active copy of a staged register, per-channel tables included, and ``RUN_MODE`` are held
+three times and read through bitwise majority voters. A scrubber visits every triplicated group
+at least once every 256 cycles and rewrites a group whose copies disagree with the voted value.
+Each rewrite counts in ``TMR_CORRECTED`` and sets the sticky ``TMR_CORRECTED`` bit.
+
+APB behaviour
+~~~~~~~~~~~~~
+
+APB4 with 32-bit data. Byte lanes with ``apb_pstrb`` low keep their old value. ``apb_pslverr``
+is raised, with no effect, on:
+
+- an address that maps no register (including the per-channel registers of channels that the
+  build does not have, and ``CH_NEIGHBORS_1`` when ``NUM_NEIGHBORS = 4``);
+- a write to a read-only register;
+- a write of 3 to ``RUN_MODE``.
+
+A read of a write-only register returns zero without error.
+
+Wait states (cycles with ``apb_pready`` low in the access phase), at most:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Registers
+     - Wait states
+   * - global
+     - 0x0000 to 0x01FF
+     - 2
+   * - channel
+     - 0x1000 to 0x1FFF and 0x3000 to 0x3FFF
+     - 6
+   * - staged write while a commit is pending
+     - any staged register and ``COMMIT``
+     - until the commit completes, at most ``11 * (ORBIT_LEN + 9) + 8`` once locked
+
+Register map
+~~~~~~~~~~~~
+
+Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. Stage: *imm* takes
+effect when written; a staged register's column gives which crossing the new value applies to
+(always ``B`` and later).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Stage
+     - Fields (reset value)
+   * - 0x0000
+     - ``ID``
+     - RO
+     -
+     - ``[31:0]`` 0x444B5A01
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     -
+     - ``[7:0]`` NUM_CHANNELS, ``[11:8]`` NUM_NEIGHBORS, ``[15:12]`` NUM_LANES, ``[25:16]``
+       LATENCY_DEPTH
+   * - 0x0008
+     - ``RUN_MODE``
+     - RW
+     - imm
+     - ``[1:0]`` mode (0)
+   * - 0x000C
+     - ``COMMIT``
+     - RW
+     - imm
+     - ``[0]`` write 1 to request; reads 1 while pending (0)
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     -
+     - ``[0]`` locked, ``[1]`` commit pending, ``[2]`` back end active, ``[3]`` alarm,
+       ``[8:4]`` outstanding events
+   * - 0x0014
+     - ``STICKY``
+     - W1C
+     -
+     - ``[0]`` STROBE_PHASE, ``[1]`` REALIGN, ``[2]`` LB_UNCORRECTABLE, ``[3]``
+       DR_UNCORRECTABLE, ``[4]`` SELFTEST, ``[5]`` TMR_CORRECTED, ``[6]`` BCR_MISALIGNED,
+       ``[7]`` TRUNCATED, ``[8]`` L1A_REJECTED (all 0). ``alarm`` is the OR of bits 2 to 4.
+   * - 0x0018
+     - ``COUNTER_CLEAR``
+     - WO
+     - imm
+     - any write clears every counter at 0x0100 to 0x0130 and ``DR_HIGH_WATER``
+   * - 0x0040
+     - ``ORBIT_LEN``
+     - RW
+     - staged
+     - ``[11:0]`` orbit length in crossings (3564)
+   * - 0x0044
+     - ``BCID_PRESET``
+     - RW
+     - staged
+     - ``[11:0]`` BCID after BCR or RESYNC (0)
+   * - 0x0048
+     - ``LATENCY``
+     - RW
+     - staged
+     - ``[9:0]`` L1A latency in crossings, used clamped to 16 to LATENCY_DEPTH (LATENCY_DEPTH)
+   * - 0x004C
+     - ``WINDOW``
+     - RW
+     - staged
+     - ``[2:0]`` W_MINUS_1 (4), ``[6:4]`` OFFSET (2), ``[8]`` KEEP_ALL (0)
+   * - 0x0050
+     - ``TRIGGER``
+     - RW
+     - staged
+     - ``[7:0]`` MIN_SPACING in crossings (1)
+   * - 0x0054
+     - ``CAL``
+     - RW
+     - staged
+     - ``[7:0]`` DELAY (0), ``[11:8]`` GATE, window length in crossings (4)
+   * - 0x0058
+     - ``SAT_LEVEL``
+     - RW
+     - staged
+     - ``[13:0]`` (16383)
+   * - 0x005C
+     - ``PILEUP``
+     - RW
+     - staged
+     - ``[13:0]`` STEP (1000), ``[19:16]`` WINDOW (0)
+   * - 0x0060
+     - ``HIT_OPTIONS``
+     - RW
+     - staged
+     - ``[0]`` PEAK_ONLY (0), ``[5:4]`` MIN_TOT (0)
+   * - 0x0064
+     - ``PEDESTAL``
+     - RW
+     - staged
+     - ``[3:0]`` K (8), ``[6:4]`` DECIM (0)
+   * - 0x0068
+     - ``NOISE_DEFAULT``
+     - RW
+     - staged
+     - ``[15:0]`` noise estimate loaded at acquisition (1024)
+   * - 0x006C
+     - ``SHADOW_BASELINE``
+     - RW
+     - staged
+     - ``[13:0]`` shadow sample outside a replay (400)
+   * - 0x0070, 0x0074
+     - ``EDGE_LEFT_0``, ``EDGE_LEFT_1``
+     - RW
+     - staged
+     - entries 0 to 3 and 4 to 7, one byte each (entry ``i`` at ``[8(i mod 4)+7 : 8(i mod
+       4)]``): ``[7]`` enable, ``[6:0]`` physics channel (0)
+   * - 0x0078, 0x007C
+     - ``EDGE_RIGHT_0``, ``EDGE_RIGHT_1``
+     - RW
+     - staged
+     - as ``EDGE_LEFT`` (0)
+   * - 0x0100
+     - ``ACCEPTED``
+     - RO
+     -
+     - accepted L1As
+   * - 0x0104
+     - ``REJECTED_MODE``
+     - RO
+     -
+     - L1As rejected outside RUN
+   * - 0x0108
+     - ``REJECTED_FULL``
+     - RO
+     -
+     - L1As rejected with 16 outstanding
+   * - 0x010C
+     - ``REJECTED_SPACING``
+     - RO
+     -
+     - L1As rejected for spacing
+   * - 0x0110
+     - ``TRUNCATED_EVENTS``
+     - RO
+     -
+     - events with a truncated lane
+   * - 0x0114
+     - ``LB_CORRECTED``
+     - RO
+     -
+     - corrected latency-buffer words
+   * - 0x0118
+     - ``LB_UNCORRECTABLE``
+     - RO
+     -
+     - uncorrectable latency-buffer words
+   * - 0x011C
+     - ``DR_CORRECTED``
+     - RO
+     -
+     - corrected derandomizer items
+   * - 0x0120
+     - ``DR_UNCORRECTABLE``
+     - RO
+     -
+     - uncorrectable derandomizer items
+   * - 0x0124
+     - ``TMR_CORRECTED``
+     - RO
+     -
+     - scrub rewrites
+   * - 0x0128
+     - ``STROBE_PHASE_ERRORS``
+     - RO
+     -
+     - ignored strobes
+   * - 0x012C
+     - ``PHASE_REALIGNS``
+     - RO
+     -
+     - realignments
+   * - 0x0130
+     - ``BCR_MISALIGNED``
+     - RO
+     -
+     - BCRs away from the expected BCID
+   * - 0x0134
+     - ``DR_HIGH_WATER``
+     - RO
+     -
+     - ``[8:0]`` largest lane occupancy in items
+   * - 0x0138
+     - ``BCID``
+     - RO
+     -
+     - ``[11:0]`` BCID of the crossing in progress
+   * - 0x013C
+     - ``ORBIT``
+     - RO
+     -
+     - ``[19:0]`` orbit of the crossing in progress
+   * - 0x0140
+     - ``EVENT_COUNT``
+     - RO
+     -
+     - ``[23:0]`` event counter
+   * - 0x0144
+     - ``OUTSTANDING``
+     - RO
+     -
+     - ``[4:0]`` outstanding events
+
+Counters at 0x0100 to 0x0130 are 32 bits, saturate at 0xFFFFFFFF and are cleared by
+``COUNTER_CLEAR``.
+
+Per-channel registers sit at ``0x1000 + 0x20 * ch`` and lane-resident values at ``0x3000 +
+0x10 * ch``, for channel index ``ch`` (physics 0 to ``NUM_CHANNELS - 1``, shadow 128 to 131).
+Reads of staged per-channel registers return the staged value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Stage
+     - Fields (reset value)
+   * - 0x00
+     - ``CH_CTRL``
+     - RW
+     - staged
+     - ``[0]`` MASK (0), ``[1]`` THR_NOISE_MODE (0)
+   * - 0x04
+     - ``CH_THRESHOLD``
+     - RW
+     - staged
+     - ``[11:0]`` THR_COUNTS (20), ``[23:16]`` THR_MULT, U4.4 (0x50)
+   * - 0x08
+     - ``CH_COEF_A``
+     - RW
+     - staged
+     - ``[15:0]`` a, U0.16 (0)
+   * - 0x0C
+     - ``CH_COEF_B``
+     - RW
+     - staged
+     - ``[15:0]`` b, U0.16 (0)
+   * - 0x10
+     - ``CH_COEF_G``
+     - RW
+     - staged
+     - ``[15:0]`` g, U6.10 (0x0400)
+   * - 0x14
+     - ``CH_NEIGHBORS_0``
+     - RW
+     - staged
+     - map entries 0 to 3, entry ``i`` at ``[8i+7:8i]`` (0xFFFFFFFF)
+   * - 0x18
+     - ``CH_NEIGHBORS_1``
+     - RW
+     - staged
+     - map entries 4 to 7 (0xFFFFFFFF); absent when ``NUM_NEIGHBORS = 4``
+   * - 0x3000 + 0x0
+     - ``CH_PEDESTAL``
+     - RO
+     -
+     - ``[23:0]`` accumulator ``A``, U14.10
+   * - 0x3000 + 0x4
+     - ``CH_NOISE``
+     - RO
+     -
+     - ``[15:0]`` noise estimate ``N``
+   * - 0x3000 + 0x8
+     - ``CH_HIT_COUNT``
+     - RW
+     - imm
+     - ``[15:0]`` hit counter; any write clears it
+   * - 0x3000 + 0xC
+     - ``CH_STATUS``
+     - RO
+     -
+     - ``[0]`` acquiring, ``[1]`` masked (active copy)
+
+Lane-resident values are read from the slot storage directly, so a read needs neither a strobe
+nor a running lane: it completes within the channel wait-state bound in the first cycle after
+reset and for a channel of a gated lane.
+
+Shadow self-test
+----------------
+
+The four shadow slots run through the same capture, filter, pedestal, hit and keep logic as
+physics slots. Outside a replay their sample is ``SHADOW_BASELINE``. A replay starts at the
+crossing whose BCID is ``ST_CTRL.START_BCID`` in every orbit whose number is a multiple of
+``ST_CTRL.PERIOD + 1``, when ``ST_CTRL.ENABLE`` is set. During the 16 crossings ``i = 0..15`` of
+a replay, shadow channel ``j`` takes ``min(SHADOW_BASELINE + SHAPE[sel_j][i], 16383)``, where
+``sel_j`` is ``ST_CTRL.SHAPE_j`` and ``SHAPE`` is a table of 4 shapes of 16 samples.
+
+For each shadow channel, the hit bits ``H`` and keep bits of the 16 replayed crossings are
+compared with ``ST_EXPECT_j`` (``[15:0]`` hit, ``[31:16]`` keep, bit ``i`` for crossing ``i``),
+and at the end of the replay its accumulator must lie in ``ST_PED_LOW`` to ``ST_PED_HIGH``. A
+replay with any difference counts in ``ST_MISMATCH_j`` (16 bits, saturating) and sets the sticky
+``SELFTEST`` bit, which raises ``alarm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Stage
+     - Fields (reset value)
+   * - 0x0080
+     - ``ST_CTRL``
+     - RW
+     - staged
+     - ``[0]`` ENABLE (0), ``[15:4]`` START_BCID (0), ``[23:16]`` PERIOD (0), ``[25:24]``
+       SHAPE_0, ``[27:26]`` SHAPE_1, ``[29:28]`` SHAPE_2, ``[31:30]`` SHAPE_3 (0)
+   * - 0x0084
+     - ``ST_PED_LOW``
+     - RW
+     - staged
+     - ``[23:0]`` (0)
+   * - 0x0088
+     - ``ST_PED_HIGH``
+     - RW
+     - staged
+     - ``[23:0]`` (0xFFFFFF)
+   * - 0x0090 to 0x009C
+     - ``ST_EXPECT_0`` to ``ST_EXPECT_3``
+     - RW
+     - staged
+     - ``[15:0]`` hit, ``[31:16]`` keep (0)
+   * - 0x00A0 to 0x00AC
+     - ``ST_MISMATCH_0`` to ``ST_MISMATCH_3``
+     - RO
+     -
+     - ``[15:0]`` replays with a difference
+   * - 0x0400 to 0x04FC
+     - ``ST_SHAPE``
+     - RW
+     - staged
+     - sample ``i`` of shape ``s`` at ``0x0400 + 4 * (16 s + i)``, ``[13:0]`` (0)
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - L1A outside RUN, with 16 outstanding, or below the minimum spacing
+     - rejected, counted by cause, event counter still advances, next frame flagged
+       dropped-before
+   * - Derandomizer cannot take a lane's channels
+     - channels that do not fit dropped from that event, frame flagged truncated, counted
+   * - Window not covered by a writing lane's fill count
+     - that lane contributes nothing, frame flagged partial
+   * - Run mode leaves RUN with events in flight
+     - L1As rejected, queued events built and framed
+   * - Latency-buffer or derandomizer single error
+     - corrected, counted, frame status bit 5
+   * - Latency-buffer or derandomizer double error
+     - data shipped as read, frame status bit 3, counted, sticky, ``alarm``
+   * - Triplicated copies disagree
+     - voted value used, group rewritten, counted, sticky
+   * - Strobe at the wrong phase
+     - ignored, counted, sticky; three in a row at one phase realign
+   * - BCR away from the expected BCID
+     - BCID set to the preset, counted, sticky
+   * - RESYNC
+     - BCID to preset, orbit and event counter to zero, spacing history cleared; queued events
+       keep their IDs
+   * - Link held not ready
+     - the derandomizer absorbs, then truncation; the lanes never stall
+   * - Shadow mismatch
+     - counted, sticky, ``alarm``

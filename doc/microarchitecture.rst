@@ -1,0 +1,175 @@
+Dunkery-ZS microarchitecture
+============================
+
+These notes fix the unit boundaries and the cycle timing between units. What is seen at the
+ports and registers is in the Dunkery-ZS interface specification; the types named here are in
+``rtl/dky_pkg.sv``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``dky_phase_lock``
+     - phase counter, strobe checks, realignment
+   * - ``dky_trigger_timing``
+     - BCID, orbit and event counters, fast commands, accept queue, outstanding count
+   * - ``dky_input_capture``
+     - capture register, per-lane slot mux, saturation and pile-up, acquisition starts, lane
+       enables
+   * - ``dky_lane`` (one per lane)
+     - ``dky_pz_filter``, ``dky_pedestal_tracker``, ``dky_hit_finder``, ``dky_lane_history``
+       (records, ``y`` and ``over`` until keep and gate arrive, buffer-word packer) and
+       ``dky_channel_bank`` (staged and triplicated per-channel tables, readback mux)
+   * - ``dky_neighbor_keep``
+     - hit collection, edge bits, spatial OR, S history, keep and gate vectors
+   * - ``dky_latency_buffer``
+     - per-lane SECDED encode, 2048x72 memory, decode, fill counts
+   * - ``dky_event_builder``
+     - read schedule, keep selection, truncation, derandomizer writes, descriptors
+   * - ``dky_derandomizer``
+     - per-lane 256-item memories, prefetch FIFOs, descriptor FIFO, high-water mark
+   * - ``dky_link_framer``
+     - header, bitmap, flags, packer, CRC-32, skid buffer
+   * - ``dky_apb_regs``
+     - APB4 protocol
+   * - ``dky_cfg_regs``
+     - global registers, commit stages, scrubber, counters, configuration bus to the lanes
+
+Crossing signals
+----------------
+
+``dky_phase_lock`` drives, for every unit:
+
+- ``pl_all_phase``: 0 to 10 while locked, 0 while unlocked;
+- ``pl_all_capture``: high in the capture cycle (phase 10 while locked, the first strobe, or a
+  realigning strobe);
+- ``pl_all_start``: high in phase 0, the cycle after a capture;
+- ``pl_all_locked``: high from the first phase 0 after lock;
+- ``pl_tt_strobe_ok``: high in a capture cycle that carries a strobe;
+- ``pl_all_realign``: high in a realigning capture cycle;
+- ``pl_cfg_phase_error``: high in the cycle of an ignored strobe.
+
+``dky_trigger_timing`` registers ``tt_all_xing`` at the capture cycle, so it describes crossing
+``n`` for the whole of ``P(n)``: BCID, orbit, crossing address (``n`` modulo
+``BUFFER_CROSSINGS``), run mode, calibration window and ``back_end_active`` (RUN or any event
+outstanding at the capture cycle). ``tt_lane_ped_cal_gate`` and ``tt_lane_ped_bcid`` describe
+crossing ``n - 7`` during ``P(n)``, for the pedestal update.
+
+Commit stages
+-------------
+
+``dky_cfg_regs`` pulses ``cfg_all_commit_stage[i]`` for one cycle at phase 0 of ``P(B + i)``,
+``i = 0 .. 7``. While unlocked all eight pulse together once. Each holder of active values copies
+its dirty staged values on its stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Values
+   * - 0
+     - channel mask, thresholds, filter coefficients (lane banks); saturation, pile-up, shadow
+       baseline, every trigger setting (``cfg_tt_trig``)
+   * - 1
+     - peak-only and minimum time over threshold
+   * - 3
+     - edge selects
+   * - 4
+     - neighbour maps (lane banks)
+   * - 6
+     - keep-all
+   * - 7
+     - pedestal ``k``, decimation, noise default
+
+``cfg_all_global`` fields change at their stage. A unit whose work on slot ``s`` of crossing
+``t`` falls after phase 0 of the next period keeps a copy of the value delayed by that much, or
+carries the value along with the slot, so that crossing ``t`` always sees the values active for
+``t``. ``ORBIT_LEN`` and ``BCID_PRESET`` act from the BCID of crossing ``B + 1``, because the
+BCID of ``B`` is formed at its capture cycle.
+
+Lane pipeline
+-------------
+
+``dky_input_capture`` presents slot ``s`` of crossing ``t`` to lane ``l`` in the cycle at phase
+``s + 1`` of ``P(t)`` (slot 10 at phase 0 of ``P(t+1)``). Call that cycle ``L0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work on slot ``s``
+   * - ``L0``
+     - sample, flags and the slot's channel settings enter ``dky_pz_filter``
+   * - ``L0 + 5``
+     - ``y(t)`` leaves the filter; tracker read of the slot; in the same cycle the update of
+       crossing ``t - 7`` of the same slot
+   * - ``L0 + 6``
+     - accumulator, noise and acquiring flag out; ``D(t) = (y << 2) - A`` is registered
+   * - ``L0 + 7``
+     - ``D(t)`` enters ``dky_hit_finder``
+   * - ``L0 + 9``
+     - ``over(t)`` and ``hit(t-1)`` out
+   * - phase ``s`` of ``P(t+1)``
+     - ``H(t-1)`` of slot ``s`` on ``lane_nk_hit``
+
+The tracker's read port returns the values before the update made in the same cycle, which
+gives the "updates up to ``t - 8``" rule of the specification. ``dky_hit_finder`` applies the
+thresholds given with ``D(t)`` to ``over(t)`` and the options given with ``D(t)`` to
+``hit(t-1)``.
+
+Neighbour keep
+--------------
+
+- ``lane_nk_hit[l]`` carries ``H(q, t)`` of slot ``s = phase`` in the cycle at phase ``s`` of
+  ``P(t+2)``. ``dky_neighbor_keep`` collects the bits and snapshots ``H(t)`` at the edge that
+  starts ``P(t+3)``; the edge outputs are loaded at the same edge.
+- ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
+  ``s``, taken from the bank's active copy (which changes at stage 4).
+- ``S(q, t)`` is formed at phase ``s`` of ``P(t+4)``.
+- ``nk_lane_keep[l]`` holds ``S(t-1) | S(t) | S(t+1)`` for the lane's 11 slots from phase 1 of
+  ``P(t+6)`` to phase 0 of ``P(t+7)``. The lane adds keep-all and the carried mask.
+- ``nk_lane_gate[l]`` holds ``S(t-2) | .. | S(t+2)`` from phase 1 of ``P(t+7)`` to phase 0 of
+  ``P(t+8)``. The lane adds its own ``over`` window and the other gating items.
+
+Latency buffer
+--------------
+
+- ``lane_lb_write[l]`` presents word ``w`` of crossing ``t`` in the cycle at phase 1, 5 or 9
+  (``w`` = 0, 1, 2) of ``P(t+6)``, valid when the run mode of ``t`` was not OFF and the lane was
+  not gated for ``t``.
+- The buffer encodes it and writes the memory at phase 2, 6 or 10 at word address
+  ``3 * ((xing_addr - 6) mod BUFFER_CROSSINGS) + w``, when ``back_end_active`` holds for the
+  current crossing.
+- The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
+  realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written.
+- ``eb_lb_read`` may be valid at every phase except 2, 6 and 10. The decoded words of all lanes
+  come back on ``lb_eb_read`` ``LB_READ_LATENCY = 2`` cycles later.
+
+Readout
+-------
+
+- ``tt_eb_accept`` is the head of the accept queue, popped by ``eb_tt_accept_pop``.
+- ``dr_eb_wr_base[l]`` is the lane's next free item address and ``dr_eb_free[l]`` its number of
+  free items. The builder writes items at ``base + rank * W + i`` (modulo 256), then
+  ``eb_dr_commit[l]`` with the lane's item count for the event makes them visible to the
+  prefetcher and moves the base. The builder pushes the descriptor after the last lane has
+  committed.
+- ``dr_lf_item[l]`` shows the two oldest prefetched items of lane ``l``; ``lf_dr_pop_count[l]``
+  takes 0, 1 or 2 of them. Channel ``c`` lives in lane ``c mod NUM_LANES``, so the framer steps
+  the lane index with the channel index.
+- ``lf_tt_frame_done`` pulses when the link takes a frame's last word.
+
+Configuration bus
+-----------------
+
+``cfg_lane_req`` is broadcast to every lane for one cycle. The lane whose index matches answers
+on ``lane_cfg_rsp`` exactly ``CFGBUS_LATENCY = 2`` cycles later, for writes as well as reads.
+Per-channel writes go into the staged copy; reads of staged fields return the staged copy;
+``FIELD_PEDESTAL``, ``FIELD_NOISE``, ``FIELD_HIT_COUNT`` and ``FIELD_STATUS`` read the slot
+storage directly; a write to ``FIELD_HIT_COUNT`` clears the counter. ``dky_cfg_regs`` turns a
+channel index into lane and slot with a constant table built from the package's
+``chan_to_gslot``.
