@@ -1,0 +1,41 @@
+// Assertions for dky_tmr_reg.
+module dky_tmr_reg_checker #(
+  parameter int WIDTH = 8
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic             tmr_load,
+  input logic [WIDTH-1:0] tmr_load_value,
+  input logic             tmr_scrub,
+  input logic [WIDTH-1:0] tmr_voted
+);
+
+  // A single upset between edges leaves the vote unchanged, so these hold
+  // while a testbench injects faults
+  load_takes_value: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tmr_load |=> tmr_voted == $past(tmr_load_value)
+  );
+
+  scrub_keeps_vote: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !tmr_load |=> tmr_voted == $past(tmr_voted)
+  );
+
+  control_known: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !$isunknown({tmr_load, tmr_scrub})
+  );
+
+endmodule
+
+bind dky_tmr_reg dky_tmr_reg_checker #(
+  .WIDTH (WIDTH)
+) u_dky_tmr_reg_checker (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .tmr_load       (tmr_load),
+  .tmr_load_value (tmr_load_value),
+  .tmr_scrub      (tmr_scrub),
+  .tmr_voted      (tmr_voted)
+);
