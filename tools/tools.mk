@@ -1,0 +1,26 @@
+# TOOL COMMANDS
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SIM_VERILATE ?= poppy verilate
+SLANG ?= slang
+SYNTH_LINT ?= gatesyn lint
+PYTHON ?= python3
+
+# Bound checkers sample resets in disable iff, which Verilator counts as a
+# synchronous use of an asynchronous reset
+WAIVERS = -Wno-SYNCASYNCNET
+
+# Options shared by the simulator and plain Verilator builds
+VERILATE_FLAGS = --cc --exe --build --build-jobs $(JOBS) -Wall --assert \
+  --x-initial unique --x-assign unique -CFLAGS -O2 $(WAIVERS)
+RUN_FLAGS = +verilator+rand+reset+2
+
+LINT_CMD = $(VERILATOR) --lint-only -Wall --assert $(WAIVERS)
+SLANG_CMD = $(SLANG) --quiet
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_SEQ_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+ELAB_CMD = $(SYNTH_LINT) --rules chip --no-latches --blackbox dky_clock_gate \
+  --ours $(ASAP7_SEQ_CELLS) \
+  --ours rtl/wrappers/macros/fakeram7_256x32.sv \
+  --ours rtl/wrappers/macros/fakeram7_2048x39.sv
+COVERAGE_FLAGS = --coverage-line --coverage-underscore
