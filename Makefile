@@ -1,0 +1,125 @@
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.SECONDEXPANSION:
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+TOP := dky_top
+BUILDS := default min
+RTL_LIST := rtl/dky_rtl.f
+SIM_LIST := rtl/dky_sim.f
+HARNESS_CPP = $(abspath $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp))
+HARNESS_INCLUDE = -CFLAGS -I$(abspath dv/harness) -CFLAGS -I$(abspath dv/model) \
+  -CFLAGS -I$(abspath dv/tests)
+TEST_LIST := dv/tests/tests.list
+KNOWN_LIST := dv/tests/known_issues.list
+RESULTS := $(BUILD_DIR)/results
+
+.PHONY: all lint elab test coverage clean FORCE
+all: lint elab test
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+lint-%: FORCE
+	$(LINT_CMD) --top-module $(TOP) -f $(SIM_LIST) -f rtl/build_$*.f
+	$(SLANG_CMD) --top $(TOP) -f $(SIM_LIST) -f rtl/build_$*.f
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+elab-%: FORCE
+	$(ELAB_CMD) --top $(TOP) -f $(RTL_LIST) -f rtl/build_$*.f
+
+# UNIT TESTS
+# Each folder dv/unit/NAME/ holds a test.mk that sets, for its own NAME:
+#   NAME_TOP    top module of the bench
+#   NAME_SV     SystemVerilog sources, from the repository root
+#   NAME_CPP    C++ sources of the harness
+#   NAME_FLAGS  further simulator options, such as parameters (optional)
+#   NAME_RUN    command that runs the test, if not $(NAME_BIN) alone (optional)
+# The command must exit nonzero on a failure.
+UNITS := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk))
+$(foreach unit,$(UNITS),$(eval $(unit)_BIN = $(BUILD_DIR)/unit/$(unit)/V$$($(unit)_TOP)))
+include $(wildcard dv/unit/*/test.mk)
+
+$(BUILD_DIR)/unit/%.bin: FORCE
+	$(SIM_VERILATE) $(VERILATE_FLAGS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/unit/$* \
+	  $($*_FLAGS) $($*_SV) $(abspath $($*_CPP))
+	touch $@
+
+$(RESULTS)/unit/%.result: $(BUILD_DIR)/unit/%.bin
+	@mkdir -p $(@D)
+	@if $(or $($*_RUN),$($*_BIN)) > $(@:.result=.log) 2>&1; then \
+	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; fi
+	@echo "$$(cut -d' ' -f1 $@ | tr a-z A-Z) unit $* ($(@:.result=.log))"
+
+# TOP-LEVEL TESTS
+# dv/tests/tests.list has lines NAME SEED BUILD, and known_issues.list lines
+# NAME SEED BUILD REASON for failures that are expected for now.
+TOP_RUNS := $(shell sed -e 's/\#.*//' $(TEST_LIST) 2>/dev/null | awk 'NF >= 3 {print $$3 "/" $$1 "/" $$2}')
+run_field = $(word $(1),$(subst /, ,$*))
+
+$(BUILD_DIR)/sim_%/V$(TOP): FORCE
+	@mkdir -p $(@D)
+	$(SIM_VERILATE) $(VERILATE_FLAGS) --top-module $(TOP) -Mdir $(@D) $(HARNESS_INCLUDE) \
+	  -f $(SIM_LIST) -f rtl/build_$*.f $(HARNESS_CPP)
+
+$(RESULTS)/top/%.result: $(BUILD_DIR)/sim_$$(call run_field,1)/V$(TOP)
+	@mkdir -p $(@D)
+	@log=$(@:.result=.log); \
+	if $< +test=$(call run_field,2) +seed=$(call run_field,3) $(RUN_FLAGS) > $$log 2>&1 \
+	  && grep -qw PASS $$log && ! grep -qw FAIL $$log; then status=pass; else status=fail; fi; \
+	if sed -e 's/#.*//' $(KNOWN_LIST) 2>/dev/null | \
+	  awk '$$1 == "$(call run_field,2)" && $$2 == "$(call run_field,3)" && $$3 == "$(call run_field,1)" {found = 1} END {exit !found}'; \
+	then status=known-$$status; fi; \
+	echo "$$status top $(call run_field,1) $(call run_field,2) $(call run_field,3)" > $@; \
+	echo "$$(tr a-z A-Z < $@ | cut -d' ' -f1) $(call run_field,2) seed $(call run_field,3) build $(call run_field,1) ($$log)"
+
+# SUMMARY
+# A run whose result is missing, because its build failed, counts as failed.
+UNIT_RESULTS := $(UNITS:%=$(RESULTS)/unit/%.result)
+TOP_RESULTS := $(TOP_RUNS:%=$(RESULTS)/top/%.result)
+ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS)
+
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k $(ALL_RESULTS) || true
+	@passed=0; failed=0; known=0; fixed=""; \
+	for result in $(ALL_RESULTS); do \
+	  status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo missing); \
+	  case $$status in \
+	    pass) passed=$$((passed + 1));; \
+	    known-fail) known=$$((known + 1));; \
+	    known-pass) passed=$$((passed + 1)); fixed="$$fixed $$(cut -d' ' -f2- $$result)";; \
+	    *) failed=$$((failed + 1)); echo "not passed: $$result";; \
+	  esac; \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
+	echo "known issues: $$known failed as listed"; \
+	if [ -n "$$fixed" ]; then echo "known issues that now pass, to be taken off the list:$$fixed"; fi; \
+	[ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
+
+# COVERAGE
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+$(COVERAGE_DIR)/sim_%/V$(TOP): FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) --top-module $(TOP) -Mdir $(@D) \
+	  $(HARNESS_INCLUDE) -f $(SIM_LIST) -f rtl/build_$*.f $(HARNESS_CPP)
+
+coverage: $(addprefix $(COVERAGE_DIR)/sim_,$(addsuffix /V$(TOP),$(BUILDS)))
+	@rm -f $(COVERAGE_DIR)/*.dat
+	@for run in $(TOP_RUNS); do \
+	  set -- $${run//\// }; \
+	  $(COVERAGE_DIR)/sim_$$1/V$(TOP) +test=$$2 +seed=$$3 $(RUN_FLAGS) \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/$$1_$$2_$$3.dat > /dev/null 2>&1 || true; \
+	done
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
+	  $(COVERAGE_DIR)/merged.dat
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

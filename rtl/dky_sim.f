@@ -1,0 +1,16 @@
+-f rtl/dky_rtl.f
+
+// MACRO MODELS
+rtl/wrappers/macros/fakeram7_256x32.sv
+rtl/wrappers/macros/fakeram7_2048x39.sv
+
+// CHECKERS
+// A new checker in rtl/checkers/ is added to this list
+rtl/checkers/dky_clock_gate_checker.sv
+rtl/checkers/dky_crc32_step_checker.sv
+rtl/checkers/dky_fifo_checker.sv
+rtl/checkers/dky_reset_sync_checker.sv
+rtl/checkers/dky_secded_dec_checker.sv
+rtl/checkers/dky_secded_enc_checker.sv
+rtl/checkers/dky_sram_sp_checker.sv
+rtl/checkers/dky_tmr_reg_checker.sv
