@@ -1,0 +1,176 @@
+// Assertions for dky_neighbor_keep.
+module dky_neighbor_keep_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input logic [PHASE_W-1:0]                       pl_nk_phase,
+  input logic                                     pl_nk_start,
+  input xing_info_t                               tt_nk_xing,
+  input logic [NUM_LANES-1:0]                     lane_nk_hit,
+  input logic [EDGE_W-1:0]                        edge_left_out,
+  input logic [EDGE_W-1:0]                        edge_right_out,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_keep,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_gate,
+  input logic [NUM_LANES-1:0]                     spatial_p4
+);
+
+  localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
+  localparam int HIT_STAGE = 2;  // H(t) arrives in P(t+2)
+  localparam int EDGE_STAGE = 3;  // H(t) on the edge outputs in P(t+3)
+  localparam int SPATIAL_STAGE = 4;  // S(t) formed in P(t+4)
+  localparam int RING_W = 3;
+  localparam int RING = 1 << RING_W;  // periods remembered, more than D_GATE
+  localparam int SETTLE = (D_GATE + 2) * SLOTS_PER_LANE;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+
+  typedef logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] slot_vector_t;
+
+  function automatic slot_vector_t used_slots();
+    slot_vector_t result;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        result[l][s] = (s * NUM_LANES + l < NUM_CHANNELS) ||
+          (s * NUM_LANES + l >= NUM_SLOTS - NUM_SHADOW);
+      end
+    end
+    return result;
+  endfunction
+
+  localparam slot_vector_t USED_SLOTS = used_slots();
+
+  // REGULAR PERIODS
+  // Timing is checked once the last nine periods all lasted eleven cycles
+  logic                phase_last_q;
+  logic                irregular;
+  logic [SETTLE_W-1:0] regular_cycles_q;
+  logic                settled;
+
+  assign irregular = (pl_nk_phase == '0 && !pl_nk_start) || (pl_nk_start && !phase_last_q);
+  assign settled = regular_cycles_q == SETTLE_W'(SETTLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_last_q <= 1'b0;
+      regular_cycles_q <= '0;
+    end else begin
+      phase_last_q <= pl_nk_phase == PHASE_W'(PHASE_LAST);
+      if (irregular) begin
+        regular_cycles_q <= '0;
+      end else if (!settled) begin
+        regular_cycles_q <= regular_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  // PERIOD RECORDS
+  logic [RING_W-1:0] period_q;
+  logic [RING_W-1:0] period;
+  slot_vector_t      spatial_seen_q [RING];
+  slot_vector_t      hit_seen_q [RING];
+  logic [RING-1:0]   off_seen_q;
+
+  assign period = pl_nk_start ? period_q + 1'b1 : period_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q <= '0;
+      off_seen_q <= '1;
+      for (int p = 0; p < RING; p++) begin
+        spatial_seen_q[p] <= '0;
+        hit_seen_q[p] <= '0;
+      end
+    end else begin
+      period_q <= period;
+      off_seen_q[period] <= tt_nk_xing.mode == MODE_OFF;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+          if (pl_nk_phase == PHASE_W'(s)) begin
+            spatial_seen_q[period][l][s] <= spatial_p4[l];
+            hit_seen_q[period][l][s] <= lane_nk_hit[l];
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic [RING_W-1:0] back(input logic [RING_W-1:0] now, input int periods);
+    return RING_W'(int'(now) - periods);
+  endfunction
+
+  // EXPECTED KEEP AND GATE
+  slot_vector_t keep_expected;
+  slot_vector_t gate_expected;
+  slot_vector_t keep_by_own_hit;
+  slot_vector_t gate_by_own_hit;
+
+  always_comb begin
+    keep_expected = '0;
+    gate_expected = '0;
+    for (int d = -1; d <= 1; d++) begin
+      keep_expected |= spatial_seen_q[back(period, D_KEEP - SPATIAL_STAGE - d)];
+    end
+    for (int d = -2; d <= 2; d++) begin
+      gate_expected |= spatial_seen_q[back(period, D_GATE - SPATIAL_STAGE - d)];
+    end
+    keep_by_own_hit = off_seen_q[back(period, D_KEEP)] ? '0 :
+      hit_seen_q[back(period, D_KEEP - HIT_STAGE)] & USED_SLOTS;
+    gate_by_own_hit = off_seen_q[back(period, D_GATE)] ? '0 :
+      hit_seen_q[back(period, D_GATE - HIT_STAGE)] & USED_SLOTS;
+  end
+
+  // KEEP AND GATE TIMING
+  keep_at_d_keep: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (settled && pl_nk_phase == PHASE_W'(1)) |-> nk_lane_keep == keep_expected
+  );
+
+  gate_at_d_gate: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (settled && pl_nk_phase == PHASE_W'(1)) |-> nk_lane_gate == gate_expected
+  );
+
+  own_hit_kept: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (settled && pl_nk_phase == PHASE_W'(1)) |-> (keep_by_own_hit & ~nk_lane_keep) == '0
+  );
+
+  own_hit_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (settled && pl_nk_phase == PHASE_W'(1)) |-> (gate_by_own_hit & ~nk_lane_gate) == '0
+  );
+
+  unused_slot_never_kept: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ((nk_lane_keep | nk_lane_gate) & ~USED_SLOTS) == '0
+  );
+
+  keep_held_for_period: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $changed({nk_lane_keep, nk_lane_gate}) |-> $past(pl_nk_start)
+  );
+
+  // EDGE OUTPUTS
+  edge_held_for_period: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $changed({edge_left_out, edge_right_out}) |-> pl_nk_start || $past(pl_nk_start)
+  );
+
+  edge_zero_when_off: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (settled && pl_nk_start && off_seen_q[back(period, EDGE_STAGE)])
+    |-> edge_left_out == '0 && edge_right_out == '0
+  );
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = &{1'b0, tt_nk_xing};
+
+endmodule
+
+bind dky_neighbor_keep dky_neighbor_keep_checker #(
+  .NUM_CHANNELS (NUM_CHANNELS)
+) u_checker (.*);

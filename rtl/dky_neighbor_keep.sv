@@ -1,0 +1,281 @@
+// Hit collection, edge bits, spatial OR and the keep and gate history.
+module dky_neighbor_keep
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS  = 128,
+  parameter int NUM_NEIGHBORS = 8,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input  logic                                      clk,
+  input  logic                                      rst_n,
+  input  logic                                      test_mode,
+  input  logic [PHASE_W-1:0]                        pl_nk_phase,
+  input  logic                                      pl_nk_start,
+  input  xing_info_t                                tt_nk_xing,
+  input  lane_global_cfg_t                          cfg_nk_global,
+  input  logic [NUM_LANES-1:0]                      lane_nk_hit,
+  input  chan_map_t [NUM_LANES-1:0]                 lane_nk_map,
+  input  logic [EDGE_W-1:0]                         edge_left_in,
+  input  logic [EDGE_W-1:0]                         edge_right_in,
+  output logic [EDGE_W-1:0]                         edge_left_out,
+  output logic [EDGE_W-1:0]                         edge_right_out,
+  output logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]  nk_lane_keep,
+  output logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]  nk_lane_gate
+);
+
+  localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
+  localparam int PHYS_INDEX_W = $clog2(NUM_CHANNELS);
+  localparam int PHYS_PAD = 1 << PHYS_INDEX_W;
+  localparam int SHADOW_INDEX_W = $clog2(NUM_SHADOW);
+  localparam int SHADOW_BASE_SLOT = NUM_SLOTS - NUM_SHADOW;
+  localparam int REMOTE_W = 2 * EDGE_W;
+  localparam int REMOTE_INDEX_W = $clog2(REMOTE_W);
+  localparam int OFF_DEPTH = 4;  // crossings current - 1 .. current - 4
+  localparam int EDGE_OFF_AGE = 2;  // H(t) loaded at the end of P(t+2)
+  localparam int SPATIAL_OFF_AGE = 4;  // S(t) formed in P(t+4)
+  localparam int HISTORY = 5;  // S(t+2) .. S(t-2) at the gate load
+  localparam int KEEP_SPAN = 3;  // S(t+1) .. S(t-1) at the keep load
+
+  localparam logic [MAP_W-SHADOW_INDEX_W-1:0] MAP_SHADOW_TAG =
+    (MAP_W - SHADOW_INDEX_W)'(SHADOW_INDEX_BASE >> SHADOW_INDEX_W);
+  localparam logic [MAP_W-REMOTE_INDEX_W-1:0] MAP_EDGE_TAG =
+    MAP_EDGE_LEFT[MAP_W-1:REMOTE_INDEX_W];
+
+  // Bit s * NUM_LANES + l is global slot q of lane l, slot s
+  typedef logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_vector_t;
+
+  // SLOT CLASSES
+  function automatic logic [SLOTS_PER_LANE-1:0] lane_physics_slots(input int lane);
+    logic [SLOTS_PER_LANE-1:0] result;
+    for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+      result[s] = (s * NUM_LANES + lane) < NUM_CHANNELS;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [SLOTS_PER_LANE-1:0] lane_shadow_slots(input int lane);
+    logic [SLOTS_PER_LANE-1:0] result;
+    for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+      result[s] = (s * NUM_LANES + lane) >= SHADOW_BASE_SLOT;
+    end
+    return result;
+  endfunction
+
+  function automatic logic edge_select(input logic [EDGE_SEL_W-1:0] select,
+                                       input logic [PHYS_PAD-1:0] hits);
+    logic [CHAN_W-1:0] channel;
+    channel = CHAN_W'(select[EDGE_SEL_W-2:0]);
+    return select[EDGE_SEL_W-1] && (channel < CHAN_W'(NUM_CHANNELS)) &&
+      hits[channel[PHYS_INDEX_W-1:0]];
+  endfunction
+
+  logic                             locked_q;
+  logic                             phase_last;
+  logic                             phase_last_q;
+  logic                             period_boundary;
+  logic                             xing_off_prev_q;
+  logic [OFF_DEPTH:1]               xing_off_q;  // bit k: crossing current - k is OFF
+  hit_vector_t                      hit_p2_q;
+  hit_vector_t                      hit_p2_full;
+  hit_vector_t                      hit_p3_q;
+  hit_vector_t                      hit_p4_q;
+  logic [NUM_SLOTS-1:0]             hit_p2_flat;
+  logic [NUM_SLOTS-1:0]             hit_p4_flat;
+  logic [PHYS_PAD-1:0]              edge_hits_p2;
+  logic [EDGE_W-1:0]                edge_left_p2;
+  logic [EDGE_W-1:0]                edge_right_p2;
+  logic [REMOTE_W-1:0]              remote_p3_q;
+  logic [REMOTE_W-1:0]              remote_p4_q;
+  logic [PHYS_PAD-1:0]              spatial_physics_p4;
+  logic [NUM_SHADOW-1:0]            spatial_shadow_p4;
+  logic [NUM_LANES-1:0]             spatial_p4;
+  logic [SLOTS_PER_LANE-1:0]        phase_slot;  // one-hot slot of this phase
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][HISTORY-1:0] spatial_history_q;
+
+  // PERIOD BOUNDARY
+  // A realigning or first capture is seen only by the start that follows it, so
+  // the loads of that one boundary happen a cycle late.
+  assign phase_last = pl_nk_phase == PHASE_W'(PHASE_LAST);
+  assign period_boundary = phase_last || (pl_nk_start && !phase_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_last_q <= 1'b0;
+      locked_q <= 1'b0;
+      xing_off_prev_q <= 1'b1;
+    end else begin
+      phase_last_q <= phase_last;
+      xing_off_prev_q <= !locked_q || (tt_nk_xing.mode == MODE_OFF);
+      if (pl_nk_start) begin
+        locked_q <= 1'b1;
+      end
+    end
+  end
+
+  // CROSSING MODE HISTORY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xing_off_q <= '1;
+    end else if (period_boundary) begin
+      xing_off_q <= {xing_off_q[OFF_DEPTH-1:1], xing_off_prev_q};
+    end
+  end
+
+  // HIT COLLECTION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p2_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        if (pl_nk_phase == PHASE_W'(s)) begin
+          hit_p2_q[s] <= lane_nk_hit;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hit_p2_full = hit_p2_q;
+    if (phase_last) begin
+      hit_p2_full[PHASE_LAST] = lane_nk_hit;
+    end
+  end
+
+  // SNAPSHOTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p3_q <= '0;
+      hit_p4_q <= '0;
+      remote_p4_q <= '0;
+    end else if (period_boundary) begin
+      hit_p3_q <= hit_p2_full;
+      hit_p4_q <= hit_p3_q;
+      remote_p4_q <= remote_p3_q;
+    end
+  end
+
+  // EDGE OUTPUTS
+  // The selects are read in the last cycle of P(t+2), so the copy for crossing t
+  // must be active by then.
+  assign hit_p2_flat = hit_p2_full;
+  assign edge_hits_p2 = PHYS_PAD'(hit_p2_flat[NUM_CHANNELS-1:0]);
+
+  always_comb begin
+    for (int i = 0; i < EDGE_W; i++) begin
+      edge_left_p2[i] = edge_select(cfg_nk_global.edge_left_sel[i], edge_hits_p2);
+      edge_right_p2[i] = edge_select(cfg_nk_global.edge_right_sel[i], edge_hits_p2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_left_out <= '0;
+      edge_right_out <= '0;
+    end else if (period_boundary) begin
+      edge_left_out <= xing_off_q[EDGE_OFF_AGE] ? '0 : edge_left_p2;
+      edge_right_out <= xing_off_q[EDGE_OFF_AGE] ? '0 : edge_right_p2;
+    end
+  end
+
+  // EDGE INPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remote_p3_q <= '0;
+    end else if (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE)) begin
+      remote_p3_q <= {edge_right_in, edge_left_in};
+    end
+  end
+
+  // SPATIAL OR
+  always_comb begin
+    for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+      phase_slot[s] = pl_nk_phase == PHASE_W'(s);
+    end
+  end
+
+  assign hit_p4_flat = hit_p4_q;
+  assign spatial_physics_p4 = PHYS_PAD'(hit_p4_flat[NUM_CHANNELS-1:0]);
+  assign spatial_shadow_p4 = hit_p4_flat[SHADOW_BASE_SLOT+:NUM_SHADOW];
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    localparam logic [SLOTS_PER_LANE-1:0] PHYSICS_SLOTS = lane_physics_slots(l);
+    localparam logic [SLOTS_PER_LANE-1:0] SHADOW_SLOTS = lane_shadow_slots(l);
+
+    logic [SLOTS_PER_LANE-1:0] lane_hits;
+    logic own_hit;
+    logic physics_any;
+    logic shadow_any;
+
+    always_comb begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        lane_hits[s] = hit_p4_q[s][l];
+      end
+      own_hit = |(lane_hits & phase_slot);
+      physics_any = 1'b0;
+      shadow_any = 1'b0;
+      for (int j = 0; j < NUM_NEIGHBORS; j++) begin
+        if (lane_nk_map[l][j] < MAP_W'(NUM_CHANNELS)) begin
+          physics_any |= spatial_physics_p4[lane_nk_map[l][j][PHYS_INDEX_W-1:0]];
+        end
+        if (lane_nk_map[l][j][MAP_W-1:REMOTE_INDEX_W] == MAP_EDGE_TAG) begin
+          physics_any |= remote_p4_q[lane_nk_map[l][j][REMOTE_INDEX_W-1:0]];
+        end
+        if (lane_nk_map[l][j][MAP_W-1:SHADOW_INDEX_W] == MAP_SHADOW_TAG) begin
+          shadow_any |= spatial_shadow_p4[lane_nk_map[l][j][SHADOW_INDEX_W-1:0]];
+        end
+      end
+      spatial_p4[l] = !xing_off_q[SPATIAL_OFF_AGE] &&
+        ((|(PHYSICS_SLOTS & phase_slot) && (own_hit || physics_any)) ||
+         (|(SHADOW_SLOTS & phase_slot) && (own_hit || shadow_any)));
+    end
+  end
+
+  // SPATIAL HISTORY
+  // Every slot shifts at the start, so a cut period leaves zeros, not a skew.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spatial_history_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+          if (pl_nk_start) begin
+            spatial_history_q[l][s] <= {
+              spatial_history_q[l][s][HISTORY-2:0],
+              (pl_nk_phase == PHASE_W'(s)) && spatial_p4[l]
+            };
+          end else if (pl_nk_phase == PHASE_W'(s)) begin
+            spatial_history_q[l][s][0] <= spatial_p4[l];
+          end
+        end
+      end
+    end
+  end
+
+  // KEEP AND GATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nk_lane_keep <= '0;
+      nk_lane_gate <= '0;
+    end else if (pl_nk_start) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+          nk_lane_keep[l][s] <= |spatial_history_q[l][s][KEEP_SPAN-1:0];
+          nk_lane_gate[l][s] <= |spatial_history_q[l][s];
+        end
+      end
+    end
+  end
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = &{
+    1'b0,
+    test_mode,
+    tt_nk_xing,
+    cfg_nk_global,
+    lane_nk_map,
+    hit_p2_flat,
+    hit_p4_flat
+  };
+
+endmodule
