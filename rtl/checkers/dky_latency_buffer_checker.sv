@@ -1,0 +1,163 @@
+// Assertions for dky_latency_buffer.
+module dky_latency_buffer_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS  = 128,
+  parameter int LATENCY_DEPTH = 512,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic [PHASE_W-1:0]                   pl_lb_phase,
+  input logic                                 pl_lb_start,
+  input logic                                 pl_lb_realign,
+  input lb_write_t [NUM_LANES-1:0]            lane_lb_write,
+  input lb_read_req_t                         eb_lb_read,
+  input lb_read_rsp_t [NUM_LANES-1:0]         lb_eb_read,
+  input logic [NUM_LANES-1:0][FILL_W-1:0]     lb_tt_fill,
+  input logic                                 write_phase_q,
+  input logic [NUM_LANES-1:0]                 ram_write,
+  input logic [LB_ADDR_W-1:0]                 ram_addr,
+  input logic [NUM_LANES-1:0][LB_DATA_W-1:0]  write_data_q
+);
+
+  localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
+  localparam int LB_DEPTH = 1 << LB_ADDR_W;
+  localparam int WRITE_DELAY = D_KEEP;
+
+  function automatic logic is_write_phase(input logic [PHASE_W-1:0] phase);
+    return phase == PHASE_W'(LB_WRITE_PHASE_0) || phase == PHASE_W'(LB_WRITE_PHASE_1) ||
+      phase == PHASE_W'(LB_WRITE_PHASE_2);
+  endfunction
+
+  // WRITE PRESENTATION
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    write_word_on_its_phase: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      lane_lb_write[l].valid |->
+      (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_0 - 1) && lane_lb_write[l].word == 2'd0) ||
+      (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_1 - 1) && lane_lb_write[l].word == 2'd1) ||
+      (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_2 - 1) && lane_lb_write[l].word == 2'd2)
+    );
+
+    read_returns_after_latency: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      lb_eb_read[l].valid == $past(eb_lb_read.valid, LB_READ_LATENCY)
+    );
+
+    fill_within_buffer: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      int'(lb_tt_fill[l]) <= BUFFER_CROSSINGS
+    );
+
+    fill_cleared_on_realign: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      pl_lb_realign |=> lb_tt_fill[l] == '0
+    );
+  end
+
+  // PHASE SEPARATION
+  read_off_write_phases: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_lb_read.valid |-> !is_write_phase(pl_lb_phase)
+  );
+
+  memory_written_on_write_phases: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    |ram_write |-> is_write_phase(pl_lb_phase)
+  );
+
+  write_phase_decoded: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    write_phase_q == is_write_phase(pl_lb_phase)
+  );
+
+  // WRITE RECORDS
+  // Each word address remembers the crossing last written to it in any lane,
+  // and each lane its own data, to check the age and contents of every read.
+  int                   xing_q;
+  int                   written_xing_q [LB_DEPTH];
+  logic [LB_DEPTH-1:0]  written_q;
+  logic [LB_DATA_W-1:0] lane_data_q [NUM_LANES][LB_DEPTH];
+  logic [LB_DEPTH-1:0]  lane_written_q [NUM_LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xing_q <= 0;
+      written_q <= '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        lane_written_q[l] <= '0;
+      end
+    end else begin
+      if (pl_lb_start) begin
+        xing_q <= xing_q + 1;
+      end
+      if (|ram_write) begin
+        written_q[ram_addr] <= 1'b1;
+        written_xing_q[ram_addr] <= xing_q - WRITE_DELAY;
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (ram_write[l]) begin
+          lane_written_q[l][ram_addr] <= 1'b1;
+          lane_data_q[l][ram_addr] <= write_data_q[l];
+        end
+      end
+    end
+  end
+
+  // READ TARGETS
+  logic read_written;
+  int   read_age;
+
+  assign read_written = written_q[eb_lb_read.addr];
+  assign read_age = xing_q - written_xing_q[eb_lb_read.addr];
+
+  read_after_write: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_lb_read.valid |-> read_written
+  );
+
+  read_within_buffer: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (eb_lb_read.valid && read_written) |-> read_age >= WRITE_DELAY &&
+      read_age <= BUFFER_CROSSINGS
+  );
+
+  // READ DATA
+  logic [NUM_LANES-1:0]                 expect_known_p1_q;
+  logic [NUM_LANES-1:0]                 expect_known_p2_q;
+  logic [NUM_LANES-1:0][LB_DATA_W-1:0]  expect_data_p1_q;
+  logic [NUM_LANES-1:0][LB_DATA_W-1:0]  expect_data_p2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_known_p1_q <= '0;
+      expect_known_p2_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        expect_known_p1_q[l] <= eb_lb_read.valid && lane_written_q[l][eb_lb_read.addr];
+        expect_data_p1_q[l] <= lane_data_q[l][eb_lb_read.addr];
+      end
+      expect_known_p2_q <= expect_known_p1_q;
+      expect_data_p2_q <= expect_data_p1_q;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_data
+    read_data_as_written: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (lb_eb_read[l].valid && expect_known_p2_q[l] && !lb_eb_read[l].uncorrectable)
+      |-> lb_eb_read[l].data == expect_data_p2_q[l]
+    );
+  end
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = &{1'b0, lane_lb_write, lb_eb_read};
+
+endmodule
+
+bind dky_latency_buffer dky_latency_buffer_checker #(
+  .NUM_CHANNELS  (NUM_CHANNELS),
+  .LATENCY_DEPTH (LATENCY_DEPTH)
+) u_checker (.*);
