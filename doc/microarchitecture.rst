@@ -76,8 +76,8 @@ its dirty staged values on its stage:
        baseline, every trigger setting (``cfg_tt_trig``)
    * - 1
      - peak-only and minimum time over threshold
-   * - 3
-     - edge selects
+   * - 2
+     - edge selects (read in the last cycle of ``P(t+2)``, when ``H(t)`` is loaded)
    * - 4
      - neighbour maps (lane banks)
    * - 6
