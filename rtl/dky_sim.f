@@ -14,3 +14,5 @@ rtl/checkers/dky_secded_dec_checker.sv
 rtl/checkers/dky_secded_enc_checker.sv
 rtl/checkers/dky_sram_sp_checker.sv
 rtl/checkers/dky_tmr_reg_checker.sv
+rtl/checkers/dky_neighbor_keep_checker.sv
+rtl/checkers/dky_latency_buffer_checker.sv
