@@ -1,0 +1,134 @@
+// Assertions for dky_trigger_timing.
+module dky_trigger_timing_checker
+  import dky_pkg::*;
+#(
+  parameter int LATENCY_DEPTH = 512
+) (
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic                 pl_tt_capture,
+  input logic                 pl_tt_start,
+  input logic                 lf_tt_frame_done,
+  input logic                 eb_tt_accept_pop,
+  input xing_info_t           tt_all_xing,
+  input accept_entry_t        tt_eb_accept,
+  input logic                 tt_eb_accept_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // only the decision events are checked
+  input trig_events_t         tt_cfg_events,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [OUTSTANDING_W-1:0] tt_cfg_outstanding,
+  input logic                 cal_inject,
+  input logic                 entry2_valid_q,
+  input accept_entry_t        entry_push
+);
+
+  localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
+  localparam int TAG_W = $clog2(MAX_OUTSTANDING);
+
+  // OUTSTANDING
+  outstanding_limit: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    int'(tt_cfg_outstanding) <= MAX_OUTSTANDING
+  );
+
+  done_needs_outstanding: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done |-> (tt_cfg_outstanding != '0)
+  );
+
+  queue_within_outstanding: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tt_eb_accept_valid |-> (tt_cfg_outstanding != '0)
+  );
+
+  pop_needs_entry: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_tt_accept_pop |-> tt_eb_accept_valid
+  );
+
+  // QUEUE ORDER
+  accept_entry_t        order_entry_q [MAX_OUTSTANDING];
+  logic [TAG_W-1:0]     order_push_q;
+  logic [TAG_W-1:0]     order_pop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_push_q <= '0;
+    end else if (entry2_valid_q) begin
+      order_push_q <= order_push_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry2_valid_q) begin
+      order_entry_q[order_push_q] <= entry_push;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_pop_q <= '0;
+    end else if (eb_tt_accept_pop) begin
+      order_pop_q <= order_pop_q + 1'b1;
+    end
+  end
+
+  head_is_oldest: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tt_eb_accept_valid |-> (tt_eb_accept == order_entry_q[order_pop_q])
+  );
+
+  // ENTRY FIELDS
+  entry_xing_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    entry2_valid_q |-> (int'(entry_push.xing_addr) < BUFFER_CROSSINGS)
+  );
+
+  entry_offset_in_window: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    entry2_valid_q |-> (entry_push.offset_mag <= entry_push.window_m1)
+  );
+
+  entry_covered_is_writing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    entry2_valid_q |-> ((entry_push.lane_covered & ~entry_push.lane_writing) == '0)
+  );
+
+  // CROSSING RECORD
+  xing_changes_at_capture: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !$past(pl_tt_capture) |-> $stable(tt_all_xing)
+  );
+
+  xing_address_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    int'(tt_all_xing.xing_addr) < BUFFER_CROSSINGS
+  );
+
+  cal_inject_changes_at_capture: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !$past(pl_tt_capture) |-> $stable(cal_inject)
+  );
+
+  cal_inject_low_in_reset: assert property (
+    @(posedge clk)
+    !rst_n |-> !cal_inject
+  );
+
+  // EVENTS
+  one_decision: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $onehot0({tt_cfg_events.accept, tt_cfg_events.reject_mode,
+              tt_cfg_events.reject_full, tt_cfg_events.reject_spacing})
+  );
+
+  start_after_capture: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_tt_start |-> $past(pl_tt_capture)
+  );
+
+endmodule
+
+bind dky_trigger_timing dky_trigger_timing_checker #(
+  .LATENCY_DEPTH (LATENCY_DEPTH)
+) u_checker (.*);

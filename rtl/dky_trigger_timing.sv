@@ -1,0 +1,542 @@
+// Crossing counters, fast commands, L1A accept and the accept queue.
+module dky_trigger_timing
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS  = 128,
+  parameter int LATENCY_DEPTH = 512,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input  logic                             clk,
+  input  logic                             rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */  // crossing edges come from capture and start
+  input  logic [PHASE_W-1:0]               pl_tt_phase,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                             pl_tt_capture,
+  input  logic                             pl_tt_start,
+  input  logic                             pl_tt_strobe_ok,
+  input  logic                             fcmd_bcr,
+  input  logic                             fcmd_ecr,
+  input  logic                             fcmd_resync,
+  input  logic                             fcmd_cal,
+  input  logic                             fcmd_l1a,
+  input  run_mode_e                        cfg_tt_mode,
+  input  trig_cfg_t                        cfg_tt_trig,
+  input  logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
+  input  logic [NUM_LANES-1:0]             lb_tt_writing,
+  input  logic                             lf_tt_frame_done,
+  input  logic                             eb_tt_accept_pop,
+  output xing_info_t                       tt_all_xing,
+  output logic                             tt_lane_ped_cal_gate,
+  output logic [6:0]                       tt_lane_ped_bcid,
+  output accept_entry_t                    tt_eb_accept,
+  output logic                             tt_eb_accept_valid,
+  output trig_events_t                     tt_cfg_events,
+  output logic [OUTSTANDING_W-1:0]         tt_cfg_outstanding,
+  output logic [EVENT_ID_W-1:0]            tt_cfg_event_count,
+  output logic                             cal_inject
+);
+
+  localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
+  localparam logic [LB_XING_W-1:0] XING_LAST = LB_XING_W'(BUFFER_CROSSINGS - 1);
+  localparam logic [LB_XING_W:0] XING_MODULUS = (LB_XING_W + 1)'(BUFFER_CROSSINGS);
+  localparam logic [LATENCY_W-1:0] LATENCY_MIN = LATENCY_W'(16);
+  localparam logic [LATENCY_W-1:0] LATENCY_MAX = LATENCY_W'(LATENCY_DEPTH);
+  localparam int PED_DELAY = D_GATE;
+  localparam int PED_BCID_W = 7;
+  localparam int SINCE_W = SPACING_W + 1;
+  localparam logic [SINCE_W-1:0] SINCE_NONE = '1;  // no accept since reset or RESYNC
+  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_FULL = OUTSTANDING_W'(MAX_OUTSTANDING);
+  localparam int BCID_DIFF_W = BCID_W + 1;
+  localparam int XDIFF_W = LB_XING_W + 1;
+  localparam int THR_W = FILL_W + 1;
+  localparam logic [THR_W-1:0] COVER_BIAS = THR_W'(D_KEEP);
+  localparam int ACCEPT_W = $bits(accept_entry_t);
+  localparam int QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
+
+  typedef struct packed {
+    logic [PED_BCID_W-1:0] bcid;
+    logic                  cal_gate;
+  } ped_info_t;
+
+  // FAST COMMANDS OF THE CAPTURE
+  logic cmd_resync;
+  logic cmd_bcr;
+  logic cmd_ecr;
+  logic cmd_cal;
+  logic cmd_l1a;
+
+  assign cmd_resync = pl_tt_capture && pl_tt_strobe_ok && fcmd_resync;
+  assign cmd_bcr = pl_tt_capture && pl_tt_strobe_ok && fcmd_bcr && !fcmd_resync;
+  assign cmd_ecr = pl_tt_capture && pl_tt_strobe_ok && fcmd_ecr;
+  assign cmd_cal = pl_tt_capture && pl_tt_strobe_ok && fcmd_cal;
+  assign cmd_l1a = pl_tt_capture && pl_tt_strobe_ok && fcmd_l1a;
+
+  // CROSSING COUNTERS
+  xing_info_t          xing_q;
+  logic                first_q;
+  logic [BCID_W-1:0]   bcid_plus_q;
+  logic [ORBIT_W-1:0]  orbit_plus_q;
+  logic                bcid_wrap;
+  logic [BCID_W-1:0]   bcid_natural;
+  logic [ORBIT_W-1:0]  orbit_natural;
+  logic [BCID_W-1:0]   bcid_capture;
+  logic [ORBIT_W-1:0]  orbit_capture;
+  logic [LB_XING_W-1:0] xing_addr_capture;
+  logic                bcr_misaligned;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  assign bcid_wrap = !first_q && (bcid_plus_q >= cfg_tt_trig.orbit_len);
+  assign bcid_natural = bcid_wrap ? '0 : bcid_plus_q;
+  assign orbit_natural = bcid_wrap ? orbit_plus_q : xing_q.orbit;
+  assign bcr_misaligned = cmd_bcr && (bcid_natural != cfg_tt_trig.bcid_preset);
+
+  always_comb begin
+    bcid_capture = bcid_natural;
+    orbit_capture = orbit_natural;
+    if (cmd_resync) begin
+      bcid_capture = cfg_tt_trig.bcid_preset;
+      orbit_capture = '0;
+    end else if (cmd_bcr) begin
+      bcid_capture = cfg_tt_trig.bcid_preset;
+      orbit_capture = orbit_plus_q;
+    end
+  end
+
+  assign xing_addr_capture = (first_q || xing_q.xing_addr == XING_LAST)
+      ? '0
+      : xing_q.xing_addr + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b1;
+    end else if (pl_tt_capture) begin
+      first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcid_plus_q <= '0;
+      orbit_plus_q <= ORBIT_W'(1);
+    end else if (pl_tt_capture) begin
+      bcid_plus_q <= bcid_capture + 1'b1;
+      orbit_plus_q <= orbit_capture + 1'b1;
+    end
+  end
+
+  // CALIBRATION
+  logic                   cal_pending_q;
+  logic [CAL_DELAY_W-1:0] cal_delay_q;
+  logic [CAL_GATE_W-1:0]  cal_gate_left_q;
+  logic                   cal_inject_q;
+  logic                   cal_pending_now;
+  logic [CAL_DELAY_W-1:0] cal_delay_now;
+  logic                   cal_fire;
+  logic                   cal_gate_capture;
+
+  assign cal_pending_now = cmd_cal || cal_pending_q;
+  assign cal_delay_now = cmd_cal ? cfg_tt_trig.cal_delay : cal_delay_q;
+  assign cal_fire = cal_pending_now && (cal_delay_now == '0);
+  assign cal_gate_capture = cal_fire ? (cfg_tt_trig.cal_gate_len != '0) : (cal_gate_left_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_pending_q <= 1'b0;
+      cal_delay_q <= '0;
+    end else if (pl_tt_capture) begin
+      cal_pending_q <= cal_pending_now && !cal_fire;
+      cal_delay_q <= cal_fire ? '0 : cal_delay_now - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_gate_left_q <= '0;
+    end else if (pl_tt_capture) begin
+      if (cal_fire) begin
+        cal_gate_left_q <= (cfg_tt_trig.cal_gate_len == '0) ? '0 : cfg_tt_trig.cal_gate_len - 1'b1;
+      end else if (cal_gate_left_q != '0) begin
+        cal_gate_left_q <= cal_gate_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_inject_q <= 1'b0;
+    end else if (pl_tt_capture) begin
+      cal_inject_q <= cal_fire;
+    end
+  end
+
+  assign cal_inject = cal_inject_q;
+
+  // CROSSING RECORD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xing_q <= '0;
+    end else if (pl_tt_capture) begin
+      xing_q.bcid <= bcid_capture;
+      xing_q.orbit <= orbit_capture;
+      xing_q.xing_addr <= xing_addr_capture;
+      xing_q.mode <= cfg_tt_mode;
+      xing_q.cal_gate <= cal_gate_capture;
+      xing_q.back_end_active <= (cfg_tt_mode == MODE_RUN) || (outstanding_q != '0);
+    end
+  end
+
+  assign tt_all_xing = xing_q;
+
+  // PEDESTAL HISTORY
+  ped_info_t [PED_DELAY-1:0] ped_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ped_history_q <= '0;
+    end else if (pl_tt_capture) begin
+      ped_history_q <= {
+        ped_history_q[PED_DELAY-2:0],
+        ped_info_t'({xing_q.bcid[PED_BCID_W-1:0], xing_q.cal_gate})
+      };
+    end
+  end
+
+  assign tt_lane_ped_bcid = ped_history_q[PED_DELAY-1].bcid;
+  assign tt_lane_ped_cal_gate = ped_history_q[PED_DELAY-1].cal_gate;
+
+  // EVENT COUNTER
+  logic [EVENT_ID_W-1:0] event_count_q;
+  logic [EVENT_ID_W-1:0] event_base;
+  logic                  l1a_cap_q;
+  logic [EVENT_ID_W-1:0] l1a_cap_id_q;
+
+  assign event_base = (cmd_resync || cmd_ecr) ? '0 : event_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_count_q <= '0;
+    end else if (pl_tt_capture) begin
+      event_count_q <= cmd_l1a ? event_base + 1'b1 : event_base;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1a_cap_q <= 1'b0;
+      l1a_cap_id_q <= '0;
+    end else if (pl_tt_capture) begin
+      l1a_cap_q <= cmd_l1a;
+      l1a_cap_id_q <= event_base;
+    end
+  end
+
+  assign tt_cfg_event_count = event_count_q;
+
+  // L1A SNAPSHOT AT PHASE 0
+  // The decision waits one more cycle, because settings committed at stage 0
+  // are seen from phase 1 of the new crossing on.
+  logic                             eval_valid_q;
+  logic [EVENT_ID_W-1:0]            eval_id_q;
+  logic [BCID_W-1:0]                eval_bcid_q;
+  logic [ORBIT_W-1:0]               eval_orbit_q;
+  logic [LB_XING_W-1:0]             eval_xing_addr_q;
+  run_mode_e                        eval_mode_q;
+  logic [NUM_LANES-1:0][FILL_W-1:0] eval_fill_q;
+  logic [NUM_LANES-1:0]             eval_writing_q;
+  logic                             eval_ahead_q;  // next crossing already captured
+  logic                             eval_ahead_resync_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_valid_q <= 1'b0;
+    end else begin
+      eval_valid_q <= pl_tt_start && l1a_cap_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_id_q <= '0;
+      eval_bcid_q <= '0;
+      eval_orbit_q <= '0;
+      eval_xing_addr_q <= '0;
+      eval_mode_q <= MODE_OFF;
+      eval_fill_q <= '0;
+      eval_writing_q <= '0;
+      eval_ahead_q <= 1'b0;
+      eval_ahead_resync_q <= 1'b0;
+    end else if (pl_tt_start) begin
+      eval_id_q <= l1a_cap_id_q;
+      eval_bcid_q <= xing_q.bcid;
+      eval_orbit_q <= xing_q.orbit;
+      eval_xing_addr_q <= xing_q.xing_addr;
+      eval_mode_q <= xing_q.mode;
+      eval_fill_q <= lb_tt_fill;
+      eval_writing_q <= lb_tt_writing;
+      eval_ahead_q <= pl_tt_capture;
+      eval_ahead_resync_q <= cmd_resync;
+    end
+  end
+
+  // L1A DECISION
+  logic [SINCE_W-1:0]   since_accept_q;
+  logic [SPACING_W-1:0] spacing_min;
+  logic                 reject_mode;
+  logic                 reject_full;
+  logic                 reject_spacing;
+  logic                 accept_now;
+  logic                 reject_now;
+  logic                 dropped_q;
+  logic [LATENCY_W-1:0] latency_clamped;
+  logic [OFFSET_W-1:0]  offset_clamped;
+
+  assign spacing_min = (cfg_tt_trig.min_spacing == '0) ? SPACING_W'(1) : cfg_tt_trig.min_spacing;
+  assign reject_mode = eval_mode_q != MODE_RUN;
+  assign reject_full = !reject_mode && (outstanding_q == OUTSTANDING_FULL);
+  assign reject_spacing = !reject_mode && !reject_full && (eval_ahead_q
+      ? (since_accept_q <= SINCE_W'(spacing_min))
+      : (since_accept_q < SINCE_W'(spacing_min)));
+  assign accept_now = eval_valid_q && !reject_mode && !reject_full && !reject_spacing;
+  assign reject_now = eval_valid_q && !accept_now;
+
+  always_comb begin
+    latency_clamped = cfg_tt_trig.latency;
+    if (cfg_tt_trig.latency < LATENCY_MIN) begin
+      latency_clamped = LATENCY_MIN;
+    end else if (cfg_tt_trig.latency > LATENCY_MAX) begin
+      latency_clamped = LATENCY_MAX;
+    end
+  end
+
+  assign offset_clamped = (cfg_tt_trig.offset_mag > cfg_tt_trig.window_m1)
+      ? cfg_tt_trig.window_m1
+      : cfg_tt_trig.offset_mag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_accept_q <= SINCE_NONE;
+    end else if (cmd_resync) begin
+      since_accept_q <= SINCE_NONE;
+    end else if (accept_now) begin
+      if (eval_ahead_resync_q) begin
+        since_accept_q <= SINCE_NONE;
+      end else begin
+        since_accept_q <= SINCE_W'(eval_ahead_q || pl_tt_capture);
+      end
+    end else if (pl_tt_capture && since_accept_q != SINCE_NONE) begin
+      since_accept_q <= since_accept_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (reject_now) begin
+      dropped_q <= 1'b1;
+    end else if (accept_now) begin
+      dropped_q <= 1'b0;
+    end
+  end
+
+  // OUTSTANDING EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (accept_now && !lf_tt_frame_done) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (lf_tt_frame_done && !accept_now) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
+  assign tt_cfg_outstanding = outstanding_q;
+
+  // MONITOR EVENTS
+  trig_events_t events_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+    end else begin
+      events_q.accept <= accept_now;
+      events_q.reject_mode <= eval_valid_q && reject_mode;
+      events_q.reject_full <= eval_valid_q && reject_full;
+      events_q.reject_spacing <= eval_valid_q && reject_spacing;
+      events_q.bcr_misaligned <= bcr_misaligned;
+      events_q.strobe_phase_error <= 1'b0;
+      events_q.phase_realign <= 1'b0;
+    end
+  end
+
+  assign tt_cfg_events = events_q;
+
+  // ENTRY STAGE 1
+  logic                             entry1_valid_q;
+  logic [EVENT_ID_W-1:0]            entry1_id_q;
+  logic [BCID_W-1:0]                entry1_bcid_q;
+  logic [ORBIT_W-1:0]               entry1_orbit_q;
+  logic [LB_XING_W-1:0]             entry1_xing_addr_q;
+  logic [LATENCY_W-1:0]             entry1_latency_q;
+  logic [WINDOW_W-1:0]              entry1_window_m1_q;
+  logic [OFFSET_W-1:0]              entry1_offset_q;
+  logic                             entry1_keep_all_q;
+  logic                             entry1_dropped_q;
+  logic [BCID_W-1:0]                entry1_orbit_len_q;
+  logic [NUM_LANES-1:0][FILL_W-1:0] entry1_fill_q;
+  logic [NUM_LANES-1:0]             entry1_writing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry1_valid_q <= 1'b0;
+    end else begin
+      entry1_valid_q <= accept_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry1_id_q <= '0;
+      entry1_bcid_q <= '0;
+      entry1_orbit_q <= '0;
+      entry1_xing_addr_q <= '0;
+      entry1_latency_q <= '0;
+      entry1_window_m1_q <= '0;
+      entry1_offset_q <= '0;
+      entry1_keep_all_q <= 1'b0;
+      entry1_dropped_q <= 1'b0;
+      entry1_orbit_len_q <= '0;
+      entry1_fill_q <= '0;
+      entry1_writing_q <= '0;
+    end else if (accept_now) begin
+      entry1_id_q <= eval_id_q;
+      entry1_bcid_q <= eval_bcid_q;
+      entry1_orbit_q <= eval_orbit_q;
+      entry1_xing_addr_q <= eval_xing_addr_q;
+      entry1_latency_q <= latency_clamped;
+      entry1_window_m1_q <= cfg_tt_trig.window_m1;
+      entry1_offset_q <= offset_clamped;
+      entry1_keep_all_q <= cfg_tt_trig.keep_all;
+      entry1_dropped_q <= dropped_q;
+      entry1_orbit_len_q <= cfg_tt_trig.orbit_len;
+      entry1_fill_q <= eval_fill_q;
+      entry1_writing_q <= eval_writing_q;
+    end
+  end
+
+  // ENTRY STAGE 2
+  logic                             entry2_valid_q;
+  logic [EVENT_ID_W-1:0]            entry2_id_q;
+  logic [BCID_DIFF_W-1:0]           entry2_bcid_diff_q;
+  logic [ORBIT_W-1:0]               entry2_orbit_q;
+  logic [ORBIT_W-1:0]               entry2_orbit_m1_q;
+  logic [XDIFF_W-1:0]               entry2_xing_diff_q;
+  logic [THR_W-1:0]                 entry2_cover_thr_q;
+  logic [WINDOW_W-1:0]              entry2_window_m1_q;
+  logic [OFFSET_W-1:0]              entry2_offset_q;
+  logic                             entry2_keep_all_q;
+  logic                             entry2_dropped_q;
+  logic [BCID_W-1:0]                entry2_orbit_len_q;
+  logic [NUM_LANES-1:0][FILL_W-1:0] entry2_fill_q;
+  logic [NUM_LANES-1:0]             entry2_writing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry2_valid_q <= 1'b0;
+    end else begin
+      entry2_valid_q <= entry1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry2_id_q <= '0;
+      entry2_bcid_diff_q <= '0;
+      entry2_orbit_q <= '0;
+      entry2_orbit_m1_q <= '0;
+      entry2_xing_diff_q <= '0;
+      entry2_cover_thr_q <= '0;
+      entry2_window_m1_q <= '0;
+      entry2_offset_q <= '0;
+      entry2_keep_all_q <= 1'b0;
+      entry2_dropped_q <= 1'b0;
+      entry2_orbit_len_q <= '0;
+      entry2_fill_q <= '0;
+      entry2_writing_q <= '0;
+    end else if (entry1_valid_q) begin
+      entry2_id_q <= entry1_id_q;
+      entry2_bcid_diff_q <= {1'b0, entry1_bcid_q} - BCID_DIFF_W'(entry1_latency_q);
+      entry2_orbit_q <= entry1_orbit_q;
+      entry2_orbit_m1_q <= entry1_orbit_q - 1'b1;
+      entry2_xing_diff_q <= {1'b0, entry1_xing_addr_q} - XDIFF_W'(entry1_latency_q);
+      entry2_cover_thr_q <= THR_W'(entry1_latency_q) + THR_W'(entry1_offset_q) - COVER_BIAS;
+      entry2_window_m1_q <= entry1_window_m1_q;
+      entry2_offset_q <= entry1_offset_q;
+      entry2_keep_all_q <= entry1_keep_all_q;
+      entry2_dropped_q <= entry1_dropped_q;
+      entry2_orbit_len_q <= entry1_orbit_len_q;
+      entry2_fill_q <= entry1_fill_q;
+      entry2_writing_q <= entry1_writing_q;
+    end
+  end
+
+  // ENTRY BORROW AND COVER
+  accept_entry_t        entry_push;
+  logic                 bcid_borrow;
+  logic                 xing_borrow;
+  logic [NUM_LANES-1:0] lane_covered;
+
+  assign bcid_borrow = entry2_bcid_diff_q[BCID_DIFF_W-1];
+  assign xing_borrow = entry2_xing_diff_q[XDIFF_W-1];
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_covered[lane] = entry2_writing_q[lane]
+          && (THR_W'(entry2_fill_q[lane]) >= entry2_cover_thr_q);
+    end
+  end
+
+  always_comb begin
+    entry_push = '0;
+    entry_push.event_id = entry2_id_q;
+    entry_push.bcid = bcid_borrow
+        ? entry2_bcid_diff_q[BCID_W-1:0] + entry2_orbit_len_q
+        : entry2_bcid_diff_q[BCID_W-1:0];
+    entry_push.orbit = bcid_borrow ? entry2_orbit_m1_q : entry2_orbit_q;
+    entry_push.xing_addr = xing_borrow
+        ? LB_XING_W'(entry2_xing_diff_q + XING_MODULUS)
+        : entry2_xing_diff_q[LB_XING_W-1:0];
+    entry_push.window_m1 = entry2_window_m1_q;
+    entry_push.offset_mag = entry2_offset_q;
+    entry_push.keep_all = entry2_keep_all_q;
+    entry_push.dropped_before = entry2_dropped_q;
+    entry_push.lane_covered[NUM_LANES-1:0] = lane_covered;
+    entry_push.lane_writing[NUM_LANES-1:0] = entry2_writing_q;
+  end
+
+  // ACCEPT QUEUE
+  logic [ACCEPT_W-1:0]      queue_head;
+  logic                     queue_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic                     queue_full;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dky_fifo #(
+    .WIDTH (ACCEPT_W),
+    .DEPTH (MAX_OUTSTANDING)
+  ) u_accept_queue (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fifo_push      (entry2_valid_q),
+    .fifo_push_data (entry_push),
+    .fifo_pop       (eb_tt_accept_pop),
+    .fifo_head      (queue_head),
+    .fifo_empty     (queue_empty),
+    .fifo_full      (queue_full),
+    .fifo_count     (queue_count)
+  );
+
+  assign tt_eb_accept = accept_entry_t'(queue_head);
+  assign tt_eb_accept_valid = !queue_empty;
+
+endmodule
