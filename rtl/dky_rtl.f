@@ -28,9 +28,12 @@ rtl/dky_channel_bank.sv
 rtl/dky_neighbor_keep.sv
 rtl/dky_latency_buffer.sv
 rtl/dky_trigger_timing.sv
+rtl/dky_event_builder_lane.sv
 rtl/dky_event_builder.sv
 rtl/dky_derandomizer.sv
 rtl/dky_link_framer.sv
 rtl/dky_apb_regs.sv
+rtl/dky_commit_ctrl.sv
+rtl/dky_monitor.sv
 rtl/dky_cfg_regs.sv
 rtl/dky_top.sv

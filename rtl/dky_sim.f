@@ -16,3 +16,8 @@ rtl/checkers/dky_sram_sp_checker.sv
 rtl/checkers/dky_tmr_reg_checker.sv
 rtl/checkers/dky_neighbor_keep_checker.sv
 rtl/checkers/dky_latency_buffer_checker.sv
+rtl/checkers/dky_event_builder_checker.sv
+rtl/checkers/dky_phase_lock_checker.sv
+rtl/checkers/dky_trigger_timing_checker.sv
+rtl/checkers/dky_apb_regs_checker.sv
+rtl/checkers/dky_cfg_regs_checker.sv

@@ -1,0 +1,100 @@
+// Assertions for dky_cfg_regs.
+module dky_cfg_regs_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS  = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  /* verilator lint_off UNUSEDSIGNAL */  // each property looks at part of a bus
+  input logic                         clk,
+  input logic                         rst_n,
+  input reg_req_t                     apb_cfg_req,
+  input reg_rsp_t                     cfg_apb_rsp,
+  input logic [PHASE_W-1:0]           pl_cfg_phase,
+  input logic                         pl_cfg_locked,
+  input logic                         pl_cfg_start,
+  input xing_info_t                   tt_cfg_xing,
+  input cfg_bus_req_t                 cfg_lane_req,
+  input cfg_bus_rsp_t [NUM_LANES-1:0] lane_cfg_rsp,
+  input logic [COMMIT_STAGES-1:0]     cfg_all_commit_stage,
+  input run_mode_e                    cfg_all_mode,
+  input logic                         commit_pending
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // COMMIT STAGES
+  stage_at_phase_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (pl_cfg_locked && cfg_all_commit_stage != '0) |-> (pl_cfg_start && pl_cfg_phase == '0)
+  );
+
+  stage_zero_at_bcid_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (pl_cfg_locked && cfg_all_commit_stage[0]) |-> (tt_cfg_xing.bcid == '0)
+  );
+
+  one_stage_while_locked: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_cfg_locked |-> $onehot0(cfg_all_commit_stage)
+  );
+
+  all_stages_while_unlocked: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (!pl_cfg_locked && cfg_all_commit_stage != '0) |-> (cfg_all_commit_stage == '1)
+  );
+
+  stages_in_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (pl_cfg_locked && cfg_all_commit_stage[COMMIT_STAGES-1:1] != '0) |->
+        $past(commit_pending) && commit_pending
+  );
+
+  stage_only_while_pending: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (cfg_all_commit_stage != '0) |-> commit_pending
+  );
+
+  // RUN MODE
+  mode_is_legal: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_all_mode inside {MODE_OFF, MODE_PEDESTAL, MODE_RUN}
+  );
+
+  // REGISTER REQUESTS
+  response_needs_request: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_apb_rsp.ready |-> apb_cfg_req.valid
+  );
+
+  response_is_a_pulse: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_apb_rsp.ready |=> !cfg_apb_rsp.ready
+  );
+
+  quiet_response: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !cfg_apb_rsp.ready |-> (cfg_apb_rsp.rdata == '0 && !cfg_apb_rsp.slverr)
+  );
+
+  // CHANNEL BUS
+  bus_request_is_a_pulse: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_lane_req.valid |=> !cfg_lane_req.valid
+  );
+
+  bus_lane_exists: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_lane_req.valid |-> (int'(cfg_lane_req.lane) < NUM_LANES)
+  );
+
+  bus_answer_after_latency: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_lane_req.valid |->
+        ##CFGBUS_LATENCY lane_cfg_rsp[$past(cfg_lane_req.lane, CFGBUS_LATENCY)].valid
+  );
+
+endmodule
+
+bind dky_cfg_regs dky_cfg_regs_checker #(
+  .NUM_CHANNELS (NUM_CHANNELS)
+) u_checker (.*);

@@ -1,0 +1,790 @@
+// Register map, staged and triplicated settings, and the channel bus.
+module dky_cfg_regs
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS  = 128,
+  parameter int NUM_NEIGHBORS = 8,
+  parameter int LATENCY_DEPTH = 512,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input  logic                         clk,
+  input  logic                         rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */  // the copies use flop enables, no clock gate
+  input  logic                         test_mode,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  reg_req_t                     apb_cfg_req,
+  output reg_rsp_t                     cfg_apb_rsp,
+  input  logic [PHASE_W-1:0]           pl_cfg_phase,
+  input  logic                         pl_cfg_locked,
+  input  logic                         pl_cfg_start,
+  input  logic                         pl_cfg_phase_error,
+  input  logic                         pl_cfg_realign,
+  /* verilator lint_off UNUSEDSIGNAL */  // crossing address, mode and gate are not registers
+  input  xing_info_t                   tt_cfg_xing,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  trig_events_t                 tt_cfg_events,
+  input  logic [OUTSTANDING_W-1:0]     tt_cfg_outstanding,
+  input  logic [EVENT_ID_W-1:0]        tt_cfg_event_count,
+  input  builder_events_t              eb_cfg_events,
+  input  logic [DR_COUNT_W-1:0]        dr_cfg_high_water,
+  input  logic [4:0]                   dr_cfg_corrected,
+  input  logic [4:0]                   dr_cfg_uncorrectable,
+  input  logic [NUM_LANES-1:0]         lane_cfg_tmr_corrected,
+  output cfg_bus_req_t                 cfg_lane_req,
+  input  cfg_bus_rsp_t [NUM_LANES-1:0] lane_cfg_rsp,
+  output logic [COMMIT_STAGES-1:0]     cfg_all_commit_stage,
+  output run_mode_e                    cfg_all_mode,
+  output lane_global_cfg_t             cfg_all_global,
+  output trig_cfg_t                    cfg_tt_trig,
+  output logic                         cfg_dr_high_water_clear,
+  output logic                         cfg_lf_selftest_alarm,
+  output logic                         alarm
+);
+
+  localparam int WORD_W = APB_DATA_W;
+  localparam int NUM_COUNTERS = 13;
+  localparam int COUNTER_INDEX_W = 4;
+  localparam int STICKY_W = 9;
+  localparam int STICKY_SELFTEST = 4;
+  localparam int ALARM_LOW = 2;
+  localparam int ALARM_HIGH = 4;
+  localparam int CHAN_INDEX_COUNT = 256;
+  localparam int NUM_SHAPE_WORDS = 64;
+  localparam int SHAPE_INDEX_W = 6;
+
+  // ADDRESS MAP
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RUN_MODE = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STICKY = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CLEAR = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DR_HIGH_WATER = 16'h0134;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BCID = 16'h0138;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ORBIT = 16'h013C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_COUNT = 16'h0140;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OUTSTANDING = 16'h0144;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_FIRST = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_LAST = 16'h0130;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_MISMATCH_FIRST = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_MISMATCH_LAST = 16'h00AC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_STAGED_FIRST = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_STAGED_LAST = 16'h007C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_CTRL = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_PED_HIGH = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_EXPECT_FIRST = 16'h0090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_EXPECT_LAST = 16'h009C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHAPE_FIRST = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHAPE_LAST = 16'h04FC;
+  localparam logic [3:0] PAGE_CHANNEL = 4'h1;
+  localparam logic [3:0] PAGE_SHADOW = 4'h2;
+  localparam logic [3:0] PAGE_LANE_VALUE = 4'h3;
+
+  localparam logic [WORD_W-1:0] ID_VALUE = 32'h444B_5A01;
+  localparam logic [WORD_W-1:0] BUILD_VALUE = {
+    6'd0,
+    10'(LATENCY_DEPTH),
+    4'(NUM_LANES),
+    4'(NUM_NEIGHBORS),
+    8'(NUM_CHANNELS)
+  };
+
+  // STAGED REGISTER INDEX
+  localparam int NUM_STAGED = 23;
+  localparam int STAGED_INDEX_W = 5;
+  localparam int STAGED_ORBIT_LEN = 0;
+  localparam int STAGED_BCID_PRESET = 1;
+  localparam int STAGED_LATENCY = 2;
+  localparam int STAGED_WINDOW = 3;
+  localparam int STAGED_TRIGGER = 4;
+  localparam int STAGED_CAL = 5;
+  localparam int STAGED_SAT_LEVEL = 6;
+  localparam int STAGED_PILEUP = 7;
+  localparam int STAGED_HIT_OPTIONS = 8;
+  localparam int STAGED_PEDESTAL = 9;
+  localparam int STAGED_NOISE_DEFAULT = 10;
+  localparam int STAGED_SHADOW_BASELINE = 11;
+  localparam int STAGED_EDGE_LEFT_0 = 12;
+  localparam int STAGED_EDGE_LEFT_1 = 13;
+  localparam int STAGED_EDGE_RIGHT_0 = 14;
+  localparam int STAGED_EDGE_RIGHT_1 = 15;
+  localparam int STAGED_ST_CTRL = 16;
+  localparam int STAGED_ST_EXPECT_0 = 19;
+
+  typedef logic [NUM_STAGED-1:0][WORD_W-1:0] staged_words_t;
+
+  function automatic staged_words_t staged_field_mask();
+    staged_words_t mask = '0;
+    mask[STAGED_ORBIT_LEN] = 32'h0000_0FFF;
+    mask[STAGED_BCID_PRESET] = 32'h0000_0FFF;
+    mask[STAGED_LATENCY] = 32'h0000_03FF;
+    mask[STAGED_WINDOW] = 32'h0000_0177;
+    mask[STAGED_TRIGGER] = 32'h0000_00FF;
+    mask[STAGED_CAL] = 32'h0000_0FFF;
+    mask[STAGED_SAT_LEVEL] = 32'h0000_3FFF;
+    mask[STAGED_PILEUP] = 32'h000F_3FFF;
+    mask[STAGED_HIT_OPTIONS] = 32'h0000_0031;
+    mask[STAGED_PEDESTAL] = 32'h0000_007F;
+    mask[STAGED_NOISE_DEFAULT] = 32'h0000_FFFF;
+    mask[STAGED_SHADOW_BASELINE] = 32'h0000_3FFF;
+    mask[STAGED_EDGE_LEFT_0] = 32'hFFFF_FFFF;
+    mask[STAGED_EDGE_LEFT_1] = 32'hFFFF_FFFF;
+    mask[STAGED_EDGE_RIGHT_0] = 32'hFFFF_FFFF;
+    mask[STAGED_EDGE_RIGHT_1] = 32'hFFFF_FFFF;
+    mask[STAGED_ST_CTRL] = 32'hFFFF_FFF1;
+    mask[STAGED_ST_CTRL + 1] = 32'h00FF_FFFF;
+    mask[STAGED_ST_CTRL + 2] = 32'h00FF_FFFF;
+    for (int expect_index = 0; expect_index < NUM_SHADOW; expect_index++) begin
+      mask[STAGED_ST_EXPECT_0 + expect_index] = 32'hFFFF_FFFF;
+    end
+    return mask;
+  endfunction
+
+  function automatic staged_words_t staged_reset_value();
+    staged_words_t value = '0;
+    value[STAGED_ORBIT_LEN] = 32'(ORBIT_LEN_RESET);
+    value[STAGED_LATENCY] = 32'(LATENCY_DEPTH);
+    value[STAGED_WINDOW] = 32'h0000_0024;  // W_MINUS_1 4, OFFSET 2
+    value[STAGED_TRIGGER] = 32'd1;
+    value[STAGED_CAL] = 32'h0000_0400;  // GATE 4
+    value[STAGED_SAT_LEVEL] = 32'd16383;
+    value[STAGED_PILEUP] = 32'd1000;
+    value[STAGED_PEDESTAL] = 32'd8;
+    value[STAGED_NOISE_DEFAULT] = 32'd1024;
+    value[STAGED_SHADOW_BASELINE] = 32'd400;
+    value[STAGED_ST_CTRL + 2] = 32'h00FF_FFFF;
+    return value;
+  endfunction
+
+  localparam staged_words_t STAGED_MASK = staged_field_mask();
+  localparam staged_words_t STAGED_RESET = staged_reset_value();
+
+  // ACTIVE GROUPS
+  typedef struct packed {
+    logic [SAMPLE_W-1:0]        sat_level;
+    logic [SAMPLE_W-1:0]        pileup_step;
+    logic [PILEUP_WINDOW_W-1:0] pileup_window;
+    logic [SAMPLE_W-1:0]        shadow_baseline;
+  } front_cfg_t;
+
+  typedef struct packed {
+    logic                 peak_only;
+    logic [MIN_TOT_W-1:0] min_tot;
+  } hit_cfg_t;
+
+  typedef struct packed {
+    logic [EDGE_W-1:0][EDGE_SEL_W-1:0] left_sel;
+    logic [EDGE_W-1:0][EDGE_SEL_W-1:0] right_sel;
+  } edge_cfg_t;
+
+  typedef struct packed {
+    logic [K_W-1:0]     ped_k;
+    logic [DECIM_W-1:0] ped_decim;
+    logic [NOISE_W-1:0] noise_default;
+  } ped_cfg_t;
+
+  // Each group takes its own fields out of the whole staged set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trig_cfg_t trig_from_words(input staged_words_t words);
+    trig_cfg_t trig;
+    trig.orbit_len = words[STAGED_ORBIT_LEN][BCID_W-1:0];
+    trig.bcid_preset = words[STAGED_BCID_PRESET][BCID_W-1:0];
+    trig.latency = words[STAGED_LATENCY][LATENCY_W-1:0];
+    trig.window_m1 = words[STAGED_WINDOW][2:0];
+    trig.offset_mag = words[STAGED_WINDOW][6:4];
+    trig.keep_all = words[STAGED_WINDOW][8];
+    trig.min_spacing = words[STAGED_TRIGGER][SPACING_W-1:0];
+    trig.cal_delay = words[STAGED_CAL][7:0];
+    trig.cal_gate_len = words[STAGED_CAL][11:8];
+    return trig;
+  endfunction
+
+  function automatic front_cfg_t front_from_words(input staged_words_t words);
+    front_cfg_t front;
+    front.sat_level = words[STAGED_SAT_LEVEL][SAMPLE_W-1:0];
+    front.pileup_step = words[STAGED_PILEUP][SAMPLE_W-1:0];
+    front.pileup_window = words[STAGED_PILEUP][19:16];
+    front.shadow_baseline = words[STAGED_SHADOW_BASELINE][SAMPLE_W-1:0];
+    return front;
+  endfunction
+
+  function automatic hit_cfg_t hit_from_words(input staged_words_t words);
+    hit_cfg_t hit;
+    hit.peak_only = words[STAGED_HIT_OPTIONS][0];
+    hit.min_tot = words[STAGED_HIT_OPTIONS][5:4];
+    return hit;
+  endfunction
+
+  function automatic edge_cfg_t edge_from_words(input staged_words_t words);
+    edge_cfg_t edge_cfg;
+    edge_cfg.left_sel = {words[STAGED_EDGE_LEFT_1], words[STAGED_EDGE_LEFT_0]};
+    edge_cfg.right_sel = {words[STAGED_EDGE_RIGHT_1], words[STAGED_EDGE_RIGHT_0]};
+    return edge_cfg;
+  endfunction
+
+  function automatic ped_cfg_t ped_from_words(input staged_words_t words);
+    ped_cfg_t ped;
+    ped.ped_k = words[STAGED_PEDESTAL][3:0];
+    ped.ped_decim = words[STAGED_PEDESTAL][6:4];
+    ped.noise_default = words[STAGED_NOISE_DEFAULT][NOISE_W-1:0];
+    return ped;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int NUM_GROUPS = 7;
+  localparam int GROUP_VECTOR_W = 128;
+  localparam int GROUP_INDEX_W = 3;
+  localparam int GROUP_TRIG = 0;
+  localparam int GROUP_FRONT = 1;
+  localparam int GROUP_HIT = 2;
+  localparam int GROUP_EDGE = 3;
+  localparam int GROUP_KEEP = 4;
+  localparam int GROUP_PED = 5;
+  localparam int GROUP_MODE = 6;
+  localparam int GROUP_WIDTH [NUM_GROUPS] = '{
+    $bits(trig_cfg_t),
+    $bits(front_cfg_t),
+    $bits(hit_cfg_t),
+    $bits(edge_cfg_t),
+    1,
+    $bits(ped_cfg_t),
+    $bits(run_mode_e)
+  };
+  localparam int GROUP_STAGE [NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0};
+
+  typedef logic [NUM_GROUPS-1:0][GROUP_VECTOR_W-1:0] group_vectors_t;
+
+  function automatic group_vectors_t groups_from_words(input staged_words_t words);
+    group_vectors_t vectors = '0;
+    vectors[GROUP_TRIG] = GROUP_VECTOR_W'(trig_from_words(words));
+    vectors[GROUP_FRONT] = GROUP_VECTOR_W'(front_from_words(words));
+    vectors[GROUP_HIT] = GROUP_VECTOR_W'(hit_from_words(words));
+    vectors[GROUP_EDGE] = GROUP_VECTOR_W'(edge_from_words(words));
+    vectors[GROUP_KEEP] = GROUP_VECTOR_W'(words[STAGED_WINDOW][8]);
+    vectors[GROUP_PED] = GROUP_VECTOR_W'(ped_from_words(words));
+    return vectors;
+  endfunction
+
+  localparam group_vectors_t GROUP_RESET = groups_from_words(STAGED_RESET);
+
+  // CHANNEL ROUTES
+  typedef struct packed {
+    logic              present;
+    logic [LANE_W-1:0] lane;
+    logic [SLOT_W-1:0] slot;
+  } chan_route_t;
+
+  function automatic logic [CHAN_INDEX_COUNT-1:0][$bits(chan_route_t)-1:0] build_routes();
+    logic [CHAN_INDEX_COUNT-1:0][$bits(chan_route_t)-1:0] routes = '0;
+    for (int chan = 0; chan < CHAN_INDEX_COUNT; chan++) begin
+      int gslot;
+      chan_route_t route;
+      route = '0;
+      if (chan < NUM_CHANNELS
+          || (chan >= SHADOW_INDEX_BASE && chan < SHADOW_INDEX_BASE + NUM_SHADOW)) begin
+        gslot = chan_to_gslot(NUM_CHANNELS, chan);
+        route.present = 1'b1;
+        route.lane = LANE_W'(gslot % NUM_LANES);
+        route.slot = SLOT_W'(gslot / NUM_LANES);
+      end
+      routes[chan] = route;
+    end
+    return routes;
+  endfunction
+
+  localparam logic [CHAN_INDEX_COUNT-1:0][$bits(chan_route_t)-1:0] CHAN_ROUTE = build_routes();
+
+  // REQUEST DECODE
+  reg_req_t             request;
+  logic [WORD_W-1:0]    request_byte_mask;
+  logic                 dec_global;
+  logic                 dec_read_ok;
+  logic                 dec_write_ok;
+  logic                 dec_write_waits;
+  logic [WORD_W-1:0]    dec_read_value;
+  logic                 dec_run_mode;
+  logic                 dec_commit;
+  logic                 dec_sticky;
+  logic                 dec_counter_clear;
+  logic                 dec_staged;
+  logic [STAGED_INDEX_W-1:0] dec_staged_index;
+  logic                 dec_shape;
+  logic [SHAPE_INDEX_W-1:0]  dec_shape_index;
+  logic                 dec_channel;
+  logic                 dec_channel_ok;
+  logic                 dec_channel_waits;
+  logic [CHAN_W-1:0]    dec_chan;
+  chan_route_t          dec_route;
+  cfg_field_e           dec_field;
+  logic                 dec_run_mode_refused;
+
+  staged_words_t                                staged_q;
+  logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0]    shape_q;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0]       monitor_counter;
+  logic [STICKY_W-1:0]                          monitor_sticky;
+  logic                                         commit_pending;
+
+  assign request = apb_cfg_req;
+
+  // Both tables are padded to a power of two, so that an index never runs past the end.
+  logic [2**COUNTER_INDEX_W-1:0][COUNTER_W-1:0] counter_words;
+  cfg_bus_rsp_t [2**LANE_W-1:0]                 lane_answers;
+
+  assign counter_words = (2**COUNTER_INDEX_W * COUNTER_W)'(monitor_counter);
+  assign lane_answers = ($bits(cfg_bus_rsp_t) * 2**LANE_W)'(lane_cfg_rsp);
+
+  for (genvar byte_index = 0; byte_index < WORD_W / 8; byte_index++) begin : g_byte_mask
+    assign request_byte_mask[8*byte_index+:8] = {8{request.wstrb[byte_index]}};
+  end
+
+  assign dec_shape_index = request.addr[SHAPE_INDEX_W+1:2];
+
+  always_comb begin
+    dec_global = 1'b1;
+    dec_read_ok = 1'b0;
+    dec_write_ok = 1'b0;
+    dec_write_waits = 1'b0;
+    dec_read_value = '0;
+    dec_run_mode = 1'b0;
+    dec_commit = 1'b0;
+    dec_sticky = 1'b0;
+    dec_counter_clear = 1'b0;
+    dec_staged = 1'b0;
+    dec_staged_index = '0;
+    dec_shape = 1'b0;
+    unique case (request.addr)
+      ADDR_ID: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = ID_VALUE;
+      end
+      ADDR_BUILD: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = BUILD_VALUE;
+      end
+      ADDR_RUN_MODE: begin
+        dec_read_ok = 1'b1;
+        dec_write_ok = 1'b1;
+        dec_run_mode = 1'b1;
+        dec_read_value = WORD_W'(cfg_all_mode);
+      end
+      ADDR_COMMIT: begin
+        dec_read_ok = 1'b1;
+        dec_write_ok = 1'b1;
+        dec_write_waits = 1'b1;
+        dec_commit = 1'b1;
+        dec_read_value = WORD_W'(commit_pending);
+      end
+      ADDR_STATUS: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = WORD_W'({
+          tt_cfg_outstanding,
+          alarm,
+          tt_cfg_xing.back_end_active,
+          commit_pending,
+          pl_cfg_locked
+        });
+      end
+      ADDR_STICKY: begin
+        dec_read_ok = 1'b1;
+        dec_write_ok = 1'b1;
+        dec_sticky = 1'b1;
+        dec_read_value = WORD_W'(monitor_sticky);
+      end
+      ADDR_COUNTER_CLEAR: begin
+        dec_read_ok = 1'b1;
+        dec_write_ok = 1'b1;
+        dec_counter_clear = 1'b1;
+      end
+      ADDR_DR_HIGH_WATER: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = WORD_W'(dr_cfg_high_water);
+      end
+      ADDR_BCID: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = WORD_W'(tt_cfg_xing.bcid);
+      end
+      ADDR_ORBIT: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = WORD_W'(tt_cfg_xing.orbit);
+      end
+      ADDR_EVENT_COUNT: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = WORD_W'(tt_cfg_event_count);
+      end
+      ADDR_OUTSTANDING: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = WORD_W'(tt_cfg_outstanding);
+      end
+      default: begin
+        if (request.addr inside {[ADDR_COUNTER_FIRST:ADDR_COUNTER_LAST]}) begin
+          dec_read_ok = 1'b1;
+          dec_read_value = counter_words[request.addr[5:2]];
+        end else if (request.addr inside {[ADDR_ST_MISMATCH_FIRST:ADDR_ST_MISMATCH_LAST]}) begin
+          dec_read_ok = 1'b1;
+        end else if (request.addr inside {[ADDR_GLOBAL_STAGED_FIRST:ADDR_GLOBAL_STAGED_LAST]}) begin
+          dec_staged = 1'b1;
+          dec_staged_index = STAGED_INDEX_W'(request.addr[5:2]);
+        end else if (request.addr inside {[ADDR_ST_CTRL:ADDR_ST_PED_HIGH]}) begin
+          dec_staged = 1'b1;
+          dec_staged_index = STAGED_INDEX_W'(STAGED_ST_CTRL) + STAGED_INDEX_W'(request.addr[3:2]);
+        end else if (request.addr inside {[ADDR_ST_EXPECT_FIRST:ADDR_ST_EXPECT_LAST]}) begin
+          dec_staged = 1'b1;
+          dec_staged_index = STAGED_INDEX_W'(STAGED_ST_EXPECT_0)
+              + STAGED_INDEX_W'(request.addr[3:2]);
+        end else if (request.addr inside {[ADDR_SHAPE_FIRST:ADDR_SHAPE_LAST]}) begin
+          dec_shape = 1'b1;
+          dec_read_ok = 1'b1;
+          dec_write_ok = 1'b1;
+          dec_write_waits = 1'b1;
+          dec_read_value = WORD_W'(shape_q[dec_shape_index]);
+        end else begin
+          dec_global = 1'b0;
+        end
+        if (dec_staged) begin
+          dec_read_ok = 1'b1;
+          dec_write_ok = 1'b1;
+          dec_write_waits = 1'b1;
+          dec_read_value = staged_q[dec_staged_index];
+        end
+      end
+    endcase
+  end
+
+  assign dec_run_mode_refused = dec_run_mode && request.wstrb[0] && (request.wdata[1:0] == 2'd3);
+
+  // CHANNEL DECODE
+  always_comb begin
+    dec_channel = 1'b0;
+    dec_channel_ok = 1'b0;
+    dec_channel_waits = 1'b0;
+    dec_chan = '0;
+    dec_field = FIELD_CTRL;
+    unique case (request.addr[15:12])
+      PAGE_CHANNEL, PAGE_SHADOW: begin
+        dec_channel = 1'b1;
+        dec_chan = {request.addr[13], request.addr[11:5]};
+        dec_field = cfg_field_e'(CFG_FIELD_W'(request.addr[4:2]));
+        dec_channel_waits = 1'b1;
+        dec_channel_ok = (request.addr[15:12] == PAGE_CHANNEL) || (request.addr[11:7] == '0);
+        if (request.addr[4:2] == 3'd7
+            || (request.addr[4:2] == 3'd6 && NUM_NEIGHBORS < MAX_NEIGHBORS)) begin
+          dec_channel_ok = 1'b0;
+        end
+      end
+      PAGE_LANE_VALUE: begin
+        dec_channel = 1'b1;
+        dec_chan = {request.addr[11], request.addr[10:4]};
+        dec_field = cfg_field_e'(CFG_FIELD_W'(FIELD_PEDESTAL) + CFG_FIELD_W'(request.addr[3:2]));
+        dec_channel_ok = !request.addr[11] || (request.addr[10:6] == '0);
+        if (request.write && dec_field != FIELD_HIT_COUNT) begin
+          dec_channel_ok = 1'b0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign dec_route = chan_route_t'(CHAN_ROUTE[dec_chan]);
+
+  // ACCEPT
+  reg_rsp_t response_q;
+  logic     bus_busy_q;
+  logic     request_waits;
+  logic     accept;
+  logic     accept_bus;
+  logic     accept_local;
+  logic     local_error;
+
+  assign request_waits = request.write
+      && commit_pending
+      && ((dec_global && dec_write_waits)
+          || (dec_channel && dec_channel_ok && dec_route.present && dec_channel_waits));
+  assign accept = request.valid && !bus_busy_q && !response_q.ready && !request_waits;
+  assign accept_bus = accept && dec_channel && dec_channel_ok && dec_route.present;
+  assign accept_local = accept && !accept_bus;
+  assign local_error = request.write
+      ? (!dec_global || !dec_write_ok || dec_run_mode_refused)
+      : (!dec_global || !dec_read_ok);
+
+  // WRITE EFFECTS
+  logic                  write_local;
+  logic                  mode_write;
+  run_mode_e             mode_write_value;
+  logic                  commit_request;
+  logic                  counter_clear_q;
+  logic [STICKY_W-1:0]   sticky_clear_q;
+
+  assign write_local = accept_local && request.write && !local_error;
+  assign mode_write = write_local && dec_run_mode && request.wstrb[0];
+  assign mode_write_value = run_mode_e'(request.wdata[1:0]);
+  assign commit_request = write_local && dec_commit && request.wstrb[0] && request.wdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_clear_q <= 1'b0;
+      sticky_clear_q <= '0;
+    end else begin
+      counter_clear_q <= write_local && dec_counter_clear;
+      sticky_clear_q <= (write_local && dec_sticky)
+          ? STICKY_W'(request.wdata & request_byte_mask)
+          : '0;
+    end
+  end
+
+  assign cfg_dr_high_water_clear = counter_clear_q;
+
+  // STAGED COPIES
+  logic [NUM_STAGED-1:0] dirty_q;
+  logic                  commit_done;
+
+  for (genvar index = 0; index < NUM_STAGED; index++) begin : g_staged
+    logic staged_write;
+
+    assign staged_write = write_local && dec_staged && (dec_staged_index == STAGED_INDEX_W'(index));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        staged_q[index] <= STAGED_RESET[index];
+      end else if (staged_write) begin
+        staged_q[index] <= (staged_q[index] & ~(request_byte_mask & STAGED_MASK[index]))
+            | (request.wdata & request_byte_mask & STAGED_MASK[index]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dirty_q[index] <= 1'b0;
+      end else if (staged_write) begin
+        dirty_q[index] <= 1'b1;
+      end else if (commit_done) begin
+        dirty_q[index] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_SHAPE_WORDS; index++) begin : g_shape
+    logic shape_write;
+
+    assign shape_write = write_local && dec_shape && (dec_shape_index == SHAPE_INDEX_W'(index));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shape_q[index] <= '0;
+      end else if (shape_write) begin
+        shape_q[index] <= (shape_q[index] & ~request_byte_mask[SAMPLE_W-1:0])
+            | (request.wdata[SAMPLE_W-1:0] & request_byte_mask[SAMPLE_W-1:0]);
+      end
+    end
+  end
+
+  // COMMIT
+  dky_commit_ctrl u_commit_ctrl (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pl_commit_phase    (pl_cfg_phase),
+    .pl_commit_locked   (pl_cfg_locked),
+    .pl_commit_start    (pl_cfg_start),
+    .tt_commit_bcid     (tt_cfg_xing.bcid),
+    .cfg_commit_request (commit_request),
+    .commit_cfg_pending (commit_pending),
+    .commit_cfg_done    (commit_done),
+    .commit_all_stage   (cfg_all_commit_stage)
+  );
+
+  // TRIPLICATED ACTIVE COPIES
+  staged_words_t        dirty_words;
+  /* verilator lint_off UNUSEDSIGNAL */  // padded to the widest group
+  group_vectors_t       group_staged;
+  group_vectors_t       group_dirty;
+  group_vectors_t       group_voted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_GROUPS-1:0] group_load;
+  logic [NUM_GROUPS-1:0] group_scrub;
+  logic [NUM_GROUPS-1:0] group_mismatch;
+  logic [GROUP_INDEX_W-1:0] scrub_index_q;
+  logic                 scrub_corrected;
+
+  for (genvar index = 0; index < NUM_STAGED; index++) begin : g_dirty_words
+    assign dirty_words[index] = {WORD_W{dirty_q[index]}};
+  end
+
+  always_comb begin
+    group_staged = groups_from_words(staged_q);
+    group_dirty = groups_from_words(dirty_words);
+    group_staged[GROUP_MODE] = GROUP_VECTOR_W'(mode_write_value);
+    group_dirty[GROUP_MODE] = '1;
+  end
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int WIDTH = GROUP_WIDTH[group];
+    logic [WIDTH-1:0] load_value;
+    logic [WIDTH-1:0] voted;
+
+    if (group == GROUP_MODE) begin : g_immediate
+      assign group_load[group] = mode_write;
+    end else begin : g_staged_load
+      assign group_load[group] = cfg_all_commit_stage[GROUP_STAGE[group]]
+          && (group_dirty[group] != '0);
+    end
+
+    assign load_value = (group_staged[group][WIDTH-1:0] & group_dirty[group][WIDTH-1:0])
+        | (voted & ~group_dirty[group][WIDTH-1:0]);
+    assign group_scrub[group] = (scrub_index_q == GROUP_INDEX_W'(group));
+    assign group_voted[group] = GROUP_VECTOR_W'(voted);
+
+    dky_tmr_reg #(
+      .WIDTH       (WIDTH),
+      .RESET_VALUE (GROUP_RESET[group][WIDTH-1:0])
+    ) u_tmr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tmr_load       (group_load[group]),
+      .tmr_load_value (load_value),
+      .tmr_scrub      (group_scrub[group]),
+      .tmr_voted      (voted),
+      .tmr_mismatch   (group_mismatch[group])
+    );
+  end
+
+  // SCRUBBER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_index_q <= '0;
+    end else begin
+      scrub_index_q <= (scrub_index_q == GROUP_INDEX_W'(NUM_GROUPS - 1))
+          ? '0
+          : scrub_index_q + 1'b1;
+    end
+  end
+
+  assign scrub_corrected = |(group_scrub & group_mismatch & ~group_load);
+
+  // ACTIVE OUTPUTS
+  front_cfg_t front_active;
+  hit_cfg_t   hit_active;
+  edge_cfg_t  edge_active;
+  ped_cfg_t   ped_active;
+
+  assign cfg_tt_trig = trig_cfg_t'(group_voted[GROUP_TRIG][$bits(trig_cfg_t)-1:0]);
+  assign front_active = front_cfg_t'(group_voted[GROUP_FRONT][$bits(front_cfg_t)-1:0]);
+  assign hit_active = hit_cfg_t'(group_voted[GROUP_HIT][$bits(hit_cfg_t)-1:0]);
+  assign edge_active = edge_cfg_t'(group_voted[GROUP_EDGE][$bits(edge_cfg_t)-1:0]);
+  assign ped_active = ped_cfg_t'(group_voted[GROUP_PED][$bits(ped_cfg_t)-1:0]);
+  assign cfg_all_mode = run_mode_e'(group_voted[GROUP_MODE][$bits(run_mode_e)-1:0]);
+
+  always_comb begin
+    cfg_all_global.sat_level = front_active.sat_level;
+    cfg_all_global.pileup_step = front_active.pileup_step;
+    cfg_all_global.pileup_window = front_active.pileup_window;
+    cfg_all_global.shadow_baseline = front_active.shadow_baseline;
+    cfg_all_global.peak_only = hit_active.peak_only;
+    cfg_all_global.min_tot = hit_active.min_tot;
+    cfg_all_global.ped_k = ped_active.ped_k;
+    cfg_all_global.ped_decim = ped_active.ped_decim;
+    cfg_all_global.noise_default = ped_active.noise_default;
+    cfg_all_global.keep_all = group_voted[GROUP_KEEP][0];
+    cfg_all_global.edge_left_sel = edge_active.left_sel;
+    cfg_all_global.edge_right_sel = edge_active.right_sel;
+  end
+
+  // CHANNEL BUS
+  cfg_bus_req_t                bus_request_q;
+  logic [CFGBUS_LATENCY-1:0]   bus_wait_q;
+  logic [LANE_W-1:0]           bus_lane_q;
+  logic                        bus_write_q;
+  logic                        bus_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_request_q <= '0;
+    end else if (accept_bus) begin
+      bus_request_q.valid <= 1'b1;
+      bus_request_q.write <= request.write;
+      bus_request_q.lane <= dec_route.lane;
+      bus_request_q.slot <= dec_route.slot;
+      bus_request_q.field <= dec_field;
+      bus_request_q.wdata <= request.wdata;
+      bus_request_q.wstrb <= request.wstrb;
+    end else begin
+      bus_request_q.valid <= 1'b0;
+    end
+  end
+
+  assign cfg_lane_req = bus_request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_wait_q <= '0;
+    end else begin
+      bus_wait_q <= {bus_wait_q[CFGBUS_LATENCY-2:0], bus_request_q.valid};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_lane_q <= '0;
+      bus_write_q <= 1'b0;
+    end else if (accept_bus) begin
+      bus_lane_q <= dec_route.lane;
+      bus_write_q <= request.write;
+    end
+  end
+
+  assign bus_answer = bus_wait_q[CFGBUS_LATENCY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_busy_q <= 1'b0;
+    end else if (accept_bus) begin
+      bus_busy_q <= 1'b1;
+    end else if (bus_answer) begin
+      bus_busy_q <= 1'b0;
+    end
+  end
+
+  // RESPONSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_q <= '0;
+    end else if (accept_local) begin
+      response_q.ready <= 1'b1;
+      response_q.slverr <= local_error;
+      response_q.rdata <= (request.write || local_error) ? '0 : dec_read_value;
+    end else if (bus_answer) begin
+      response_q.ready <= 1'b1;
+      response_q.slverr <= 1'b0;
+      response_q.rdata <= bus_write_q ? '0 : lane_answers[bus_lane_q].rdata;
+    end else begin
+      response_q <= '0;
+    end
+  end
+
+  assign cfg_apb_rsp = response_q;
+
+  // MONITOR
+  dky_monitor #(
+    .NUM_LANES (NUM_LANES)
+  ) u_monitor (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .tt_mon_events          (tt_cfg_events),
+    .eb_mon_events          (eb_cfg_events),
+    .dr_mon_corrected       (dr_cfg_corrected),
+    .dr_mon_uncorrectable   (dr_cfg_uncorrectable),
+    .lane_mon_tmr_corrected (lane_cfg_tmr_corrected),
+    .cfg_mon_tmr_corrected  (scrub_corrected),
+    .pl_mon_phase_error     (pl_cfg_phase_error),
+    .pl_mon_realign         (pl_cfg_realign),
+    .st_mon_mismatch        (1'b0),  // shadow replays are not checked
+    .cfg_mon_counter_clear  (counter_clear_q),
+    .cfg_mon_sticky_clear   (sticky_clear_q),
+    .mon_cfg_counter        (monitor_counter),
+    .mon_cfg_sticky         (monitor_sticky)
+  );
+
+  assign alarm = |monitor_sticky[ALARM_HIGH:ALARM_LOW];
+  assign cfg_lf_selftest_alarm = monitor_sticky[STICKY_SELFTEST];
+
+endmodule

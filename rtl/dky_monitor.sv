@@ -1,0 +1,146 @@
+// Saturating event counters and sticky status bits.
+module dky_monitor
+  import dky_pkg::*;
+#(
+  parameter int NUM_LANES = 12,
+  localparam int NUM_COUNTERS = 13,  // 0x0100 to 0x0130
+  localparam int STICKY_W = 9
+) (
+  input  logic                         clk,
+  input  logic                         rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */  // phase events are taken from the phase lock
+  input  trig_events_t                 tt_mon_events,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  builder_events_t              eb_mon_events,
+  input  logic [4:0]                   dr_mon_corrected,
+  input  logic [4:0]                   dr_mon_uncorrectable,
+  input  logic [NUM_LANES-1:0]         lane_mon_tmr_corrected,
+  input  logic                         cfg_mon_tmr_corrected,
+  input  logic                         pl_mon_phase_error,
+  input  logic                         pl_mon_realign,
+  input  logic                         st_mon_mismatch,
+  input  logic                         cfg_mon_counter_clear,
+  input  logic [STICKY_W-1:0]          cfg_mon_sticky_clear,
+  output logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] mon_cfg_counter,
+  output logic [STICKY_W-1:0]          mon_cfg_sticky
+);
+
+  localparam int STEP_W = 5;  // largest increment per cycle is 31
+
+  // COUNTER INDEX, word offset from 0x0100
+  localparam int COUNT_ACCEPTED = 0;
+  localparam int COUNT_REJECTED_MODE = 1;
+  localparam int COUNT_REJECTED_FULL = 2;
+  localparam int COUNT_REJECTED_SPACING = 3;
+  localparam int COUNT_TRUNCATED = 4;
+  localparam int COUNT_LB_CORRECTED = 5;
+  localparam int COUNT_LB_UNCORRECTABLE = 6;
+  localparam int COUNT_DR_CORRECTED = 7;
+  localparam int COUNT_DR_UNCORRECTABLE = 8;
+  localparam int COUNT_TMR_CORRECTED = 9;
+  localparam int COUNT_STROBE_PHASE = 10;
+  localparam int COUNT_REALIGN = 11;
+  localparam int COUNT_BCR_MISALIGNED = 12;
+
+  // STICKY BITS
+  localparam int STICKY_STROBE_PHASE = 0;
+  localparam int STICKY_REALIGN = 1;
+  localparam int STICKY_LB_UNCORRECTABLE = 2;
+  localparam int STICKY_DR_UNCORRECTABLE = 3;
+  localparam int STICKY_SELFTEST = 4;
+  localparam int STICKY_TMR_CORRECTED = 5;
+  localparam int STICKY_BCR_MISALIGNED = 6;
+  localparam int STICKY_TRUNCATED = 7;
+  localparam int STICKY_L1A_REJECTED = 8;
+  localparam logic [COUNTER_W-1:0] COUNTER_FULL = '1;
+
+  // INCREMENT STAGE
+  logic [NUM_COUNTERS-1:0][STEP_W-1:0] step;
+  logic [NUM_COUNTERS-1:0][STEP_W-1:0] step_q;
+  logic [STEP_W-1:0]                   tmr_corrections;
+
+  always_comb begin
+    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      tmr_corrections = tmr_corrections + STEP_W'(lane_mon_tmr_corrected[lane]);
+    end
+  end
+
+  always_comb begin
+    step = '0;
+    step[COUNT_ACCEPTED] = STEP_W'(tt_mon_events.accept);
+    step[COUNT_REJECTED_MODE] = STEP_W'(tt_mon_events.reject_mode);
+    step[COUNT_REJECTED_FULL] = STEP_W'(tt_mon_events.reject_full);
+    step[COUNT_REJECTED_SPACING] = STEP_W'(tt_mon_events.reject_spacing);
+    step[COUNT_TRUNCATED] = STEP_W'(eb_mon_events.truncated);
+    step[COUNT_LB_CORRECTED] = eb_mon_events.lb_corrected;
+    step[COUNT_LB_UNCORRECTABLE] = eb_mon_events.lb_uncorrectable;
+    step[COUNT_DR_CORRECTED] = dr_mon_corrected;
+    step[COUNT_DR_UNCORRECTABLE] = dr_mon_uncorrectable;
+    step[COUNT_TMR_CORRECTED] = tmr_corrections;
+    step[COUNT_STROBE_PHASE] = STEP_W'(pl_mon_phase_error);
+    step[COUNT_REALIGN] = STEP_W'(pl_mon_realign);
+    step[COUNT_BCR_MISALIGNED] = STEP_W'(tt_mon_events.bcr_misaligned);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step;
+    end
+  end
+
+  // COUNTERS
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
+  logic [NUM_COUNTERS-1:0][COUNTER_W:0]   counter_sum;
+
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    assign counter_sum[index] = {1'b0, counter_q[index]} + (COUNTER_W + 1)'(step_q[index]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[index] <= '0;
+      end else if (cfg_mon_counter_clear) begin
+        counter_q[index] <= '0;
+      end else if (step_q[index] != '0) begin
+        counter_q[index] <= counter_sum[index][COUNTER_W]
+            ? COUNTER_FULL
+            : counter_sum[index][COUNTER_W-1:0];
+      end
+    end
+  end
+
+  assign mon_cfg_counter = counter_q;
+
+  // STICKY BITS
+  logic [STICKY_W-1:0] sticky_set;
+  logic [STICKY_W-1:0] sticky_q;
+
+  always_comb begin
+    sticky_set = '0;
+    sticky_set[STICKY_STROBE_PHASE] = step_q[COUNT_STROBE_PHASE] != '0;
+    sticky_set[STICKY_REALIGN] = step_q[COUNT_REALIGN] != '0;
+    sticky_set[STICKY_LB_UNCORRECTABLE] = step_q[COUNT_LB_UNCORRECTABLE] != '0;
+    sticky_set[STICKY_DR_UNCORRECTABLE] = step_q[COUNT_DR_UNCORRECTABLE] != '0;
+    sticky_set[STICKY_SELFTEST] = st_mon_mismatch;
+    sticky_set[STICKY_TMR_CORRECTED] = step_q[COUNT_TMR_CORRECTED] != '0;
+    sticky_set[STICKY_BCR_MISALIGNED] = step_q[COUNT_BCR_MISALIGNED] != '0;
+    sticky_set[STICKY_TRUNCATED] = step_q[COUNT_TRUNCATED] != '0;
+    sticky_set[STICKY_L1A_REJECTED] = (step_q[COUNT_REJECTED_MODE] != '0)
+        || (step_q[COUNT_REJECTED_FULL] != '0)
+        || (step_q[COUNT_REJECTED_SPACING] != '0);
+  end
+
+  // A new event in the clearing cycle stays set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky_q <= '0;
+    end else if ((sticky_set != '0) || (cfg_mon_sticky_clear != '0)) begin
+      sticky_q <= (sticky_q & ~cfg_mon_sticky_clear) | sticky_set;
+    end
+  end
+
+  assign mon_cfg_sticky = sticky_q;
+
+endmodule
