@@ -1,0 +1,95 @@
+// Assertions for dky_input_capture.
+module dky_input_capture_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input logic [PHASE_W-1:0]                       pl_ic_phase,
+  input logic                                     pl_ic_capture,
+  input logic                                     pl_ic_locked,
+  input xing_info_t                               tt_ic_xing,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] lane_ic_mask,
+  input lane_sample_t [NUM_LANES-1:0]             ic_lane_sample,
+  input logic [NUM_LANES-1:0]                     ic_lane_enable
+);
+
+  localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
+
+  function automatic logic slot_used(input int lane, input int slot);
+    return slot * NUM_LANES + lane < NUM_CHANNELS || slot * NUM_LANES + lane >= NUM_SLOTS - NUM_SHADOW;
+  endfunction
+
+  function automatic logic [SLOTS_PER_LANE-1:0] used_slots(input int lane);
+    logic [SLOTS_PER_LANE-1:0] used;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      used[slot] = slot_used(lane, slot);
+    end
+    return used;
+  endfunction
+
+  logic period_open;
+
+  assign period_open = pl_ic_locked && tt_ic_xing.mode != MODE_OFF
+                    && !(pl_ic_capture && pl_ic_phase != PHASE_W'(PHASE_LAST));
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    localparam logic [SLOTS_PER_LANE-1:0] USED = used_slots(lane);
+
+    // Slot s is presented at phase s + 1, slot 10 at phase 0
+    slot_follows_phase: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |->
+        ic_lane_sample[lane].slot == ((pl_ic_phase == '0) ? SLOT_W'(PHASE_LAST) : SLOT_W'(pl_ic_phase - 1'b1))
+    );
+
+    // The lane never stalls: every used slot is presented in every processed crossing
+    every_slot_presented: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      period_open && USED[pl_ic_phase] |=> ic_lane_sample[lane].valid
+    );
+
+    unused_slot_idle: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |-> USED[ic_lane_sample[lane].slot]
+    );
+
+    valid_needs_lock: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |-> $past(pl_ic_locked)
+    );
+
+    start_only_when_valid: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].acquire_start |-> ic_lane_sample[lane].valid
+    );
+
+    mask_follows_bank: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |-> ic_lane_sample[lane].masked == lane_ic_mask[lane][ic_lane_sample[lane].slot]
+    );
+
+    // An unmasked sample always finds the lane clock running
+    work_has_clock: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid && !ic_lane_sample[lane].masked |-> ic_lane_enable[lane]
+    );
+  end
+
+endmodule
+
+bind dky_input_capture dky_input_capture_checker #(
+  .NUM_CHANNELS (NUM_CHANNELS)
+) u_checker (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .pl_ic_phase    (pl_ic_phase),
+  .pl_ic_capture  (pl_ic_capture),
+  .pl_ic_locked   (pl_ic_locked),
+  .tt_ic_xing     (tt_ic_xing),
+  .lane_ic_mask   (lane_ic_mask),
+  .ic_lane_sample (ic_lane_sample),
+  .ic_lane_enable (ic_lane_enable)
+);
