@@ -1,0 +1,50 @@
+// Assertions for dky_channel_bank.
+module dky_channel_bank_checker
+  import dky_pkg::*;
+#(
+  parameter int LANE_INDEX = 0
+) (
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic [COMMIT_STAGES-1:0] cfg_bank_commit_stage,
+  input cfg_bus_req_t             cfg_bank_req,
+  input cfg_bus_rsp_t             bank_cfg_rsp,
+  input logic                     map_commit,
+  input logic [PHASE_W-1:0]       pl_bank_phase
+);
+
+  logic request_here;
+
+  assign request_here = cfg_bank_req.valid && cfg_bank_req.lane == LANE_W'(LANE_INDEX);
+
+  // Exactly CFGBUS_LATENCY cycles, for reads and writes
+  answer_in_time: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    request_here |-> ##CFGBUS_LATENCY bank_cfg_rsp.valid
+  );
+
+  answer_only_to_request: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    bank_cfg_rsp.valid |-> $past(request_here, CFGBUS_LATENCY)
+  );
+
+  // The map copy is made at phase 9 of the stage-3 period, or on stage 4 itself
+  map_copy_timing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    map_commit && !cfg_bank_commit_stage[4] |-> pl_bank_phase == PHASE_W'(PHASE_LAST - 1)
+      && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
+  );
+
+endmodule
+
+bind dky_channel_bank dky_channel_bank_checker #(
+  .LANE_INDEX (LANE_INDEX)
+) u_checker (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .cfg_bank_commit_stage (cfg_bank_commit_stage),
+  .cfg_bank_req          (cfg_bank_req),
+  .bank_cfg_rsp          (bank_cfg_rsp),
+  .map_commit            (map_commit),
+  .pl_bank_phase         (pl_bank_phase)
+);

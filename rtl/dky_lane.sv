@@ -1,0 +1,532 @@
+// One lane: filter, pedestal tracker, hit finder, history and channel bank for 11 slots.
+module dky_lane
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS  = 128,
+  parameter int NUM_NEIGHBORS = 8,
+  parameter int LANE_INDEX    = 0
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      test_mode,
+  input  logic [PHASE_W-1:0]        pl_lane_phase,
+  input  logic                      pl_lane_start,
+  input  xing_info_t                tt_lane_xing,
+  input  logic                      tt_lane_ped_cal_gate,
+  input  logic [6:0]                tt_lane_ped_bcid,
+  input  lane_sample_t              ic_lane_sample,
+  input  logic                      ic_lane_enable,
+  input  lane_global_cfg_t          cfg_lane_global,
+  input  logic [COMMIT_STAGES-1:0]  cfg_lane_commit_stage,
+  input  cfg_bus_req_t              cfg_lane_req,
+  output cfg_bus_rsp_t              lane_cfg_rsp,
+  output logic                      lane_cfg_tmr_corrected,
+  output logic [SLOTS_PER_LANE-1:0] lane_ic_mask,
+  output logic                      lane_nk_hit,
+  output chan_map_t                 lane_nk_map,
+  input  logic [SLOTS_PER_LANE-1:0] nk_lane_keep,
+  input  logic [SLOTS_PER_LANE-1:0] nk_lane_gate,
+  output lb_write_t                 lane_lb_write
+);
+
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
+  localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
+  localparam int XING_W = 4;
+  localparam int CARRY_STAGES = PZ_LATENCY + PT_READ_LATENCY + 1;  // L0 to hit-finder input
+  localparam int OVER_WINDOW = 2;
+  localparam int WORK_HISTORY = D_GATE + 1 + OVER_WINDOW;
+  localparam int BCID_LOW_W = 7;
+  localparam int SLOT_RANGE = 2 ** SLOT_W;
+
+  function automatic logic [SLOTS_PER_LANE-1:0] used_slots();
+    logic [SLOTS_PER_LANE-1:0] used;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      used[slot] = (slot * NUM_LANES + LANE_INDEX < NUM_CHANNELS)
+                || (slot * NUM_LANES + LANE_INDEX >= NUM_SLOTS - NUM_SHADOW);
+    end
+    return used;
+  endfunction
+
+  localparam logic [SLOTS_PER_LANE-1:0] USED = used_slots();
+
+  // LANE CLOCK
+  logic lane_clk;
+  logic bank_hf_clear;
+
+  // A hit-counter clear opens the gate for its own cycle, so it also reaches an idle lane
+  dky_clock_gate u_clock_gate (
+    .clk       (clk),
+    .cg_enable (ic_lane_enable || bank_hf_clear),
+    .test_mode (test_mode),
+    .gated_clk (lane_clk)
+  );
+
+  // CHANNEL BANK
+  chan_cfg_t [SLOTS_PER_LANE-1:0] bank_lane_cfg;
+  logic [SLOTS_PER_LANE-1:0]      bank_lane_mask;
+  logic [SLOT_W-1:0]              bank_rb_slot;
+  logic [ACC_W-1:0]               pt_bank_acc;
+  logic [NOISE_W-1:0]             pt_bank_noise;
+  logic                           pt_bank_acquiring;
+  logic [HIT_COUNT_W-1:0]         hf_bank_hit_count;
+
+  dky_channel_bank #(
+    .NUM_CHANNELS  (NUM_CHANNELS),
+    .NUM_NEIGHBORS (NUM_NEIGHBORS),
+    .LANE_INDEX    (LANE_INDEX)
+  ) u_channel_bank (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pl_bank_phase          (pl_lane_phase),
+    .cfg_bank_commit_stage  (cfg_lane_commit_stage),
+    .cfg_bank_req           (cfg_lane_req),
+    .bank_cfg_rsp           (lane_cfg_rsp),
+    .bank_cfg_tmr_corrected (lane_cfg_tmr_corrected),
+    .bank_lane_cfg          (bank_lane_cfg),
+    .bank_lane_mask         (bank_lane_mask),
+    .bank_nk_map            (lane_nk_map),
+    .bank_rb_slot           (bank_rb_slot),
+    .bank_hf_clear          (bank_hf_clear),
+    .pt_bank_acc            (pt_bank_acc),
+    .pt_bank_noise          (pt_bank_noise),
+    .pt_bank_acquiring      (pt_bank_acquiring),
+    .hf_bank_hit_count      (hf_bank_hit_count)
+  );
+
+  assign lane_ic_mask = bank_lane_mask;
+
+  // CROSSING BOOKKEEPING
+  // Kept on the free-running clock, so that crossings seen while the lane was
+  // gated are still counted and marked as carrying no work.
+  logic [XING_W-1:0]       xing_count;
+  logic [XING_W-1:0]       xing_now;
+  logic                    work_now;
+  logic                    work_prev;
+  logic                    live_prev;
+  logic [WORK_HISTORY-1:0] work_history;
+  logic [1:0]              live_history;
+  logic [WORK_HISTORY-1:0] work_past;  // bit k is crossing c - 1 - k
+  logic [1:0]              live_past;
+
+  assign work_now = (tt_lane_xing.mode != MODE_OFF) && |(~bank_lane_mask & USED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_prev <= 1'b0;
+      live_prev <= 1'b0;
+    end else begin
+      work_prev <= work_now;
+      live_prev <= tt_lane_xing.mode != MODE_OFF;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xing_count <= '0;
+      work_history <= '0;
+      live_history <= '0;
+    end else if (pl_lane_start) begin
+      xing_count <= xing_count + 1'b1;
+      work_history <= {work_history[WORK_HISTORY-2:0], work_prev};
+      live_history <= {live_history[0], live_prev};
+    end
+  end
+
+  assign xing_now = xing_count + XING_W'(pl_lane_start);
+  assign work_past = pl_lane_start ? {work_history[WORK_HISTORY-2:0], work_prev} : work_history;
+  assign live_past = pl_lane_start ? {live_history[0], live_prev} : live_history;
+
+  // FILTER INPUT
+  typedef struct packed {
+    logic                    masked;
+    logic                    noise_mode;
+    logic [THR_COUNTS_W-1:0] thr_counts;
+    logic [THR_MULT_W-1:0]   thr_mult;
+    logic                    peak_only;
+    logic [MIN_TOT_W-1:0]    min_tot;
+  } hit_settings_t;
+
+  chan_cfg_t                 l0_cfg;
+  logic                      l0_start;
+  logic                      l0_prime;
+  logic                      l0_prime_pending;
+  logic [SLOTS_PER_LANE-1:0] prime_pending;
+  hit_settings_t             l0_settings;
+
+  always_comb begin
+    l0_cfg = bank_lane_cfg[0];
+    l0_prime_pending = 1'b0;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      if (ic_lane_sample.slot == SLOT_W'(slot)) begin
+        l0_cfg = bank_lane_cfg[slot];
+        l0_prime_pending = prime_pending[slot];
+      end
+    end
+  end
+
+  assign l0_start = ic_lane_sample.valid && ic_lane_sample.acquire_start;
+  assign l0_prime = ic_lane_sample.valid && (l0_start || l0_prime_pending)
+                 && !ic_lane_sample.masked && !ic_lane_sample.saturated;
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_prime
+    logic pending_write;
+
+    assign pending_write = ic_lane_sample.valid && (ic_lane_sample.slot == SLOT_W'(slot));
+
+    always_ff @(posedge lane_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prime_pending[slot] <= 1'b0;
+      end else if (pending_write) begin
+        prime_pending[slot] <= (l0_start || prime_pending[slot]) && !l0_prime;
+      end
+    end
+  end
+
+  // Options read here are those of the previous crossing, which is the one
+  // whose hit bit the hit finder qualifies together with this sample
+  always_comb begin
+    l0_settings.masked = ic_lane_sample.masked;
+    l0_settings.noise_mode = l0_cfg.thr_noise_mode;
+    l0_settings.thr_counts = l0_cfg.thr_counts;
+    l0_settings.thr_mult = l0_cfg.thr_mult;
+    l0_settings.peak_only = cfg_lane_global.peak_only;
+    l0_settings.min_tot = cfg_lane_global.min_tot;
+  end
+
+  logic                pz_out_valid;
+  logic [SLOT_W-1:0]   pz_out_slot;
+  logic [Y_W-1:0]      pz_out_y;
+
+  dky_pz_filter u_pz_filter (
+    .clk          (lane_clk),
+    .rst_n        (rst_n),
+    .pz_in_valid  (ic_lane_sample.valid),
+    .pz_in_slot   (ic_lane_sample.slot),
+    .pz_in_sample (ic_lane_sample.sample),
+    .pz_in_prime  (l0_prime),
+    .pz_in_coef_a (l0_cfg.coef_a),
+    .pz_in_coef_b (l0_cfg.coef_b),
+    .pz_in_coef_g (l0_cfg.coef_g),
+    .pz_out_valid (pz_out_valid),
+    .pz_out_slot  (pz_out_slot),
+    .pz_out_y     (pz_out_y)
+  );
+
+  // SETTINGS CARRIED TO THE HIT FINDER
+  hit_settings_t [CARRY_STAGES-1:0] carry;
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry <= '0;
+    end else begin
+      carry <= {carry[CARRY_STAGES-2:0], l0_settings};
+    end
+  end
+
+  // PEDESTAL TRACKER
+  logic [ACC_W-1:0]    pt_rd_acc;
+  logic [NOISE_W-1:0]  pt_rd_noise;
+  logic                pt_rd_acquiring;
+
+  typedef struct packed {
+    logic                valid;
+    logic [SLOT_W-1:0]   slot;
+    logic [Y_W-1:0]      y;
+    logic                prime;
+    logic                gate;
+    logic                over;
+    logic                saturated;
+    logic                masked;
+    logic                skip;
+    logic [K_W-1:0]      k;
+    logic [NOISE_W-1:0]  noise_default;
+  } ped_update_t;
+
+  ped_update_t upd_s0;
+
+  dky_pedestal_tracker u_pedestal_tracker (
+    .clk                  (lane_clk),
+    .rst_n                (rst_n),
+    .pt_start_valid       (l0_start),
+    .pt_start_slot        (ic_lane_sample.slot),
+    .pt_rd_valid          (pz_out_valid),
+    .pt_rd_slot           (pz_out_slot),
+    .pt_rd_acc            (pt_rd_acc),
+    .pt_rd_noise          (pt_rd_noise),
+    .pt_rd_acquiring      (pt_rd_acquiring),
+    .pt_upd_valid         (upd_s0.valid),
+    .pt_upd_slot          (upd_s0.slot),
+    .pt_upd_y             (upd_s0.y),
+    .pt_upd_prime         (upd_s0.prime),
+    .pt_upd_gate          (upd_s0.gate),
+    .pt_upd_over          (upd_s0.over),
+    .pt_upd_saturated     (upd_s0.saturated),
+    .pt_upd_masked        (upd_s0.masked),
+    .pt_upd_skip          (upd_s0.skip),
+    .pt_upd_k             (upd_s0.k),
+    .pt_upd_noise_default (upd_s0.noise_default),
+    .pt_rb_slot           (bank_rb_slot),
+    .pt_rb_acc            (pt_bank_acc),
+    .pt_rb_noise          (pt_bank_noise),
+    .pt_rb_acquiring      (pt_bank_acquiring)
+  );
+
+  // DIFFERENCE
+  logic                      diff_valid_s1;
+  logic [SLOT_W-1:0]         diff_slot_s1;
+  logic [Y_W-1:0]            diff_y_s1;
+  logic                      diff_valid_s2;
+  logic [SLOT_W-1:0]         diff_slot_s2;
+  logic signed [DIFF_W-1:0]  diff_value_s2;
+  logic [NOISE_W-1:0]        diff_noise_s2;
+  logic                      diff_acquiring_s2;
+  logic signed [DIFF_W-1:0]  diff_value;
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_valid_s1 <= 1'b0;
+      diff_slot_s1 <= '0;
+      diff_y_s1 <= '0;
+    end else begin
+      diff_valid_s1 <= pz_out_valid;
+      if (pz_out_valid) begin
+        diff_slot_s1 <= pz_out_slot;
+        diff_y_s1 <= pz_out_y;
+      end
+    end
+  end
+
+  assign diff_value = $signed({2'b00, diff_y_s1, 2'b00}) - $signed({2'b00, pt_rd_acc});
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_valid_s2 <= 1'b0;
+      diff_slot_s2 <= '0;
+      diff_value_s2 <= '0;
+      diff_noise_s2 <= '0;
+      diff_acquiring_s2 <= 1'b0;
+    end else begin
+      diff_valid_s2 <= diff_valid_s1;
+      if (diff_valid_s1) begin
+        diff_slot_s2 <= diff_slot_s1;
+        diff_value_s2 <= diff_value;
+        diff_noise_s2 <= pt_rd_noise;
+        diff_acquiring_s2 <= pt_rd_acquiring;
+      end
+    end
+  end
+
+  // HIT FINDER
+  hit_settings_t     hf_settings;
+  logic              hf_out_valid;
+  logic [SLOT_W-1:0] hf_out_slot;
+  logic              hf_out_over;
+  logic              hf_out_hit_prev;
+
+  assign hf_settings = carry[CARRY_STAGES-1];
+
+  dky_hit_finder u_hit_finder (
+    .clk              (lane_clk),
+    .rst_n            (rst_n),
+    .hf_in_valid      (diff_valid_s2),
+    .hf_in_slot       (diff_slot_s2),
+    .hf_in_diff       (diff_value_s2),
+    .hf_in_noise      (diff_noise_s2),
+    .hf_in_acquiring  (diff_acquiring_s2),
+    .hf_in_masked     (hf_settings.masked),
+    .hf_in_noise_mode (hf_settings.noise_mode),
+    .hf_in_thr_counts (hf_settings.thr_counts),
+    .hf_in_thr_mult   (hf_settings.thr_mult),
+    .hf_in_peak_only  (hf_settings.peak_only),
+    .hf_in_min_tot    (hf_settings.min_tot),
+    .hf_out_valid     (hf_out_valid),
+    .hf_out_slot      (hf_out_slot),
+    .hf_out_over      (hf_out_over),
+    .hf_out_hit_prev  (hf_out_hit_prev),
+    .hf_rb_slot       (bank_rb_slot),
+    .hf_rb_hit_count  (hf_bank_hit_count),
+    .hf_rb_clear      (bank_hf_clear)
+  );
+
+  // HIT BITS
+  // hit(t) of slot s leaves the hit finder in the cycle before phase s of
+  // P(t+2), which is phase 10 of P(t+1) for slot 0
+  logic hit_live;
+
+  assign hit_live = (pl_lane_phase == PHASE_W'(PHASE_LAST)) ? live_past[0] : live_past[1];
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_nk_hit <= 1'b0;
+    end else begin
+      lane_nk_hit <= hf_out_valid && hf_out_hit_prev && hit_live;
+    end
+  end
+
+  // HISTORY AND BUFFER WORDS
+  logic [SLOT_W-1:0] hist_lane_upd_slot;
+  logic              hist_lane_upd_late;
+  logic [Y_W-1:0]    hist_lane_upd_y;
+  logic              hist_lane_upd_prime;
+  logic              hist_lane_upd_saturated;
+  logic              hist_lane_upd_masked;
+  logic [2*OVER_WINDOW:0] hist_lane_upd_over;
+  record_t           l0_record;
+
+  assign l0_record = '{
+    sample:    ic_lane_sample.sample,
+    saturated: ic_lane_sample.saturated,
+    pileup:    ic_lane_sample.pileup
+  };
+
+  dky_lane_history #(
+    .NUM_CHANNELS (NUM_CHANNELS),
+    .LANE_INDEX   (LANE_INDEX)
+  ) u_lane_history (
+    .clk                       (lane_clk),
+    .rst_n                     (rst_n),
+    .test_mode                 (test_mode),
+    .pl_hist_phase             (pl_lane_phase),
+    .lane_hist_xing            (xing_now),
+    .lane_hist_valid           (ic_lane_sample.valid),
+    .lane_hist_slot            (ic_lane_sample.slot),
+    .lane_hist_record          (l0_record),
+    .lane_hist_masked          (ic_lane_sample.masked),
+    .lane_hist_prime           (l0_prime),
+    .pz_hist_valid             (pz_out_valid),
+    .pz_hist_slot              (pz_out_slot),
+    .pz_hist_y                 (pz_out_y),
+    .hf_hist_valid             (hf_out_valid),
+    .hf_hist_over              (hf_out_over),
+    .hist_lane_upd_slot        (hist_lane_upd_slot),
+    .hist_lane_upd_late        (hist_lane_upd_late),
+    .hist_lane_upd_y           (hist_lane_upd_y),
+    .hist_lane_upd_prime       (hist_lane_upd_prime),
+    .hist_lane_upd_saturated   (hist_lane_upd_saturated),
+    .hist_lane_upd_masked      (hist_lane_upd_masked),
+    .hist_lane_upd_over        (hist_lane_upd_over),
+    .lane_hist_write           (work_past[D_KEEP-1]),
+    .lane_hist_keep_all        (cfg_lane_global.keep_all),
+    .nk_hist_keep              (nk_lane_keep),
+    .hist_lb_write             (lane_lb_write)
+  );
+
+  // PEDESTAL UPDATE
+  // The update of crossing t runs from phase 6 of P(t+7) to phase 5 of P(t+8).
+  // Gate vector and stage-7 settings hold for t until phase 0 of P(t+8), the
+  // tracker's view of t until phase 10 of P(t+7), so later updates use copies.
+  typedef struct packed {
+    logic [K_W-1:0]     k;
+    logic [DECIM_W-1:0] decim;
+    logic [NOISE_W-1:0] noise_default;
+  } ped_settings_t;
+
+  logic [SLOTS_PER_LANE-1:0] gate_held;
+  ped_settings_t             ped_live;
+  ped_settings_t             ped_held;
+  logic                      cal_gate_held;
+  logic [BCID_LOW_W-1:0]     bcid_held;
+
+  assign ped_live = '{
+    k:             cfg_lane_global.ped_k,
+    decim:         cfg_lane_global.ped_decim,
+    noise_default: cfg_lane_global.noise_default
+  };
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_held <= '0;
+      ped_held <= '0;
+    end else if (pl_lane_phase == '0) begin
+      gate_held <= nk_lane_gate;
+      ped_held <= ped_live;
+    end
+  end
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_gate_held <= 1'b0;
+      bcid_held <= '0;
+    end else if (pl_lane_phase == PHASE_W'(PHASE_LAST)) begin
+      cal_gate_held <= tt_lane_ped_cal_gate;
+      bcid_held <= tt_lane_ped_bcid;
+    end
+  end
+
+  logic                  upd_use_held;
+  logic                  upd_gate_bit;
+  ped_settings_t         upd_settings;
+  logic                  upd_cal_gate;
+  logic [BCID_LOW_W-1:0] upd_bcid;
+  logic [BCID_LOW_W-1:0] upd_decim_mask;
+  logic [K_W-1:0]        upd_k;
+  logic                  upd_work;
+  logic [2*OVER_WINDOW:0] upd_over_work;
+  ped_update_t           upd_next;
+
+  assign upd_use_held = hist_lane_upd_late && (pl_lane_phase != '0);
+  // Vectors padded to the slot index range
+  logic [SLOT_RANGE-1:0] upd_gate_vector;
+  logic [SLOT_RANGE-1:0] upd_used_vector;
+
+  assign upd_gate_vector = SLOT_RANGE'(upd_use_held ? gate_held : nk_lane_gate);
+  assign upd_used_vector = SLOT_RANGE'(USED);
+  assign upd_gate_bit = upd_gate_vector[hist_lane_upd_slot];
+  assign upd_settings = upd_use_held ? ped_held : ped_live;
+  assign upd_cal_gate = hist_lane_upd_late ? cal_gate_held : tt_lane_ped_cal_gate;
+  assign upd_bcid = hist_lane_upd_late ? bcid_held : tt_lane_ped_bcid;
+  assign upd_decim_mask = ~({BCID_LOW_W{1'b1}} << upd_settings.decim);
+  assign upd_work = hist_lane_upd_late ? work_past[D_GATE] : work_past[D_GATE-1];
+
+  // Over bits of crossings without work are stale, because the lane was gated
+  always_comb begin
+    for (int index = 0; index <= 2 * OVER_WINDOW; index++) begin
+      upd_over_work[index] = hist_lane_upd_late ? work_past[D_GATE + OVER_WINDOW - index]
+                                                : work_past[D_GATE - 1 + OVER_WINDOW - index];
+    end
+  end
+
+  always_comb begin
+    if (upd_settings.k < K_W'(K_MIN)) begin
+      upd_k = K_W'(K_MIN);
+    end else if (upd_settings.k > K_W'(K_MAX)) begin
+      upd_k = K_W'(K_MAX);
+    end else begin
+      upd_k = upd_settings.k;
+    end
+  end
+
+  always_comb begin
+    upd_next.valid = upd_work && upd_used_vector[hist_lane_upd_slot];
+    upd_next.slot = hist_lane_upd_slot;
+    upd_next.y = hist_lane_upd_y;
+    upd_next.prime = hist_lane_upd_prime;
+    upd_next.gate = upd_gate_bit || |(hist_lane_upd_over & upd_over_work);
+    upd_next.over = hist_lane_upd_over[OVER_WINDOW];
+    upd_next.saturated = hist_lane_upd_saturated;
+    upd_next.masked = hist_lane_upd_masked;
+    upd_next.skip = upd_cal_gate || ((upd_bcid & upd_decim_mask) != '0);
+    upd_next.k = upd_k;
+    upd_next.noise_default = upd_settings.noise_default;
+  end
+
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_s0 <= '0;
+    end else begin
+      upd_s0.valid <= upd_next.valid;
+      if (upd_next.valid) begin
+        upd_s0 <= upd_next;
+      end
+    end
+  end
+
+  // The lane takes the run mode from the crossing record and its own fields from
+  // the global settings. The mask comes with the sample, and the hit-finder slot
+  // is checked by the lane checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{tt_lane_xing, cfg_lane_global, l0_cfg.mask, hf_out_slot};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

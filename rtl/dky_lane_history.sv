@@ -1,0 +1,284 @@
+// Per-slot history of records, y and over bits, and the buffer-word packer of one lane.
+module dky_lane_history
+  import dky_pkg::*;
+#(
+  parameter int  NUM_CHANNELS = 128,
+  parameter int  LANE_INDEX   = 0,
+  localparam int XING_W       = 4
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      test_mode,
+  input  logic [PHASE_W-1:0]        pl_hist_phase,
+  input  logic [XING_W-1:0]         lane_hist_xing,
+  // record, at the slot's first lane cycle
+  input  logic                      lane_hist_valid,
+  input  logic [SLOT_W-1:0]         lane_hist_slot,
+  input  record_t                   lane_hist_record,
+  input  logic                      lane_hist_masked,
+  input  logic                      lane_hist_prime,
+  // filter output
+  input  logic                      pz_hist_valid,
+  input  logic [SLOT_W-1:0]         pz_hist_slot,
+  input  logic [Y_W-1:0]            pz_hist_y,
+  // hit finder output
+  input  logic                      hf_hist_valid,
+  input  logic                      hf_hist_over,
+  // pedestal update of the next cycle
+  output logic [SLOT_W-1:0]         hist_lane_upd_slot,
+  output logic                      hist_lane_upd_late,
+  output logic [Y_W-1:0]            hist_lane_upd_y,
+  output logic                      hist_lane_upd_prime,
+  output logic                      hist_lane_upd_saturated,
+  output logic                      hist_lane_upd_masked,
+  output logic [4:0]                hist_lane_upd_over,
+  // buffer words
+  input  logic                      lane_hist_write,
+  input  logic                      lane_hist_keep_all,
+  input  logic [SLOTS_PER_LANE-1:0] nk_hist_keep,
+  output lb_write_t                 hist_lb_write
+);
+
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
+  localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
+  localparam int ENTRIES = 8;  // crossings t .. t+7 of a slot
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int OVER_ENTRIES = 16;  // over(t-2) is read after over(t+6) is written
+  localparam int OVER_WINDOW = 2;
+  localparam int EARLY_UPDATE_PHASE = PHASE_LAST - 5;  // first prepare phase inside P(t+7)
+  localparam int SLOTS_PER_WORD = LB_DATA_W / RECORD_W;
+  localparam int KEEP_LSB = (SLOTS_PER_LANE - 2 * SLOTS_PER_WORD) * RECORD_W;
+
+  function automatic logic slot_used(input int slot);
+    int gslot;
+    gslot = slot * NUM_LANES + LANE_INDEX;
+    return gslot < NUM_CHANNELS || gslot >= NUM_SLOTS - NUM_SHADOW;
+  endfunction
+
+  // Crossing of a slot whose work lands in this cycle: a slot at or ahead of
+  // the phase started in the previous period
+  function automatic logic [XING_W-1:0] work_xing(
+    input logic [XING_W-1:0]  xing,
+    input logic [PHASE_W-1:0] phase,
+    input logic [SLOT_W-1:0]  slot
+  );
+    return xing - XING_W'(phase <= PHASE_W'(slot));
+  endfunction
+
+  // STORAGE
+  record_t [SLOTS_PER_LANE-1:0][ENTRIES-1:0]         record_mem;
+  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            masked_mem;
+  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            prime_mem;
+  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0][Y_W-1:0]   y_mem;
+  logic [SLOTS_PER_LANE-1:0][OVER_ENTRIES-1:0]       over_mem;
+
+  logic [XING_W-1:0] record_xing;
+  logic [XING_W-1:0] y_xing;
+  logic [XING_W-1:0] over_xing;
+
+  logic [SLOT_W-1:0] over_slot;
+
+  // over(t) of slot s arrives at phase s - 1, whether or not the crossing was processed
+  assign over_slot = (pl_hist_phase >= PHASE_W'(PHASE_LAST)) ? '0 : SLOT_W'(pl_hist_phase + 1'b1);
+  assign record_xing = work_xing(lane_hist_xing, pl_hist_phase, lane_hist_slot);
+  assign y_xing = work_xing(lane_hist_xing, pl_hist_phase, pz_hist_slot);
+  assign over_xing = work_xing(lane_hist_xing, pl_hist_phase, over_slot);
+
+  // Records and y need only the low bits of the crossing number
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_xing;
+  assign unused_xing = ^{record_xing[XING_W-1:ENTRY_W], y_xing[XING_W-1:ENTRY_W]};
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
+    if (slot_used(slot)) begin : g_used
+      logic record_slot_write;
+      logic y_slot_write;
+      logic over_slot_write;
+      logic record_clk;
+      logic y_clk;
+      logic over_clk;
+      record_t [ENTRIES-1:0]          bank_record;
+      logic [ENTRIES-1:0]             bank_masked;
+      logic [ENTRIES-1:0]             bank_prime;
+      logic [ENTRIES-1:0][Y_W-1:0]    bank_y;
+      logic [OVER_ENTRIES-1:0]        bank_over;
+
+      // Each bank of the slot is clocked only in the cycle of its own phase
+      assign record_slot_write = lane_hist_valid && (lane_hist_slot == SLOT_W'(slot));
+      assign y_slot_write = pz_hist_valid && (pz_hist_slot == SLOT_W'(slot));
+      assign over_slot_write = over_slot == SLOT_W'(slot);
+
+      dky_clock_gate u_record_gate (
+        .clk       (clk),
+        .cg_enable (record_slot_write),
+        .test_mode (test_mode),
+        .gated_clk (record_clk)
+      );
+
+      dky_clock_gate u_y_gate (
+        .clk       (clk),
+        .cg_enable (y_slot_write),
+        .test_mode (test_mode),
+        .gated_clk (y_clk)
+      );
+
+      dky_clock_gate u_over_gate (
+        .clk       (clk),
+        .cg_enable (over_slot_write),
+        .test_mode (test_mode),
+        .gated_clk (over_clk)
+      );
+
+      for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+        logic record_write;
+        logic y_write;
+
+        assign record_write = record_slot_write && (record_xing[ENTRY_W-1:0] == ENTRY_W'(entry));
+        assign y_write = y_slot_write && (y_xing[ENTRY_W-1:0] == ENTRY_W'(entry));
+
+        always_ff @(posedge record_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_record[entry] <= '0;
+            bank_masked[entry] <= 1'b1;
+            bank_prime[entry] <= 1'b0;
+          end else if (record_write) begin
+            bank_record[entry] <= lane_hist_record;
+            bank_masked[entry] <= lane_hist_masked;
+            bank_prime[entry] <= lane_hist_prime;
+          end
+        end
+
+        always_ff @(posedge y_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_y[entry] <= '0;
+          end else if (y_write) begin
+            bank_y[entry] <= pz_hist_y;
+          end
+        end
+      end
+
+      // Every crossing writes its over bit, so stale bits never reach the window
+      for (genvar entry = 0; entry < OVER_ENTRIES; entry++) begin : g_over
+        logic over_write;
+
+        assign over_write = over_slot_write && (over_xing == XING_W'(entry));
+
+        always_ff @(posedge over_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_over[entry] <= 1'b0;
+          end else if (over_write) begin
+            bank_over[entry] <= hf_hist_valid && hf_hist_over;
+          end
+        end
+      end
+
+      assign record_mem[slot] = bank_record;
+      assign masked_mem[slot] = bank_masked;
+      assign prime_mem[slot] = bank_prime;
+      assign y_mem[slot] = bank_y;
+      assign over_mem[slot] = bank_over;
+    end else begin : g_unused
+      assign record_mem[slot] = '0;
+      assign masked_mem[slot] = '1;
+      assign prime_mem[slot] = '0;
+      assign y_mem[slot] = '0;
+      assign over_mem[slot] = '0;
+    end
+  end
+
+  // UPDATE READ
+  // The update of slot s for crossing t is prepared one cycle ahead, at phase
+  // s + 5 of P(t+7) for slots 0 to 5 and at phase s - 6 of P(t+8) for the rest
+  logic              upd_early;
+  logic [SLOT_W-1:0] upd_slot;
+  logic [XING_W-1:0] upd_xing;
+  logic [ENTRY_W-1:0] upd_entry;
+  logic [OVER_ENTRIES-1:0] upd_over_bits;
+
+  assign upd_early = pl_hist_phase >= PHASE_W'(EARLY_UPDATE_PHASE);
+  assign upd_slot = upd_early ? SLOT_W'(pl_hist_phase - PHASE_W'(EARLY_UPDATE_PHASE))
+                              : SLOT_W'(pl_hist_phase + PHASE_W'(SLOTS_PER_LANE - EARLY_UPDATE_PHASE));
+  assign upd_xing = lane_hist_xing - (upd_early ? XING_W'(D_GATE) : XING_W'(D_GATE + 1));
+  assign upd_entry = upd_xing[ENTRY_W-1:0];
+
+  always_comb begin
+    hist_lane_upd_y = '0;
+    hist_lane_upd_prime = 1'b0;
+    hist_lane_upd_saturated = 1'b0;
+    hist_lane_upd_masked = 1'b1;
+    upd_over_bits = '0;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      if (upd_slot == SLOT_W'(slot)) begin
+        hist_lane_upd_y = y_mem[slot][upd_entry];
+        hist_lane_upd_prime = prime_mem[slot][upd_entry];
+        hist_lane_upd_saturated = record_mem[slot][upd_entry].saturated;
+        hist_lane_upd_masked = masked_mem[slot][upd_entry];
+        for (int entry = 0; entry < OVER_ENTRIES; entry++) begin
+          upd_over_bits[entry] = over_mem[slot][entry];
+        end
+      end
+    end
+  end
+
+  // Bit k is over(t - 2 + k)
+  always_comb begin
+    for (int offset = -OVER_WINDOW; offset <= OVER_WINDOW; offset++) begin
+      hist_lane_upd_over[offset+OVER_WINDOW] = upd_over_bits[upd_xing + XING_W'(offset)];
+    end
+  end
+
+  assign hist_lane_upd_slot = upd_slot;
+  assign hist_lane_upd_late = !upd_early;
+
+  // BUFFER-WORD PACKER
+  // Word w of crossing c - 6 is formed at phase 4w and presented at phase 4w + 1
+  logic [ENTRY_W-1:0]        pack_entry;
+  logic [1:0]                pack_word;
+  logic                      pack_now;
+  logic [LB_DATA_W-1:0]      pack_data;
+  logic [SLOTS_PER_LANE-1:0] pack_keep;
+
+  assign pack_entry = ENTRY_W'(lane_hist_xing - XING_W'(D_KEEP));
+  assign pack_now = (pl_hist_phase == PHASE_W'(LB_WRITE_PHASE_0 - 2))
+                 || (pl_hist_phase == PHASE_W'(LB_WRITE_PHASE_1 - 2))
+                 || (pl_hist_phase == PHASE_W'(LB_WRITE_PHASE_2 - 2));
+  assign pack_word = 2'(pl_hist_phase >> 2);
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      pack_keep[slot] = slot_used(slot) && !masked_mem[slot][pack_entry]
+                     && (nk_hist_keep[slot] || lane_hist_keep_all);
+    end
+  end
+
+  always_comb begin
+    pack_data = '0;
+    for (int index = 0; index < SLOTS_PER_WORD; index++) begin
+      if (pack_word == 2'd0) begin
+        pack_data[index*RECORD_W+:RECORD_W] = record_mem[index][pack_entry];
+      end else if (pack_word == 2'd1) begin
+        pack_data[index*RECORD_W+:RECORD_W] = record_mem[SLOTS_PER_WORD + index][pack_entry];
+      end else if (2 * SLOTS_PER_WORD + index < SLOTS_PER_LANE) begin
+        pack_data[index*RECORD_W+:RECORD_W] =
+          record_mem[(2 * SLOTS_PER_WORD + index) % SLOTS_PER_LANE][pack_entry];
+      end
+    end
+    if (pack_word == 2'd2) begin
+      pack_data[KEEP_LSB+:SLOTS_PER_LANE] = pack_keep;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_lb_write <= '0;
+    end else begin
+      hist_lb_write.valid <= pack_now && lane_hist_write;
+      if (pack_now) begin
+        hist_lb_write.word <= pack_word;
+        hist_lb_write.data <= pack_data;
+      end
+    end
+  end
+
+endmodule
