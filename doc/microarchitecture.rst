@@ -85,7 +85,8 @@ its dirty staged values on its stage:
    * - 7
      - pedestal ``k``, decimation, noise default
 
-``cfg_all_global`` fields change at their stage. A unit whose work on slot ``s`` of crossing
+Values copied on a stage pulse change at the clock edge that ends phase 0, so they are seen
+from phase 1 of ``P(B + i)``. ``cfg_all_global`` fields change at their stage. A unit whose work on slot ``s`` of crossing
 ``t`` falls after phase 0 of the next period keeps a copy of the value delayed by that much, or
 carries the value along with the slot, so that crossing ``t`` always sees the values active for
 ``t``. ``ORBIT_LEN`` and ``BCID_PRESET`` act from the BCID of crossing ``B + 1``, because the
@@ -121,6 +122,19 @@ gives the "updates up to ``t - 8``" rule of the specification. ``dky_hit_finder`
 thresholds given with ``D(t)`` to ``over(t)`` and the options given with ``D(t)`` to
 ``hit(t-1)``.
 
+Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
+lane and travel with it to the hit finder, because they apply to the previous crossing's hit
+bit. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
+cycle it presents the slot, since stage-0 values change at the end of phase 0.
+
+Buffer words
+~~~~~~~~~~~~
+
+A record is ``{x[13:0], sat, pu}``. Word 0 holds slots 0 to 3 with slot ``i`` at
+``[16i+15:16i]``, word 1 slots 4 to 7 the same way, and word 2 slots 8 to 10 in ``[47:0]`` and
+the keep bits in ``[58:48]`` (bit 48 is slot 0); ``[63:59]`` are zero. Keep bit ``s`` is
+``(nk_lane_keep[s] | keep_all) & ~mask(t)``, and unused slots are zero.
+
 Neighbour keep
 --------------
 
@@ -128,7 +142,9 @@ Neighbour keep
   ``P(t+2)``. ``dky_neighbor_keep`` collects the bits and snapshots ``H(t)`` at the edge that
   starts ``P(t+3)``; the edge outputs are loaded at the same edge.
 - ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
-  ``s``, taken from the bank's active copy (which changes at stage 4).
+  ``s``, taken from the bank's active copy. The bank copies the map at phase 9 of ``P(B+3)``,
+  two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are
+  already the new ones; staged writes wait for the commit, so the early copy is safe.
 - ``S(q, t)`` is formed at phase ``s`` of ``P(t+4)``.
 - ``nk_lane_keep[l]`` holds ``S(t-1) | S(t) | S(t+1)`` for the lane's 11 slots from phase 1 of
   ``P(t+6)`` to phase 0 of ``P(t+7)``. The lane adds keep-all and the carried mask.
