@@ -168,9 +168,10 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
 - Realignment: when three ignored strobes arrive in a row exactly 11 cycles apart (the same
   wrong phase, with no strobe at phase 10 between them), the third is taken as a capture cycle.
   Its fast commands are taken, the phase counter restarts from it, the sticky ``REALIGN`` bit is
-  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane is cleared. The period that
-  the realignment cut short is processed only for the slots whose phase it reached. An isolated
-  stray strobe never moves the phase.
+  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane is cleared. Each of the three
+  strobes also counts in ``STROBE_PHASE_ERRORS``. The period that the realignment cut short is
+  processed only for the slots whose phase came before the realigning strobe. An isolated stray
+  strobe never moves the phase.
 
 Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
 orbit number and a run mode, fixed at its capture cycle.
@@ -247,7 +248,8 @@ outside a replay.
 - ``rise(q, t) = x(q, t) - x(q, t-1) > PILEUP_STEP`` (signed difference, ``x(q, t-1)`` is the
   previous crossing's sample of the same slot).
 - A per-slot counter ``since(q, t)`` is 0 when ``rise(q, t)``, and otherwise
-  ``min(since(q, t-1) + 1, 15)``. Its reset value is 15.
+  ``min(since(q, t-1) + 1, 15)``. Its reset value is 15, and the previous sample's reset value
+  is 0.
 - ``pu(q, t) = rise(q, t) and since(q, t-1) + 1 <= PILEUP_WINDOW``. ``PILEUP_WINDOW = 0``
   turns the flag off.
 
@@ -401,7 +403,8 @@ Then, with ``D`` from the previous section:
 - ``H(q, t) = hit(q, t)`` and the slot is not acquiring for ``t``.
 
 ``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing; their reset
-values are zero. The hit counter of the channel (16 bits, saturating) counts one for every
+values are zero. When crossing ``t + 1`` is not processed (its run mode is OFF), ``hit(q, t)``
+is 0. The hit counter of the channel (16 bits, saturating) counts one for every
 ``peak(q, t)`` while the slot is not acquiring.
 
 Neighbour keep
@@ -689,7 +692,8 @@ the new values and every earlier crossing entirely with the old ones, whichever 
 uses the value. The last copy is made for the pedestal update of crossing ``B`` in ``P(B+7)``.
 
 ``ORBIT_LEN`` and ``BCID_PRESET`` shape the BCID of crossing ``B + 1`` and later, since the
-BCID of ``B`` itself is formed at its capture cycle with the old values.
+BCID of ``B`` itself is formed at its capture cycle with the old values. For the same reason a
+CAL command at crossing ``B`` uses the old ``CAL`` settings.
 
 Until the commit completes (the end of ``P(B+7)``), a write to a staged register or to
 ``COMMIT`` waits with ``apb_pready`` low. Reads never wait for a commit.
@@ -970,7 +974,7 @@ Counters at 0x0100 to 0x0130 are 32 bits, saturate at 0xFFFFFFFF and are cleared
 
 Per-channel registers sit at ``0x1000 + 0x20 * ch`` and lane-resident values at ``0x3000 +
 0x10 * ch``, for channel index ``ch`` (physics 0 to ``NUM_CHANNELS - 1``, shadow 128 to 131).
-Reads of staged per-channel registers return the staged value.
+Reads of staged registers, global and per-channel, return the staged value.
 
 .. list-table::
    :header-rows: 1
