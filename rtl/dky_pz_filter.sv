@@ -1,0 +1,261 @@
+// Pole-zero tail cancellation filter, time-shared by the eleven slots of a lane.
+module dky_pz_filter
+  import dky_pkg::*;
+(
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                pz_in_valid,
+  input  logic [SLOT_W-1:0]   pz_in_slot,
+  input  logic [SAMPLE_W-1:0] pz_in_sample,
+  input  logic                pz_in_prime,
+  input  logic [COEF_W-1:0]   pz_in_coef_a,
+  input  logic [COEF_W-1:0]   pz_in_coef_b,
+  input  logic [COEF_W-1:0]   pz_in_coef_g,
+  output logic                pz_out_valid,
+  output logic [SLOT_W-1:0]   pz_out_slot,
+  output logic [Y_W-1:0]      pz_out_y
+);
+
+  // WIDTHS
+  localparam int ZERO_PRODUCT_W = COEF_W + SAMPLE_W;  // a * x1
+  localparam int V_W = SAMPLE_W + 17;  // signed, units 2^-16
+  localparam int V8_W = V_W - 8;  // signed, units 2^-8
+  localparam int V8_LOW_W = 12;
+  localparam int PART_W = COEF_W + V8_LOW_W;  // each partial product of g * v8
+  localparam int P_W = COEF_W + V8_W + 1;  // signed, units 2^-18
+  localparam int R_W = COEF_W + Y_W + 1;  // unsigned, units 2^-24, rounding included
+  localparam int S_W = P_W + 7;  // signed, units 2^-24
+  localparam int Y_WIDE_W = S_W - 16;
+  localparam logic [R_W-1:0] Y_ROUND = R_W'(1) << 15;
+  localparam logic [7:0] V_ROUND = 8'h80;
+  localparam logic [Y_W-1:0] Y_MAX = '1;
+
+  // SLOT STATE
+  // Entries past the last slot read as zero, so any slot index reads a known value
+  localparam int SLOT_ENTRIES = 2 ** SLOT_W;
+
+  logic [SAMPLE_W-1:0] x1_q [SLOT_ENTRIES];
+  logic [Y_W-1:0]      y1_q [SLOT_ENTRIES];
+
+  for (genvar slot = SLOTS_PER_LANE; slot < SLOT_ENTRIES; slot++) begin : g_unused
+    assign x1_q[slot] = '0;
+    assign y1_q[slot] = '0;
+  end
+
+  // STAGE 1: ZERO PRODUCT
+  logic                      valid_s1;
+  logic [SLOT_W-1:0]         slot_s1;
+  logic [SAMPLE_W-1:0]       sample_s1;
+  logic                      prime_s1;
+  logic [COEF_W-1:0]         coef_b_s1;
+  logic [COEF_W-1:0]         coef_g_s1;
+  logic [ZERO_PRODUCT_W-1:0] zero_product_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= pz_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s1 <= '0;
+      sample_s1 <= '0;
+      prime_s1 <= 1'b0;
+      coef_b_s1 <= '0;
+      coef_g_s1 <= '0;
+      zero_product_s1 <= '0;
+    end else if (pz_in_valid) begin
+      slot_s1 <= pz_in_slot;
+      sample_s1 <= pz_in_sample;
+      prime_s1 <= pz_in_prime;
+      coef_b_s1 <= pz_in_coef_b;
+      coef_g_s1 <= pz_in_coef_g;
+      zero_product_s1 <= pz_in_coef_a * x1_q[pz_in_slot];
+    end
+  end
+
+  // The slot's x1 is read above in the same cycle, before this write lands
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_x1
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        x1_q[slot] <= '0;
+      end else if (pz_in_valid && pz_in_slot == SLOT_W'(slot)) begin
+        x1_q[slot] <= pz_in_sample;
+      end
+    end
+  end
+
+  // STAGE 2: ZERO SUBTRACTION
+  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
+  logic signed [V_W-1:0] v_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  valid_s2;
+  logic [SLOT_W-1:0]     slot_s2;
+  logic [SAMPLE_W-1:0]   sample_s2;
+  logic                  prime_s2;
+  logic [COEF_W-1:0]     coef_b_s2;
+  logic [COEF_W-1:0]     coef_g_s2;
+  logic signed [V8_W-1:0] v8_s2;
+
+  // Rounding constant sits in the zero low bits of x << 16
+  assign v_s1 = $signed({1'b0, sample_s1, 8'h00, V_ROUND}) - $signed({1'b0, zero_product_s1});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s2 <= '0;
+      sample_s2 <= '0;
+      prime_s2 <= 1'b0;
+      coef_b_s2 <= '0;
+      coef_g_s2 <= '0;
+      v8_s2 <= '0;
+    end else if (valid_s1) begin
+      slot_s2 <= slot_s1;
+      sample_s2 <= sample_s1;
+      prime_s2 <= prime_s1;
+      coef_b_s2 <= coef_b_s1;
+      coef_g_s2 <= coef_g_s1;
+      v8_s2 <= v_s1[V_W-1:8];
+    end
+  end
+
+  // STAGE 3: GAIN PARTIAL PRODUCTS
+  // g * v8 is 16 x 23 bits, so it is split at bit 12 of v8 into two 16x12
+  // products that the next stage adds.
+  logic                     valid_s3;
+  logic [SLOT_W-1:0]        slot_s3;
+  logic [SAMPLE_W-1:0]      sample_s3;
+  logic                     prime_s3;
+  logic [COEF_W-1:0]        coef_b_s3;
+  logic [PART_W-1:0]        gain_low_s3;
+  logic signed [PART_W-1:0] gain_high_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s3 <= '0;
+      sample_s3 <= '0;
+      prime_s3 <= 1'b0;
+      coef_b_s3 <= '0;
+      gain_low_s3 <= '0;
+      gain_high_s3 <= '0;
+    end else if (valid_s2) begin
+      slot_s3 <= slot_s2;
+      sample_s3 <= sample_s2;
+      prime_s3 <= prime_s2;
+      coef_b_s3 <= coef_b_s2;
+      gain_low_s3 <= coef_g_s2 * v8_s2[V8_LOW_W-1:0];
+      gain_high_s3 <= $signed({1'b0, coef_g_s2}) * $signed(v8_s2[V8_W-1:V8_LOW_W]);
+    end
+  end
+
+  // STAGE 4: GAIN SUM AND POLE PRODUCT
+  // b * y1 stays in one stage so that y1 is read as late as possible and a slot
+  // can come back after two cycles, as a realignment allows. Booth-recoded b gives
+  // the nine partial-product rows of a 16x16 multiply with a 38-bit final adder,
+  // and the rounding constant is one more row.
+  logic signed [P_W-1:0] gain_s3;
+  logic                  valid_s4;
+  logic [SLOT_W-1:0]     slot_s4;
+  logic [SAMPLE_W-1:0]   sample_s4;
+  logic                  prime_s4;
+  logic signed [P_W-1:0] gain_s4;
+  logic [R_W-1:0]        pole_s4;
+
+  assign gain_s3 = $signed({gain_high_s3, {V8_LOW_W{1'b0}}})
+                 + $signed({{(P_W - PART_W) {1'b0}}, gain_low_s3});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s4 <= '0;
+      sample_s4 <= '0;
+      prime_s4 <= 1'b0;
+      gain_s4 <= '0;
+      pole_s4 <= '0;
+    end else if (valid_s3) begin
+      slot_s4 <= slot_s3;
+      sample_s4 <= sample_s3;
+      prime_s4 <= prime_s3;
+      gain_s4 <= gain_s3;
+      pole_s4 <= coef_b_s3 * y1_q[slot_s3] + Y_ROUND;
+    end
+  end
+
+  // STAGE 5: SUM AND CLAMP
+  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
+  logic signed [S_W-1:0]      sum_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [Y_WIDE_W-1:0] y_wide_s4;
+  logic [Y_W-1:0]             y_s4;
+
+  assign sum_s4 = $signed({gain_s4[P_W-1], gain_s4, 6'b0})
+                + $signed({{(S_W - R_W) {1'b0}}, pole_s4});
+  assign y_wide_s4 = sum_s4[S_W-1:16];
+
+  always_comb begin
+    if (prime_s4) begin
+      y_s4 = {sample_s4, {Y_FRAC{1'b0}}};
+    end else if (y_wide_s4[Y_WIDE_W-1]) begin
+      y_s4 = '0;
+    end else if (|y_wide_s4[Y_WIDE_W-2:Y_W]) begin
+      y_s4 = Y_MAX;
+    end else begin
+      y_s4 = y_wide_s4[Y_W-1:0];
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_y1
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        y1_q[slot] <= '0;
+      end else if (valid_s4 && slot_s4 == SLOT_W'(slot)) begin
+        y1_q[slot] <= y_s4;
+      end
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pz_out_valid <= 1'b0;
+    end else begin
+      pz_out_valid <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pz_out_slot <= '0;
+      pz_out_y <= '0;
+    end else if (valid_s4) begin
+      pz_out_slot <= slot_s4;
+      pz_out_y <= y_s4;
+    end
+  end
+
+endmodule
