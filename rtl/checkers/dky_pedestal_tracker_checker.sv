@@ -1,0 +1,93 @@
+// Assertions for dky_pedestal_tracker.
+module dky_pedestal_tracker_checker
+  import dky_pkg::*;
+(
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      pt_start_valid,
+  input logic [SLOT_W-1:0]         pt_start_slot,
+  input logic                      pt_rd_valid,
+  input logic [SLOT_W-1:0]         pt_rd_slot,
+  input logic                      pt_upd_valid,
+  input logic [SLOT_W-1:0]         pt_upd_slot,
+  input logic                      pt_upd_prime,
+  input logic                      pt_upd_gate,
+  input logic                      pt_upd_saturated,
+  input logic                      pt_upd_masked,
+  input logic                      pt_upd_skip,
+  input logic [ACC_W-1:0]          acc_q [2**SLOT_W],
+  input logic [NOISE_W-1:0]        noise_q [2**SLOT_W],
+  input logic                      acq_pending_q [2**SLOT_W],
+  input logic [2**SLOT_W-1:0]      fast_acquiring
+);
+
+  // Cycles from an update to its written accumulator and noise
+  localparam int ACC_DELAY = 3;
+  localparam int NOISE_DELAY = 5;
+
+  // SLOT INDICES
+  start_slot_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_start_valid |-> int'(pt_start_slot) < SLOTS_PER_LANE
+  );
+
+  read_slot_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_rd_valid |-> int'(pt_rd_slot) < SLOTS_PER_LANE
+  );
+
+  update_slot_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_upd_valid |-> int'(pt_upd_slot) < SLOTS_PER_LANE
+  );
+
+  update_with_read_of_same_slot: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_upd_valid && pt_rd_valid |-> pt_upd_slot == pt_rd_slot
+  );
+
+  prime_only_in_acquisition: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_upd_valid && pt_upd_prime |-> acq_pending_q[pt_upd_slot] || fast_acquiring[pt_upd_slot]
+  );
+
+  // GATED UPDATES
+  // Each write lands a fixed number of cycles after its update, so a change of
+  // a slot's accumulator or noise is traced back to the update that made it.
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
+    logic update_here;
+    logic held_here;
+    logic [ACC_W-1:0] acc_here;
+    logic [NOISE_W-1:0] noise_here;
+
+    assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
+    assign held_here = update_here && !pt_upd_prime
+                    && (pt_upd_saturated || pt_upd_masked
+                        || (!fast_acquiring[slot] && (pt_upd_gate || pt_upd_skip)));
+    assign acc_here = acc_q[slot];
+    assign noise_here = noise_q[slot];
+
+    acc_changes_only_on_update: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !$stable(acc_here) |-> $past(update_here, ACC_DELAY)
+    );
+
+    noise_changes_only_on_update: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !$stable(noise_here) |-> $past(update_here, NOISE_DELAY)
+    );
+
+    gated_update_keeps_acc: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !$stable(acc_here) |-> !$past(held_here, ACC_DELAY)
+    );
+
+    gated_update_keeps_noise: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !$stable(noise_here) |-> !$past(held_here, NOISE_DELAY)
+    );
+  end
+
+endmodule
+
+bind dky_pedestal_tracker dky_pedestal_tracker_checker u_checker (.*);

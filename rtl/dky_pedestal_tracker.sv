@@ -1,0 +1,445 @@
+// Per-slot pedestal and noise averages with their acquisition state.
+module dky_pedestal_tracker
+  import dky_pkg::*;
+(
+  input  logic                clk,
+  input  logic                rst_n,
+  // acquisition start of a slot, with the sample that enters the filter
+  input  logic                pt_start_valid,
+  input  logic [SLOT_W-1:0]   pt_start_slot,
+  // read for D(t), in the cycle the slot's y(t) leaves the filter
+  input  logic                pt_rd_valid,
+  input  logic [SLOT_W-1:0]   pt_rd_slot,
+  output logic [ACC_W-1:0]    pt_rd_acc,
+  output logic [NOISE_W-1:0]  pt_rd_noise,
+  output logic                pt_rd_acquiring,
+  // update of crossing t-7 for a slot, same cycle as a read of that slot
+  input  logic                pt_upd_valid,
+  input  logic [SLOT_W-1:0]   pt_upd_slot,
+  input  logic [Y_W-1:0]      pt_upd_y,
+  input  logic                pt_upd_prime,
+  input  logic                pt_upd_gate,
+  input  logic                pt_upd_over,
+  input  logic                pt_upd_saturated,
+  input  logic                pt_upd_masked,
+  input  logic                pt_upd_skip,
+  input  logic [K_W-1:0]      pt_upd_k,
+  input  logic [NOISE_W-1:0]  pt_upd_noise_default,
+  // readback, combinational from the slot storage
+  input  logic [SLOT_W-1:0]   pt_rb_slot,
+  output logic [ACC_W-1:0]    pt_rb_acc,
+  output logic [NOISE_W-1:0]  pt_rb_noise,
+  output logic                pt_rb_acquiring
+);
+
+  // WIDTHS AND CONSTANTS
+  localparam int ERROR_W = ACC_W + 1;  // e, signed
+  localparam int U_W = ACC_W + 2;  // e + R, signed
+  localparam int ACC_SUM_W = ACC_W + 3;
+  localparam int UN_W = NOISE_W + 2;  // (m - N) + RN, signed
+  localparam int NOISE_SUM_W = NOISE_W + 3;
+  localparam int COUNT_W = $clog2(ACQUIRE_UPDATES);
+  localparam int RUN_W = $clog2(ACQUIRE_STUCK_LIMIT);
+  localparam logic [COUNT_W-1:0] COUNT_LAST = COUNT_W'(ACQUIRE_UPDATES - 1);
+  localparam logic [RUN_W-1:0] RUN_LAST = RUN_W'(ACQUIRE_STUCK_LIMIT - 1);
+  localparam logic [REM_W-1:0] LOAD_REMAINDER = REM_W'(8);
+  localparam logic [K_W-1:0] K_LOW = K_W'(K_MIN);
+  localparam logic [K_W-1:0] K_HIGH = K_W'(K_MAX);
+  localparam logic [K_W-1:0] K_FAST = K_W'(K_ACQUIRE);
+  localparam logic [ACC_W-1:0] ACC_MAX = '1;
+  localparam logic [NOISE_W-1:0] NOISE_MAX = '1;
+
+  typedef enum logic [1:0] {
+    ACQ_DONE   = 2'd0,
+    ACQ_FAST   = 2'd1,
+    ACQ_RELOAD = 2'd2  // stuck on own over, next clean sample loads
+  } acq_phase_e;
+
+  typedef enum logic [1:0] {
+    ACTION_SKIP   = 2'd0,
+    ACTION_UPDATE = 2'd1,
+    ACTION_LOAD   = 2'd2
+  } action_e;
+
+  // SLOT STATE
+  // Entries past the last slot read as zero, so any slot index reads a known value
+  localparam int SLOT_ENTRIES = 2 ** SLOT_W;
+
+  logic [ACC_W-1:0]   acc_q [SLOT_ENTRIES];
+  logic [REM_W-1:0]   acc_rem_q [SLOT_ENTRIES];
+  logic [NOISE_W-1:0] noise_q [SLOT_ENTRIES];
+  logic [REM_W-1:0]   noise_rem_q [SLOT_ENTRIES];
+  logic               acq_pending_q [SLOT_ENTRIES];  // started, load not yet seen
+  acq_phase_e         acq_phase_q [SLOT_ENTRIES];
+  logic [COUNT_W-1:0] acq_count_q [SLOT_ENTRIES];
+  logic [RUN_W-1:0]   acq_run_q [SLOT_ENTRIES];
+
+  for (genvar slot = SLOTS_PER_LANE; slot < SLOT_ENTRIES; slot++) begin : g_unused
+    assign acc_q[slot] = '0;
+    assign acc_rem_q[slot] = '0;
+    assign noise_q[slot] = '0;
+    assign noise_rem_q[slot] = '0;
+    assign acq_pending_q[slot] = 1'b0;
+    assign acq_phase_q[slot] = ACQ_DONE;
+    assign acq_count_q[slot] = '0;
+    assign acq_run_q[slot] = '0;
+  end
+
+  logic [SLOT_ENTRIES-1:0] fast_acquiring;
+  logic [SLOT_ENTRIES-1:0] slot_acquiring;
+
+  for (genvar slot = 0; slot < SLOT_ENTRIES; slot++) begin : g_flags
+    assign fast_acquiring[slot] = (acq_phase_q[slot] != ACQ_DONE);
+    assign slot_acquiring[slot] = acq_pending_q[slot] || fast_acquiring[slot];
+  end
+
+  // STAGE 0: DECISION AND ERROR
+  // Updates of crossings from before a start keep the phase of the acquisition
+  // they belong to. Only the load of the primed crossing clears a pending start.
+  acq_phase_e          phase_u0;
+  logic [COUNT_W-1:0]  count_u0;
+  logic [RUN_W-1:0]    run_u0;
+  logic                clean_u0;
+  action_e             action_u0;
+  acq_phase_e          next_phase_u0;
+  logic [COUNT_W-1:0]  next_count_u0;
+  logic [RUN_W-1:0]    next_run_u0;
+  logic [K_W-1:0]      k_u0;
+  logic [ACC_W-1:0]    y_scaled_u0;
+  logic signed [ERROR_W-1:0] error_u0;
+
+  assign phase_u0 = acq_phase_q[pt_upd_slot];
+  assign count_u0 = acq_count_q[pt_upd_slot];
+  assign run_u0 = acq_run_q[pt_upd_slot];
+  assign clean_u0 = !pt_upd_masked && !pt_upd_saturated;
+
+  always_comb begin
+    action_u0 = ACTION_SKIP;
+    next_phase_u0 = phase_u0;
+    next_count_u0 = count_u0;
+    next_run_u0 = run_u0;
+    if (pt_upd_prime) begin
+      action_u0 = ACTION_LOAD;
+      next_phase_u0 = ACQ_FAST;
+      next_count_u0 = '0;
+      next_run_u0 = '0;
+    end else begin
+      unique case (phase_u0)
+        ACQ_FAST: begin
+          if (!clean_u0) begin
+            next_run_u0 = '0;
+          end else if (pt_upd_over) begin
+            if (run_u0 == RUN_LAST) begin
+              next_phase_u0 = ACQ_RELOAD;
+              next_run_u0 = '0;
+            end else begin
+              next_run_u0 = run_u0 + 1'b1;
+            end
+          end else begin
+            action_u0 = ACTION_UPDATE;
+            next_run_u0 = '0;
+            if (count_u0 == COUNT_LAST) begin
+              next_phase_u0 = ACQ_DONE;
+              next_count_u0 = '0;
+            end else begin
+              next_count_u0 = count_u0 + 1'b1;
+            end
+          end
+        end
+        ACQ_RELOAD: begin
+          if (clean_u0) begin
+            action_u0 = ACTION_LOAD;
+            next_phase_u0 = ACQ_FAST;
+            next_count_u0 = '0;
+            next_run_u0 = '0;
+          end
+        end
+        default: begin
+          if (clean_u0 && !pt_upd_gate && !pt_upd_skip) begin
+            action_u0 = ACTION_UPDATE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (phase_u0 != ACQ_DONE) begin
+      k_u0 = K_FAST;
+    end else if (pt_upd_k < K_LOW) begin
+      k_u0 = K_LOW;
+    end else if (pt_upd_k > K_HIGH) begin
+      k_u0 = K_HIGH;
+    end else begin
+      k_u0 = pt_upd_k;
+    end
+  end
+
+  assign y_scaled_u0 = {pt_upd_y, 2'b00};
+  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_q[pt_upd_slot]});
+
+  // ACQUISITION STATE
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acquisition
+    logic start_here;
+    logic update_here;
+
+    assign start_here = pt_start_valid && pt_start_slot == SLOT_W'(slot);
+    assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acq_pending_q[slot] <= 1'b0;
+      end else if (start_here) begin
+        acq_pending_q[slot] <= 1'b1;
+      end else if (update_here && pt_upd_prime) begin
+        acq_pending_q[slot] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acq_phase_q[slot] <= ACQ_DONE;
+        acq_count_q[slot] <= '0;
+        acq_run_q[slot] <= '0;
+      end else if (update_here) begin
+        acq_phase_q[slot] <= next_phase_u0;
+        acq_count_q[slot] <= next_count_u0;
+        acq_run_q[slot] <= next_run_u0;
+      end
+    end
+  end
+
+  // STAGE 1: REMAINDER SUM AND MAGNITUDE
+  logic                      valid_u1;
+  logic                      load_u1;
+  logic [SLOT_W-1:0]         slot_u1;
+  logic [K_W-1:0]            k_u1;
+  logic [ACC_W-1:0]          y_scaled_u1;
+  logic [NOISE_W-1:0]        noise_default_u1;
+  logic signed [ERROR_W-1:0] error_u1;
+  logic signed [U_W-1:0]     sum_u1;
+  logic [ERROR_W-1:0]        magnitude_u1;
+  logic [NOISE_W-1:0]        deviation_u1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_u1 <= 1'b0;
+    end else begin
+      valid_u1 <= pt_upd_valid && action_u0 != ACTION_SKIP;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_u1 <= 1'b0;
+      slot_u1 <= '0;
+      k_u1 <= '0;
+      y_scaled_u1 <= '0;
+      noise_default_u1 <= '0;
+      error_u1 <= '0;
+    end else if (pt_upd_valid && action_u0 != ACTION_SKIP) begin
+      load_u1 <= (action_u0 == ACTION_LOAD);
+      slot_u1 <= pt_upd_slot;
+      k_u1 <= k_u0;
+      y_scaled_u1 <= y_scaled_u0;
+      noise_default_u1 <= pt_upd_noise_default;
+      error_u1 <= error_u0;
+    end
+  end
+
+  assign sum_u1 = U_W'(error_u1) + $signed({{(U_W - REM_W) {1'b0}}, acc_rem_q[slot_u1]});
+  assign magnitude_u1 = error_u1[ERROR_W-1] ? ERROR_W'(-error_u1) : ERROR_W'(error_u1);
+  assign deviation_u1 = (|magnitude_u1[ERROR_W-1:NOISE_W]) ? NOISE_MAX
+                                                           : magnitude_u1[NOISE_W-1:0];
+
+  // STAGE 2: ACCUMULATOR AND NOISE DIFFERENCE
+  logic                      valid_u2;
+  logic                      load_u2;
+  logic [SLOT_W-1:0]         slot_u2;
+  logic [K_W-1:0]            k_u2;
+  logic [ACC_W-1:0]          y_scaled_u2;
+  logic [NOISE_W-1:0]        noise_default_u2;
+  logic signed [U_W-1:0]     sum_u2;
+  logic [NOISE_W-1:0]        deviation_u2;
+  logic [REM_W-1:0]          k_mask_u2;
+  logic signed [U_W-1:0]     step_u2;
+  logic signed [ACC_SUM_W-1:0] acc_sum_u2;
+  logic [ACC_W-1:0]          acc_next_u2;
+  logic [REM_W-1:0]          acc_rem_next_u2;
+  logic signed [UN_W-1:0]    noise_diff_u2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_u2 <= 1'b0;
+    end else begin
+      valid_u2 <= valid_u1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_u2 <= 1'b0;
+      slot_u2 <= '0;
+      k_u2 <= '0;
+      y_scaled_u2 <= '0;
+      noise_default_u2 <= '0;
+      sum_u2 <= '0;
+      deviation_u2 <= '0;
+    end else if (valid_u1) begin
+      load_u2 <= load_u1;
+      slot_u2 <= slot_u1;
+      k_u2 <= k_u1;
+      y_scaled_u2 <= y_scaled_u1;
+      noise_default_u2 <= noise_default_u1;
+      sum_u2 <= sum_u1;
+      deviation_u2 <= deviation_u1;
+    end
+  end
+
+  assign k_mask_u2 = ~({REM_W{1'b1}} << k_u2);
+  assign step_u2 = sum_u2 >>> k_u2;
+  assign acc_sum_u2 = $signed({3'b000, acc_q[slot_u2]}) + ACC_SUM_W'(step_u2);
+  assign noise_diff_u2 = $signed({2'b00, deviation_u2}) - $signed({2'b00, noise_q[slot_u2]});
+
+  // A remainder left by a larger k can push the sum past full scale once k
+  // drops, so the top is clamped. The sum never goes negative.
+  always_comb begin
+    if (load_u2) begin
+      acc_next_u2 = y_scaled_u2;
+      acc_rem_next_u2 = LOAD_REMAINDER;
+    end else begin
+      acc_next_u2 = (|acc_sum_u2[ACC_SUM_W-1:ACC_W]) ? ACC_MAX : acc_sum_u2[ACC_W-1:0];
+      acc_rem_next_u2 = sum_u2[REM_W-1:0] & k_mask_u2;
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_q[slot] <= '0;
+        acc_rem_q[slot] <= '0;
+      end else if (valid_u2 && slot_u2 == SLOT_W'(slot)) begin
+        acc_q[slot] <= acc_next_u2;
+        acc_rem_q[slot] <= acc_rem_next_u2;
+      end
+    end
+  end
+
+  // STAGE 3: NOISE REMAINDER SUM
+  logic                   valid_u3;
+  logic                   load_u3;
+  logic [SLOT_W-1:0]      slot_u3;
+  logic [K_W-1:0]         k_u3;
+  logic [NOISE_W-1:0]     noise_default_u3;
+  logic signed [UN_W-1:0] noise_diff_u3;
+  logic signed [UN_W-1:0] noise_sum_u3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_u3 <= 1'b0;
+    end else begin
+      valid_u3 <= valid_u2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_u3 <= 1'b0;
+      slot_u3 <= '0;
+      k_u3 <= '0;
+      noise_default_u3 <= '0;
+      noise_diff_u3 <= '0;
+    end else if (valid_u2) begin
+      load_u3 <= load_u2;
+      slot_u3 <= slot_u2;
+      k_u3 <= k_u2;
+      noise_default_u3 <= noise_default_u2;
+      noise_diff_u3 <= noise_diff_u2;
+    end
+  end
+
+  assign noise_sum_u3 = noise_diff_u3 + $signed({{(UN_W - REM_W) {1'b0}}, noise_rem_q[slot_u3]});
+
+  // STAGE 4: NOISE ESTIMATE
+  logic                         valid_u4;
+  logic                         load_u4;
+  logic [SLOT_W-1:0]            slot_u4;
+  logic [K_W-1:0]               k_u4;
+  logic [NOISE_W-1:0]           noise_default_u4;
+  logic signed [UN_W-1:0]       noise_sum_u4;
+  logic [REM_W-1:0]             k_mask_u4;
+  logic signed [UN_W-1:0]       noise_step_u4;
+  logic signed [NOISE_SUM_W-1:0] noise_total_u4;
+  logic [NOISE_W-1:0]           noise_next_u4;
+  logic [REM_W-1:0]             noise_rem_next_u4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_u4 <= 1'b0;
+    end else begin
+      valid_u4 <= valid_u3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_u4 <= 1'b0;
+      slot_u4 <= '0;
+      k_u4 <= '0;
+      noise_default_u4 <= '0;
+      noise_sum_u4 <= '0;
+    end else if (valid_u3) begin
+      load_u4 <= load_u3;
+      slot_u4 <= slot_u3;
+      k_u4 <= k_u3;
+      noise_default_u4 <= noise_default_u3;
+      noise_sum_u4 <= noise_sum_u3;
+    end
+  end
+
+  assign k_mask_u4 = ~({REM_W{1'b1}} << k_u4);
+  assign noise_step_u4 = noise_sum_u4 >>> k_u4;
+  assign noise_total_u4 = $signed({3'b000, noise_q[slot_u4]}) + NOISE_SUM_W'(noise_step_u4);
+
+  always_comb begin
+    if (load_u4) begin
+      noise_next_u4 = noise_default_u4;
+      noise_rem_next_u4 = LOAD_REMAINDER;
+    end else begin
+      noise_next_u4 = (|noise_total_u4[NOISE_SUM_W-1:NOISE_W]) ? NOISE_MAX
+                                                              : noise_total_u4[NOISE_W-1:0];
+      noise_rem_next_u4 = REM_W'(noise_sum_u4) & k_mask_u4;
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_noise
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        noise_q[slot] <= '0;
+        noise_rem_q[slot] <= '0;
+      end else if (valid_u4 && slot_u4 == SLOT_W'(slot)) begin
+        noise_q[slot] <= noise_next_u4;
+        noise_rem_q[slot] <= noise_rem_next_u4;
+      end
+    end
+  end
+
+  // READ PORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pt_rd_acc <= '0;
+      pt_rd_noise <= '0;
+      pt_rd_acquiring <= 1'b0;
+    end else if (pt_rd_valid) begin
+      pt_rd_acc <= acc_q[pt_rd_slot];
+      pt_rd_noise <= noise_q[pt_rd_slot];
+      pt_rd_acquiring <= slot_acquiring[pt_rd_slot];
+    end
+  end
+
+  // READBACK
+  assign pt_rb_acc = acc_q[pt_rb_slot];
+  assign pt_rb_noise = noise_q[pt_rb_slot];
+  assign pt_rb_acquiring = slot_acquiring[pt_rb_slot];
+
+endmodule
