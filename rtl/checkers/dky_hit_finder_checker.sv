@@ -1,0 +1,74 @@
+// Assertions for dky_hit_finder.
+module dky_hit_finder_checker
+  import dky_pkg::*;
+(
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   hf_in_valid,
+  input logic [SLOT_W-1:0]      hf_in_slot,
+  input logic                   hf_in_masked,
+  input logic                   hf_out_valid,
+  input logic [SLOT_W-1:0]      hf_out_slot,
+  input logic                   hf_out_over,
+  input logic                   hf_out_hit_prev,
+  input logic [SLOT_W-1:0]      hf_rb_slot,
+  input logic                   hf_rb_clear,
+  input logic [HIT_COUNT_W-1:0] hit_count_q [2**SLOT_W]
+);
+
+  localparam logic [HIT_COUNT_W-1:0] HIT_COUNT_MAX = '1;
+
+  // SLOT SCHEDULE
+  input_slot_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hf_in_valid |-> int'(hf_in_slot) < SLOTS_PER_LANE
+  );
+
+  // LATENCY
+  output_follows_input: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hf_in_valid |-> ##HF_LATENCY hf_out_valid && hf_out_slot == $past(hf_in_slot, HF_LATENCY)
+  );
+
+  output_only_for_input: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hf_out_valid |-> $past(hf_in_valid, HF_LATENCY)
+  );
+
+  masked_never_over: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hf_in_valid && hf_in_masked |-> ##HF_LATENCY !hf_out_over
+  );
+
+  output_known: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hf_out_valid |-> !$isunknown({hf_out_slot, hf_out_over, hf_out_hit_prev})
+  );
+
+  // HIT COUNTERS
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
+    logic [HIT_COUNT_W-1:0] count_here;
+    logic clear_here;
+
+    assign count_here = hit_count_q[slot];
+    assign clear_here = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
+
+    count_steps_by_one: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !$stable(count_here) && !$past(clear_here) |-> count_here == $past(count_here) + 1'b1
+    );
+
+    count_saturates: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      $past(count_here) == HIT_COUNT_MAX && !$past(clear_here) |-> count_here == HIT_COUNT_MAX
+    );
+
+    clear_empties_count: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      clear_here |=> count_here == '0
+    );
+  end
+
+endmodule
+
+bind dky_hit_finder dky_hit_finder_checker u_checker (.*);

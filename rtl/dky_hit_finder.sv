@@ -1,0 +1,211 @@
+// Threshold, local-peak and time-over-threshold decisions of a lane.
+module dky_hit_finder
+  import dky_pkg::*;
+(
+  input  logic                    clk,
+  input  logic                    rst_n,
+  input  logic                    hf_in_valid,
+  input  logic [SLOT_W-1:0]       hf_in_slot,
+  input  logic signed [DIFF_W-1:0] hf_in_diff,
+  input  logic [NOISE_W-1:0]      hf_in_noise,
+  input  logic                    hf_in_acquiring,
+  input  logic                    hf_in_masked,
+  input  logic                    hf_in_noise_mode,
+  input  logic [THR_COUNTS_W-1:0] hf_in_thr_counts,
+  input  logic [THR_MULT_W-1:0]   hf_in_thr_mult,
+  input  logic                    hf_in_peak_only,
+  input  logic [MIN_TOT_W-1:0]    hf_in_min_tot,
+  output logic                    hf_out_valid,
+  output logic [SLOT_W-1:0]       hf_out_slot,
+  output logic                    hf_out_over,
+  output logic                    hf_out_hit_prev,
+  // hit counter readback and clear
+  input  logic [SLOT_W-1:0]       hf_rb_slot,
+  output logic [HIT_COUNT_W-1:0]  hf_rb_hit_count,
+  input  logic                    hf_rb_clear
+);
+
+  // WIDTHS AND CONSTANTS
+  localparam int SIGMA_W = NOISE_W + 1;
+  localparam int NOISE_PRODUCT_W = THR_MULT_W + SIGMA_W;  // THR_MULT * sigma, units 2^-14
+  localparam int THR_W = THR_COUNTS_W + 10;
+  localparam logic [TOT_W-1:0] TOT_MAX = '1;
+  localparam logic [HIT_COUNT_W-1:0] HIT_COUNT_MAX = '1;
+
+  // SLOT STATE
+  // Entries past the last slot read as zero, so any slot index reads a known value
+  localparam int SLOT_ENTRIES = 2 ** SLOT_W;
+
+  logic signed [DIFF_W-1:0] diff_prev_q [SLOT_ENTRIES];  // D(t-1)
+  logic                     rising_prev_q [SLOT_ENTRIES];  // D(t-1) >= D(t-2)
+  logic                     over_prev_q [SLOT_ENTRIES];
+  logic [TOT_W-1:0]         tot_prev_q [SLOT_ENTRIES];
+  logic                     acquiring_prev_q [SLOT_ENTRIES];
+  logic [HIT_COUNT_W-1:0]   hit_count_q [SLOT_ENTRIES];
+
+  for (genvar slot = SLOTS_PER_LANE; slot < SLOT_ENTRIES; slot++) begin : g_unused
+    assign diff_prev_q[slot] = '0;
+    assign rising_prev_q[slot] = 1'b0;
+    assign over_prev_q[slot] = 1'b0;
+    assign tot_prev_q[slot] = '0;
+    assign acquiring_prev_q[slot] = 1'b0;
+    assign hit_count_q[slot] = '0;
+  end
+
+  // STAGE 0: NOISE THRESHOLD PRODUCT AND NEIGHBOUR COMPARES
+  // THR_MULT * (N + (N >> 2)) is summed as one multiply whose partial products
+  // come from N and N >> 2, sixteen rows of 18 bits in all.
+  logic [NOISE_PRODUCT_W-1:0] noise_product_h0;
+  logic                       falling_h0;
+  logic                       rising_h0;
+
+  assign noise_product_h0 = hf_in_thr_mult * {1'b0, hf_in_noise}
+                          + hf_in_thr_mult * {3'b000, hf_in_noise[NOISE_W-1:2]};
+  assign falling_h0 = diff_prev_q[hf_in_slot] > hf_in_diff;
+  assign rising_h0 = hf_in_diff >= diff_prev_q[hf_in_slot];
+
+  logic                       valid_h1;
+  logic [SLOT_W-1:0]          slot_h1;
+  logic signed [DIFF_W-1:0]   diff_h1;
+  logic                       acquiring_h1;
+  logic                       masked_h1;
+  logic                       noise_mode_h1;
+  logic [THR_COUNTS_W-1:0]    thr_counts_h1;
+  logic [NOISE_PRODUCT_W-1:0] noise_product_h1;
+  logic                       peak_only_h1;
+  logic [MIN_TOT_W-1:0]       min_tot_h1;
+  logic                       falling_h1;
+  logic                       rising_h1;
+  logic                       rising_prev_h1;
+  logic                       over_prev_h1;
+  logic [TOT_W-1:0]           tot_prev_h1;
+  logic                       acquiring_prev_h1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_h1 <= 1'b0;
+    end else begin
+      valid_h1 <= hf_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_h1 <= '0;
+      diff_h1 <= '0;
+      acquiring_h1 <= 1'b0;
+      masked_h1 <= 1'b0;
+      noise_mode_h1 <= 1'b0;
+      thr_counts_h1 <= '0;
+      noise_product_h1 <= '0;
+      peak_only_h1 <= 1'b0;
+      min_tot_h1 <= '0;
+      falling_h1 <= 1'b0;
+      rising_h1 <= 1'b0;
+      rising_prev_h1 <= 1'b0;
+      over_prev_h1 <= 1'b0;
+      tot_prev_h1 <= '0;
+      acquiring_prev_h1 <= 1'b0;
+    end else if (hf_in_valid) begin
+      slot_h1 <= hf_in_slot;
+      diff_h1 <= hf_in_diff;
+      acquiring_h1 <= hf_in_acquiring;
+      masked_h1 <= hf_in_masked;
+      noise_mode_h1 <= hf_in_noise_mode;
+      thr_counts_h1 <= hf_in_thr_counts;
+      noise_product_h1 <= noise_product_h0;
+      peak_only_h1 <= hf_in_peak_only;
+      min_tot_h1 <= hf_in_min_tot;
+      falling_h1 <= falling_h0;
+      rising_h1 <= rising_h0;
+      rising_prev_h1 <= rising_prev_q[hf_in_slot];
+      over_prev_h1 <= over_prev_q[hf_in_slot];
+      tot_prev_h1 <= tot_prev_q[hf_in_slot];
+      acquiring_prev_h1 <= acquiring_prev_q[hf_in_slot];
+    end
+  end
+
+  // STAGE 1: OVER, PEAK AND HIT
+  logic [THR_W-1:0]   threshold_h1;
+  logic               over_h1;
+  logic [TOT_W-1:0]   tot_h1;
+  logic [TOT_W:0]     tot_prev_next_h1;
+  logic               peak_prev_h1;
+  logic               tot_ok_h1;
+  logic               hit_prev_h1;
+
+  assign threshold_h1 = noise_mode_h1 ? THR_W'(noise_product_h1 >> 4)
+                                      : {thr_counts_h1, 10'b0};
+  assign over_h1 = !masked_h1 && (diff_h1 > $signed({{(DIFF_W - THR_W) {1'b0}}, threshold_h1}));
+  assign tot_h1 = !over_h1 ? '0 : (tot_prev_h1 == TOT_MAX) ? TOT_MAX : tot_prev_h1 + 1'b1;
+  assign tot_prev_next_h1 = {1'b0, tot_prev_h1} + 1'b1;
+
+  assign peak_prev_h1 = over_prev_h1 && rising_prev_h1 && falling_h1;
+  assign tot_ok_h1 = (min_tot_h1 == '0)
+                  || (tot_prev_h1 >= TOT_W'(min_tot_h1))
+                  || (over_h1 && tot_prev_next_h1 >= (TOT_W + 1)'(min_tot_h1));
+  assign hit_prev_h1 = over_prev_h1 && (!peak_only_h1 || peak_prev_h1) && tot_ok_h1;
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_state
+    logic write_here;
+    logic count_here;
+    logic clear_here;
+
+    assign write_here = valid_h1 && slot_h1 == SLOT_W'(slot);
+    assign count_here = write_here && peak_prev_h1 && !acquiring_prev_h1
+                     && hit_count_q[slot] != HIT_COUNT_MAX;
+    assign clear_here = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        diff_prev_q[slot] <= '0;
+        rising_prev_q[slot] <= 1'b0;
+        over_prev_q[slot] <= 1'b0;
+        tot_prev_q[slot] <= '0;
+        acquiring_prev_q[slot] <= 1'b0;
+      end else if (write_here) begin
+        diff_prev_q[slot] <= diff_h1;
+        rising_prev_q[slot] <= rising_h1;
+        over_prev_q[slot] <= over_h1;
+        tot_prev_q[slot] <= tot_h1;
+        acquiring_prev_q[slot] <= acquiring_h1;
+      end
+    end
+
+    // A clear wins over a count in the same cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hit_count_q[slot] <= '0;
+      end else if (clear_here) begin
+        hit_count_q[slot] <= '0;
+      end else if (count_here) begin
+        hit_count_q[slot] <= hit_count_q[slot] + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hf_out_valid <= 1'b0;
+    end else begin
+      hf_out_valid <= valid_h1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hf_out_slot <= '0;
+      hf_out_over <= 1'b0;
+      hf_out_hit_prev <= 1'b0;
+    end else if (valid_h1) begin
+      hf_out_slot <= slot_h1;
+      hf_out_over <= over_h1;
+      hf_out_hit_prev <= hit_prev_h1 && !acquiring_prev_h1;
+    end
+  end
+
+  // READBACK
+  assign hf_rb_hit_count = hit_count_q[hf_rb_slot];
+
+endmodule
