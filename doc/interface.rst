@@ -336,8 +336,9 @@ to 4 to 12 (or 4 during acquisition) and ``A`` including every update up to ``t 
     N  := N + (un >>> k) ;  RN := un mod 2^k
 
 Carrying the remainder makes the average unbiased: a constant shift with a rounding constant
-would settle up to half a count off at large ``k``, because ``Y`` is quantised. The results
-always stay in range. Reset values are all zero.
+would settle up to half a count off at large ``k``, because ``Y`` is quantised. ``A`` is
+clamped to 0 to 2^24 - 1 and ``N`` to 0 to 65535; the clamp acts only when ``k`` drops while
+``R`` or ``RN`` still holds a larger remainder. Reset values are all zero.
 
 The noise in counts RMS is ``1.25 * N / 1024`` for Gaussian noise (mean absolute deviation
 times ``sqrt(pi/2)``, rounded to 1.25).
@@ -376,10 +377,14 @@ lane always comes with such an unmask.
    saturated or its own ``over`` bit is set. After 64 such updates the acquisition ends.
 4. When 16 updates in a row are skipped because of the slot's own ``over`` bit, the next update
    whose sample is unmasked and unsaturated loads again as in step 2, and the count of step 3
-   restarts.
+   restarts. An update skipped for the slot's own ``over`` bit (with the sample unmasked and
+   unsaturated) counts toward the 16; any other update, applied or skipped for mask or
+   saturation, starts the run count again.
 
-A slot is *acquiring* for crossing ``t`` when it started an acquisition at ``c <= t`` and its
-64th fast update belongs to a crossing later than ``t - 8``. While acquiring, its hit bit
+A slot is *acquiring* for crossing ``t`` when its latest acquisition start ``c <= t`` is not
+followed by a 64th fast update that belongs to a crossing up to ``t - 8``. Updates of crossings
+before ``c`` that happen after ``c`` follow the rules of the acquisition in progress at their
+own crossing. While acquiring, its hit bit
 ``H(q, t)`` is forced to zero (so it neither keeps nor freezes its neighbours, nor drives an
 edge output) and its hit counter does not count. A new acquisition start abandons the one in
 progress.
@@ -1033,7 +1038,8 @@ Reads of staged registers, global and per-channel, return the staged value.
      - ``CH_HIT_COUNT``
      - RW
      - imm
-     - ``[15:0]`` hit counter; any write clears it
+     - ``[15:0]`` hit counter; any write clears it, and a clear wins over a count in the
+       same cycle
    * - 0x3000 + 0xC
      - ``CH_STATUS``
      - RO

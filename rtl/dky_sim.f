@@ -25,3 +25,6 @@ rtl/checkers/dky_input_capture_checker.sv
 rtl/checkers/dky_lane_checker.sv
 rtl/checkers/dky_lane_history_checker.sv
 rtl/checkers/dky_channel_bank_checker.sv
+rtl/checkers/dky_pz_filter_checker.sv
+rtl/checkers/dky_pedestal_tracker_checker.sv
+rtl/checkers/dky_hit_finder_checker.sv
