@@ -1,0 +1,294 @@
+// Per-lane item memories with prefetch, and the descriptor queue toward the link framer.
+module dky_derandomizer
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  logic                                 test_mode,
+  input  dr_write_t [NUM_LANES-1:0]            eb_dr_write,
+  input  dr_commit_t [NUM_LANES-1:0]           eb_dr_commit,
+  input  descriptor_t                          eb_dr_desc,
+  input  logic                                 eb_dr_desc_push,
+  output logic [NUM_LANES-1:0][DR_COUNT_W-1:0] dr_eb_free,
+  output logic [NUM_LANES-1:0][DR_ADDR_W-1:0]  dr_eb_wr_base,
+  output logic                                 dr_eb_desc_full,
+  output descriptor_t                          dr_lf_desc,
+  output logic                                 dr_lf_desc_valid,
+  input  logic                                 lf_dr_desc_pop,
+  output dr_item_t [NUM_LANES-1:0][1:0]        dr_lf_item,
+  input  logic [NUM_LANES-1:0][1:0]            lf_dr_pop_count,
+  input  logic                                 cfg_dr_high_water_clear,
+  output logic [DR_COUNT_W-1:0]                dr_cfg_high_water,
+  output logic [4:0]                           dr_cfg_corrected,
+  output logic [4:0]                           dr_cfg_uncorrectable
+);
+
+  localparam int PREFETCH_DEPTH = 8;
+  localparam int PREFETCH_PTR_W = $clog2(PREFETCH_DEPTH);
+  localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int ECC_COUNT_W = 5;
+  localparam int TREE_LEAVES = 2 ** $clog2(NUM_LANES);
+  localparam logic [DR_COUNT_W-1:0] WRAP_BIT = DR_COUNT_W'(DR_DEPTH);
+
+  typedef struct packed {
+    logic [SAMPLE_W-1:0] data;
+    logic                uncorrectable;
+  } prefetch_entry_t;
+
+  // No clock gate inside this unit
+  logic unused_test_mode;
+  assign unused_test_mode = test_mode;
+
+  // PER-LANE STATE
+  logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       commit_pointer_q;
+  logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       fetch_pointer_q;
+  logic [NUM_LANES-1:0]                       fetch_issue;
+  logic [NUM_LANES-1:0]                       fetch_pending_q;
+  logic [NUM_LANES-1:0][PREFETCH_COUNT_W-1:0] prefetch_count_q;
+  logic [NUM_LANES-1:0][PREFETCH_PTR_W-1:0]   prefetch_read_q;
+  logic [NUM_LANES-1:0][PREFETCH_PTR_W-1:0]   prefetch_write_q;
+  logic [NUM_LANES-1:0]                       item_corrected;
+  logic [NUM_LANES-1:0]                       item_uncorrectable;
+  logic [NUM_LANES-1:0]                       item_corrected_q;
+  logic [NUM_LANES-1:0]                       item_uncorrectable_q;
+  logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       occupancy_q;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+
+    logic [DR_CODE_W-1:0]      ram_wdata;
+    logic [DR_CODE_W-1:0]      ram_rdata;
+    logic                      ram_ce;
+    logic [DR_ADDR_W-1:0]      ram_addr;
+    logic [SAMPLE_W-1:0]       decoded_data;
+    logic [DR_COUNT_W-1:0]     committed_items;
+    logic [PREFETCH_COUNT_W:0] prefetch_claimed;
+    prefetch_entry_t           prefetch_entry_q [PREFETCH_DEPTH];
+    logic [PREFETCH_PTR_W-1:0] prefetch_second;
+    logic [1:0]                pop_count;
+
+    // COMMIT AND FREE SPACE
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_pointer_q[lane] <= '0;
+      end else if (eb_dr_commit[lane].valid) begin
+        commit_pointer_q[lane] <= commit_pointer_q[lane] + eb_dr_commit[lane].items;
+      end
+    end
+
+    assign dr_eb_wr_base[lane] = commit_pointer_q[lane][DR_ADDR_W-1:0];
+
+    // Flipping the wrap bit adds one memory size, so free space is a single subtraction
+    assign dr_eb_free[lane] = (fetch_pointer_q[lane] ^ WRAP_BIT) - commit_pointer_q[lane];
+
+    assign committed_items = commit_pointer_q[lane] - fetch_pointer_q[lane];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        occupancy_q[lane] <= '0;
+      end else begin
+        occupancy_q[lane] <= committed_items;
+      end
+    end
+
+    // PREFETCH READ
+    // A fetch is issued only when the prefetch queue can take it, counting the one in flight
+    assign prefetch_claimed = (PREFETCH_COUNT_W + 1)'(prefetch_count_q[lane])
+                            + (PREFETCH_COUNT_W + 1)'(fetch_pending_q[lane]);
+
+    assign fetch_issue[lane] = !eb_dr_write[lane].valid
+                             && (committed_items != '0)
+                             && (prefetch_claimed < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_pointer_q[lane] <= '0;
+      end else if (fetch_issue[lane]) begin
+        fetch_pointer_q[lane] <= fetch_pointer_q[lane] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_pending_q[lane] <= 1'b0;
+      end else begin
+        fetch_pending_q[lane] <= fetch_issue[lane];
+      end
+    end
+
+    // ITEM MEMORY
+    dky_secded20_enc u_encoder (
+      .enc_data (eb_dr_write[lane].data),
+      .enc_code (ram_wdata)
+    );
+
+    assign ram_ce = eb_dr_write[lane].valid || fetch_issue[lane];
+    assign ram_addr = eb_dr_write[lane].valid ? eb_dr_write[lane].addr
+                                              : fetch_pointer_q[lane][DR_ADDR_W-1:0];
+
+    dky_sram_sp #(
+      .DEPTH (DR_DEPTH),
+      .WIDTH (DR_CODE_W)
+    ) u_item_ram (
+      .clk       (clk),
+      .ram_ce    (ram_ce),
+      .ram_we    (eb_dr_write[lane].valid),
+      .ram_addr  (ram_addr),
+      .ram_wdata (ram_wdata),
+      .ram_rdata (ram_rdata)
+    );
+
+    dky_secded20_dec u_decoder (
+      .dec_code          (ram_rdata),
+      .dec_data          (decoded_data),
+      .dec_corrected     (item_corrected[lane]),
+      .dec_uncorrectable (item_uncorrectable[lane])
+    );
+
+    // PREFETCH QUEUE
+    always_ff @(posedge clk) begin
+      if (fetch_pending_q[lane]) begin
+        prefetch_entry_q[prefetch_write_q[lane]] <= '{
+          data: decoded_data,
+          uncorrectable: item_uncorrectable[lane]
+        };
+      end
+    end
+
+    assign pop_count = lf_dr_pop_count[lane];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prefetch_write_q[lane] <= '0;
+      end else if (fetch_pending_q[lane]) begin
+        prefetch_write_q[lane] <= prefetch_write_q[lane] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prefetch_read_q[lane] <= '0;
+      end else if (pop_count != 2'd0) begin
+        prefetch_read_q[lane] <= prefetch_read_q[lane] + PREFETCH_PTR_W'(pop_count);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prefetch_count_q[lane] <= '0;
+      end else if (fetch_pending_q[lane] || (pop_count != 2'd0)) begin
+        prefetch_count_q[lane] <= prefetch_count_q[lane]
+                                + PREFETCH_COUNT_W'(fetch_pending_q[lane])
+                                - PREFETCH_COUNT_W'(pop_count);
+      end
+    end
+
+    // OLDEST TWO ITEMS
+    assign prefetch_second = prefetch_read_q[lane] + 1'b1;
+
+    always_comb begin
+      dr_lf_item[lane] = '0;
+      if (prefetch_count_q[lane] != '0) begin
+        dr_lf_item[lane][0].valid = 1'b1;
+        dr_lf_item[lane][0].data = prefetch_entry_q[prefetch_read_q[lane]].data;
+        dr_lf_item[lane][0].uncorrectable = prefetch_entry_q[prefetch_read_q[lane]].uncorrectable;
+      end
+      if (prefetch_count_q[lane] > PREFETCH_COUNT_W'(1)) begin
+        dr_lf_item[lane][1].valid = 1'b1;
+        dr_lf_item[lane][1].data = prefetch_entry_q[prefetch_second].data;
+        dr_lf_item[lane][1].uncorrectable = prefetch_entry_q[prefetch_second].uncorrectable;
+      end
+    end
+
+  end
+
+  // ECC COUNTS
+  // Every item is counted once, as it comes out of the memory
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_corrected_q <= '0;
+      item_uncorrectable_q <= '0;
+    end else begin
+      item_corrected_q <= item_corrected & fetch_pending_q;
+      item_uncorrectable_q <= item_uncorrectable & fetch_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_cfg_corrected <= '0;
+      dr_cfg_uncorrectable <= '0;
+    end else begin
+      dr_cfg_corrected <= ECC_COUNT_W'($countones(item_corrected_q));
+      dr_cfg_uncorrectable <= ECC_COUNT_W'($countones(item_uncorrectable_q));
+    end
+  end
+
+  // HIGH-WATER MARK
+  // Occupancy is committed items not yet fetched, reduced by a registered maximum tree
+  // Node 1 is the root and node n has children 2n and 2n+1; the leaves are the lanes
+  logic [DR_COUNT_W-1:0] tree_node_q [1:TREE_LEAVES-1];
+  logic [DR_COUNT_W-1:0] high_water_q;
+
+  for (genvar node = 1; node < TREE_LEAVES; node++) begin : g_max_node
+    logic [1:0][DR_COUNT_W-1:0] child;
+
+    for (genvar side = 0; side < 2; side++) begin : g_child
+      localparam int CHILD = 2 * node + side;
+      if (CHILD < TREE_LEAVES) begin : g_inner
+        assign child[side] = tree_node_q[CHILD];
+      end else if (CHILD - TREE_LEAVES < NUM_LANES) begin : g_leaf
+        assign child[side] = occupancy_q[CHILD-TREE_LEAVES];
+      end else begin : g_empty
+        assign child[side] = '0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tree_node_q[node] <= '0;
+      end else begin
+        tree_node_q[node] <= (child[0] > child[1]) ? child[0] : child[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_water_q <= '0;
+    end else if (cfg_dr_high_water_clear) begin
+      high_water_q <= '0;
+    end else if (tree_node_q[1] > high_water_q) begin
+      high_water_q <= tree_node_q[1];
+    end
+  end
+
+  assign dr_cfg_high_water = high_water_q;
+
+  // DESCRIPTOR QUEUE
+  logic                            desc_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the checker only
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dky_fifo #(
+    .WIDTH ($bits(descriptor_t)),
+    .DEPTH (DESC_DEPTH)
+  ) u_desc_fifo (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fifo_push      (eb_dr_desc_push),
+    .fifo_push_data (eb_dr_desc),
+    .fifo_pop       (lf_dr_desc_pop),
+    .fifo_head      (dr_lf_desc),
+    .fifo_empty     (desc_empty),
+    .fifo_full      (dr_eb_desc_full),
+    .fifo_count     (desc_count)
+  );
+
+  assign dr_lf_desc_valid = !desc_empty;
+
+endmodule
