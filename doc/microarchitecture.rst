@@ -178,6 +178,11 @@ Readout
   takes 0, 1 or 2 of them. Channel ``c`` lives in lane ``c mod NUM_LANES``, so the framer steps
   the lane index with the channel index.
 - ``lf_tt_frame_done`` pulses when the link takes a frame's last word.
+- The framer copies the descriptor and pops it when the frame starts.
+- ``DR_HIGH_WATER`` counts items committed and not yet fetched. ``DR_CORRECTED`` and
+  ``DR_UNCORRECTABLE`` count items as they are read from the memory.
+- The builder reads word 2 of ``t0`` first, then the rest of the window, ``3W`` reads per event,
+  and pushes the descriptor two cycles after the last lane has committed.
 
 Configuration bus
 -----------------

@@ -1,0 +1,153 @@
+// Assertions for dky_link_framer.
+module dky_link_framer_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input logic                          clk,
+  input logic                          rst_n,
+  input descriptor_t                   dr_lf_desc,
+  input logic                          dr_lf_desc_valid,
+  input logic                          lf_dr_desc_pop,
+  input dr_item_t [NUM_LANES-1:0][1:0] dr_lf_item,
+  input logic [NUM_LANES-1:0][1:0]     lf_dr_pop_count,
+  input logic [LINK_W-1:0]             link_data,
+  input logic                          link_valid,
+  input logic                          link_last,
+  input logic                          link_ready,
+  input logic                          lf_tt_frame_done,
+  input logic                          frame_load,
+  input logic                          packer_empty,
+  input logic                          chunk_push,
+  input logic                          chunk_trailer
+);
+
+  localparam int MAX_FRAMES = 4;
+
+  // LINK HANDSHAKE
+  outputs_zero_in_reset: assert property (
+    @(posedge clk)
+    !rst_n ##1 !rst_n |-> !link_valid && !link_last && link_data == '0
+  );
+
+  valid_held_until_ready: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    link_valid && !link_ready |=> link_valid && $stable(link_data) && $stable(link_last)
+  );
+
+  last_only_when_valid: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    link_last |-> link_valid
+  );
+
+  frame_done_on_last_take: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done == (link_valid && link_ready && link_last)
+  );
+
+  // PACKER
+  trailer_into_empty_packer: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    chunk_push && chunk_trailer |-> packer_empty
+  );
+
+  // DESCRIPTORS AND ITEMS
+  desc_pop_only_valid: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_dr_desc_pop |-> dr_lf_desc_valid
+  );
+
+  load_pops_descriptor: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_load == lf_dr_desc_pop
+  );
+
+  desc_known: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    dr_lf_desc_valid |-> !$isunknown(dr_lf_desc)
+  );
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    items_known: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      dr_lf_item[lane][1].valid |-> !$isunknown(dr_lf_item[lane])
+    );
+
+    pop_count_legal: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      lf_dr_pop_count[lane] != 2'd3
+    );
+
+    pop_only_valid_first: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      lf_dr_pop_count[lane] != 2'd0 |-> dr_lf_item[lane][0].valid
+    );
+
+    pop_only_valid_second: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      lf_dr_pop_count[lane] == 2'd2 |-> dr_lf_item[lane][1].valid
+    );
+  end
+
+  // FRAME ORDER
+  // Event IDs of loaded descriptors come back in H1 of the frames, in the same order
+  logic [EVENT_ID_W-1:0] loaded_id_q [MAX_FRAMES];
+  int                    loaded_count_q;
+  int                    loaded_kept;
+  int                    word_index_q;
+  logic                  link_take;
+  logic                  header_taken;
+  logic                  header_id_matches;
+
+  assign link_take = link_valid && link_ready;
+  assign header_taken = link_take && (word_index_q == 1) && (loaded_count_q > 0);
+  assign header_id_matches = (loaded_count_q > 0) && (link_data[EVENT_ID_W-1:0] == loaded_id_q[0]);
+  assign loaded_kept = header_taken ? loaded_count_q - 1 : loaded_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_count_q <= 0;
+    end else begin
+      loaded_count_q <= loaded_kept + int'(frame_load && (loaded_kept < MAX_FRAMES));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < MAX_FRAMES; entry++) begin
+      if (frame_load && (entry == loaded_kept)) begin
+        loaded_id_q[entry] <= dr_lf_desc.event_id;
+      end else if (header_taken && (entry < MAX_FRAMES - 1)) begin
+        loaded_id_q[entry] <= loaded_id_q[entry+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_index_q <= 0;
+    end else if (link_take) begin
+      word_index_q <= link_last ? 0 : word_index_q + 1;
+    end
+  end
+
+  marker_first: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    link_take && word_index_q == 0 |-> link_data[LINK_W-1-:8] == FRAME_MARKER
+  );
+
+  frames_in_descriptor_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    link_take && word_index_q == 1 |-> header_id_matches
+  );
+
+  loaded_not_lost: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_load |-> loaded_count_q < MAX_FRAMES
+  );
+
+endmodule
+
+bind dky_link_framer dky_link_framer_checker #(
+  .NUM_CHANNELS (NUM_CHANNELS)
+) u_checker (.*);

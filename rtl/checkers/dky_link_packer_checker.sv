@@ -1,0 +1,56 @@
+// Assertions for dky_link_packer.
+module dky_link_packer_checker
+  import dky_pkg::*;
+#(
+  localparam int CHUNK_LENGTH_W = 6
+) (
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      chunk_push,
+  input logic [CHUNK_LENGTH_W-1:0] chunk_length,
+  input logic                      packer_room,
+  input logic [LINK_W-1:0]         link_data,
+  input logic                      link_valid,
+  input logic                      link_last,
+  input logic                      link_ready,
+  input logic [6:0]                fill_q,
+  input logic                      crc_pending_q,
+  input logic                      main_valid_q,
+  input logic                      skid_valid_q
+);
+
+  // INPUT
+  push_only_with_room: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    chunk_push |-> packer_room
+  );
+
+  chunk_fits_word: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    chunk_push |-> int'(chunk_length) <= LINK_W
+  );
+
+  fill_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    int'(fill_q) <= 3 * LINK_W
+  );
+
+  // OUTPUT
+  skid_behind_main: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skid_valid_q |-> main_valid_q
+  );
+
+  held_until_taken: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    link_valid && !link_ready |=> link_valid && $stable(link_data) && $stable(link_last)
+  );
+
+  crc_leaves_at_once: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    crc_pending_q && !skid_valid_q |=> !crc_pending_q
+  );
+
+endmodule
+
+bind dky_link_packer dky_link_packer_checker u_checker (.*);
