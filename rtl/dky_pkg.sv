@@ -7,23 +7,19 @@ package dky_pkg;
   localparam int NUM_SHADOW = 4;
   localparam int MAX_CHANNELS = 128;
   localparam int MAX_LANES = 12;
-  localparam int MAX_SLOTS = SLOTS_PER_LANE * MAX_LANES;
   localparam int MAX_NEIGHBORS = 8;
-  localparam int MAX_LATENCY_DEPTH = 512;
   localparam int BUFFER_MARGIN = 160;
 
   // INDEX WIDTHS
   localparam int PHASE_W = 4;
   localparam int SLOT_W = 4;
   localparam int LANE_W = 4;
-  localparam int GSLOT_W = 8;  // global slot q
   localparam int CHAN_W = 8;  // channel index space of registers and the map
 
   // CHANNEL INDEX SPACE
   localparam int SHADOW_INDEX_BASE = 128;
   localparam int MAP_W = 8;
-  localparam logic [MAP_W-1:0] MAP_EDGE_LEFT = 8'hE0;
-  localparam logic [MAP_W-1:0] MAP_EDGE_RIGHT = 8'hE8;
+  localparam logic [MAP_W-1:0] MAP_EDGE_LEFT = 8'hE0;  // left 0xE0..0xE7, right 0xE8..0xEF
   localparam logic [MAP_W-1:0] MAP_NONE = 8'hFF;
   localparam int EDGE_W = 8;
   localparam int EDGE_SEL_W = 8;  // {enable, channel[6:0]}
@@ -37,7 +33,6 @@ package dky_pkg;
 
   // LANE ARITHMETIC
   localparam int COEF_W = 16;
-  localparam int GAIN_FRAC = 10;
   localparam int Y_FRAC = 8;
   localparam int Y_W = SAMPLE_W + Y_FRAC;  // U14.8
   localparam int ACC_FRAC = 10;

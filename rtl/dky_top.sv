@@ -39,7 +39,6 @@ module dky_top
 );
 
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
-  localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
 
   // RESET
   logic rst_n_core;

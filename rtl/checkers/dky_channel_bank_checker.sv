@@ -1,4 +1,6 @@
 // Assertions for dky_channel_bank.
+// Checkers watch a few fields of shared structs, so unused bits are expected here
+/* verilator lint_off UNUSEDSIGNAL */
 module dky_channel_bank_checker
   import dky_pkg::*;
 #(

@@ -1,4 +1,6 @@
 // Assertions for dky_input_capture.
+// Checkers watch a few fields of shared structs, so unused bits are expected here
+/* verilator lint_off UNUSEDSIGNAL */
 module dky_input_capture_checker
   import dky_pkg::*;
 #(

@@ -1,4 +1,6 @@
 // Assertions for dky_lane.
+// Checkers watch a few fields of shared structs, so unused bits are expected here
+/* verilator lint_off UNUSEDSIGNAL */
 module dky_lane_checker
   import dky_pkg::*;
 (
