@@ -162,7 +162,9 @@ Latency buffer
   current crossing.
 - The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
   realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written.
-- ``eb_lb_read`` may be valid at every phase except 2, 6 and 10. The decoded words of all lanes
+- ``eb_lb_read`` may be valid at every phase except 2, 6 and 10. Its ``lanes`` field enables
+  only the memories of the lanes that cover the event, so a lane is never read where it has
+  not written. The decoded words of all lanes
   come back on ``lb_eb_read`` ``LB_READ_LATENCY = 2`` cycles later.
 
 Readout

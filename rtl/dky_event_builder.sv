@@ -91,6 +91,9 @@ module dky_event_builder
 
   // READ ISSUE
   logic                         issue_active_q;
+  logic [MAX_LANES-1:0]         prep_covered_q;
+  logic [MAX_LANES-1:0]         issue_covered_q;
+  logic [MAX_LANES-1:0]         req_lanes_q;
   logic                         issue_first_q;
   logic [WINDOW_W-1:0]          issue_xing_q;
   logic [1:0]                   issue_word_q;
@@ -216,6 +219,7 @@ module dky_event_builder
       prep_t0_q  <= tt_eb_accept.xing_addr;
       prep_off_q <= event_push_info.off;
       prep_wm1_q <= tt_eb_accept.window_m1;
+      prep_covered_q <= tt_eb_accept.lane_covered;
     end
   end
 
@@ -280,6 +284,7 @@ module dky_event_builder
       issue_keep_addr_q <= prep_keep_addr_q;
       issue_off_q       <= prep_off_q;
       issue_wm1_q       <= prep_wm1_q;
+      issue_covered_q   <= prep_covered_q;
     end else if (issue_active_q && req_load && !issue_first_q && issue_next_row) begin
       if (issue_row_q == BUFFER_WORDS - LB_ADDR_W'(LB_WORDS)) begin
         issue_row_q <= '0;
@@ -300,6 +305,7 @@ module dky_event_builder
 
   always_ff @(posedge clk_builder) begin
     if (req_load && issue_active_q) begin
+      req_lanes_q <= issue_covered_q;
       if (issue_first_q) begin
         req_addr_q <= issue_keep_addr_q;
         req_tag_q  <= '{first: 1'b1, last: 1'b0, xing: WINDOW_W'(issue_off_q), word: 2'd2};
@@ -323,6 +329,7 @@ module dky_event_builder
   assign read_fire = req_valid_q && read_phase(pl_eb_phase) && read_credit_ok;
 
   assign eb_lb_read.valid = read_fire;
+  assign eb_lb_read.lanes = req_lanes_q;
   assign eb_lb_read.addr = req_addr_q;
 
   // Tags follow the buffer read latency

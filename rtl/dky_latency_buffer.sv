@@ -119,14 +119,15 @@ module dky_latency_buffer
   end
 
   // MEMORY ACCESS
-  // The memories are enabled only for a write or an accepted read, which keeps
-  // them idle while the back end is off.
+  // The memories are enabled only for a write or an accepted read of a covered
+  // lane, which keeps them idle while the back end is off and never reads a lane
+  // that has not written the window.
   assign read_accept = eb_lb_read.valid && !write_phase_q;
   assign ram_addr = write_phase_q ? write_addr_q : eb_lb_read.addr;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     assign ram_write[l] = write_phase_q && write_pending_q[l];
-    assign ram_enable[l] = ram_write[l] || read_accept;
+    assign ram_enable[l] = ram_write[l] || (read_accept && eb_lb_read.lanes[l]);
 
     dky_secded72_enc u_encoder (
       .enc_data (write_data_q[l]),

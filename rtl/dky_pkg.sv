@@ -210,6 +210,7 @@ package dky_pkg;
 
   typedef struct packed {
     logic                 valid;
+    logic [MAX_LANES-1:0] lanes;  // lanes whose memory is read
     logic [LB_ADDR_W-1:0] addr;
   } lb_read_req_t;
 

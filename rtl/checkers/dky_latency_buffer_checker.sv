@@ -109,7 +109,14 @@ module dky_latency_buffer_checker
   logic read_written;
   int   read_age;
 
-  assign read_written = written_q[eb_lb_read.addr];
+  always_comb begin
+    read_written = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (eb_lb_read.lanes[l] && !lane_written_q[l][eb_lb_read.addr]) begin
+        read_written = 1'b0;
+      end
+    end
+  end
   assign read_age = xing_q - written_xing_q[eb_lb_read.addr];
 
   read_after_write: assert property (
@@ -119,7 +126,7 @@ module dky_latency_buffer_checker
 
   read_within_buffer: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (eb_lb_read.valid && read_written) |-> read_age >= WRITE_DELAY &&
+    (eb_lb_read.valid && read_written && written_q[eb_lb_read.addr]) |-> read_age >= WRITE_DELAY &&
       read_age <= BUFFER_CROSSINGS
   );
 
@@ -135,7 +142,8 @@ module dky_latency_buffer_checker
       expect_known_p2_q <= '0;
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        expect_known_p1_q[l] <= eb_lb_read.valid && lane_written_q[l][eb_lb_read.addr];
+        expect_known_p1_q[l] <= eb_lb_read.valid && eb_lb_read.lanes[l] &&
+                                lane_written_q[l][eb_lb_read.addr];
         expect_data_p1_q[l] <= lane_data_q[l][eb_lb_read.addr];
       end
       expect_known_p2_q <= expect_known_p1_q;
