@@ -36,6 +36,7 @@ module dky_derandomizer
   typedef struct packed {
     logic [SAMPLE_W-1:0] data;
     logic                uncorrectable;
+    logic                corrected;
   } prefetch_entry_t;
 
   // No clock gate inside this unit
@@ -152,7 +153,8 @@ module dky_derandomizer
       if (fetch_pending_q[lane]) begin
         prefetch_entry_q[prefetch_write_q[lane]] <= '{
           data: decoded_data,
-          uncorrectable: item_uncorrectable[lane]
+          uncorrectable: item_uncorrectable[lane],
+          corrected: item_corrected[lane]
         };
       end
     end
@@ -194,11 +196,13 @@ module dky_derandomizer
         dr_lf_item[lane][0].valid = 1'b1;
         dr_lf_item[lane][0].data = prefetch_entry_q[prefetch_read_q[lane]].data;
         dr_lf_item[lane][0].uncorrectable = prefetch_entry_q[prefetch_read_q[lane]].uncorrectable;
+        dr_lf_item[lane][0].corrected = prefetch_entry_q[prefetch_read_q[lane]].corrected;
       end
       if (prefetch_count_q[lane] > PREFETCH_COUNT_W'(1)) begin
         dr_lf_item[lane][1].valid = 1'b1;
         dr_lf_item[lane][1].data = prefetch_entry_q[prefetch_second].data;
         dr_lf_item[lane][1].uncorrectable = prefetch_entry_q[prefetch_second].uncorrectable;
+        dr_lf_item[lane][1].corrected = prefetch_entry_q[prefetch_second].corrected;
       end
     end
 

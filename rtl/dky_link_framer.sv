@@ -164,6 +164,7 @@ module dky_link_framer
   logic [SECTION_W-1:0]      section_word_q;
   logic                      frame_has_channels_q;
   logic                      frame_uncorrectable_q;
+  logic                      frame_corrected_q;
   logic [WINDOW_COUNT_W-1:0] head_remaining_q;
 
   always_comb begin
@@ -493,7 +494,7 @@ module dky_link_framer
   logic [STATUS_W-1:0] frame_status;
 
   assign frame_status = {
-    frame_desc_q.ecc_corrected,
+    frame_desc_q.ecc_corrected || frame_corrected_q,
     cfg_lf_selftest_alarm,
     frame_desc_q.ecc_uncorrectable || frame_uncorrectable_q,
     frame_desc_q.dropped_before,
@@ -577,6 +578,18 @@ module dky_link_framer
       frame_uncorrectable_q <= frame_uncorrectable_q
                              || item_head_first.uncorrectable
                              || (take_second && item_second.uncorrectable);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_corrected_q <= 1'b0;
+    end else if (frame_load) begin
+      frame_corrected_q <= 1'b0;
+    end else if (take_first) begin
+      frame_corrected_q <= frame_corrected_q
+                         || item_head_first.corrected
+                         || (take_second && item_second.corrected);
     end
   end
 

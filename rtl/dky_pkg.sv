@@ -269,6 +269,7 @@ package dky_pkg;
     logic                valid;
     logic [SAMPLE_W-1:0] data;
     logic                uncorrectable;
+    logic                corrected;
   } dr_item_t;
 
   // CONFIGURATION BUS
