@@ -50,13 +50,17 @@ $(BUILD_DIR)/unit/%.bin: FORCE
 
 $(RESULTS)/unit/%.result: $(BUILD_DIR)/unit/%.bin
 	@mkdir -p $(@D)
-	@if $(or $($*_RUN),$($*_BIN)) > $(@:.result=.log) 2>&1; then \
-	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; fi
-	@echo "$$(cut -d' ' -f1 $@ | tr a-z A-Z) unit $* ($(@:.result=.log))"
+	@if $(or $($*_RUN),$($*_BIN)) > $(@:.result=.log) 2>&1; then status=pass; else status=fail; fi; \
+	if sed -e 's/#.*//' $(KNOWN_LIST) 2>/dev/null | \
+	  awk '$$1 == "$*" && $$3 == "unit" {found = 1} END {exit !found}'; \
+	then status=known-$$status; fi; \
+	echo "$$status unit $*" > $@; \
+	echo "$$(tr a-z A-Z < $@ | cut -d' ' -f1) unit $* ($(@:.result=.log))"
 
 # TOP-LEVEL TESTS
 # dv/tests/tests.list has lines NAME SEED BUILD, and known_issues.list lines
-# NAME SEED BUILD REASON for failures that are expected for now.
+# NAME SEED BUILD REASON for failures that are expected for now; a unit test is
+# listed there as NAME - unit REASON.
 TOP_RUNS := $(shell sed -e 's/\#.*//' $(TEST_LIST) 2>/dev/null | awk 'NF >= 3 {print $$3 "/" $$1 "/" $$2}')
 run_field = $(word $(1),$(subst /, ,$*))
 

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vdky_pedestal_tracker.h"
@@ -429,8 +430,14 @@ int main(int argc, char** argv) {
   Bench bench(argc, argv);
   char detail[320];
 
+  // +part=accuracy_k12 runs only the k = 12 accuracy run, which is listed on its own
+  const char* part_arg = Verilated::commandArgsPlusMatch("part=");
+  const std::string part = part_arg[0] ? std::string(part_arg).substr(6) : "main";
+  const std::vector<int> accuracy_k =
+      part == "accuracy_k12" ? std::vector<int>{12} : std::vector<int>{4, 8};
+
   // ACCURACY FOR EACH K
-  for (const int k : {4, 8, 12}) {
+  for (const int k : accuracy_k) {
     const int crossings = k == 12 ? 90000 : 40000;
     const Scenario scenario = accuracy_scenario(k, crossings, 100 + k);
     bench.run(scenario);
@@ -449,6 +456,11 @@ int main(int argc, char** argv) {
                   "k %d, %.4f%% of reads within 1 count of the double-precision average", k,
                   100.0 * accuracy.within_lsb);
     report(accuracy.samples > 0 && accuracy.within_lsb >= 0.999, "accuracy_double", detail);
+  }
+
+  if (part == "accuracy_k12") {
+    std::printf("%d passed, %d failed\n", passed, failed);
+    return failed == 0 ? 0 : 1;
   }
 
   // ACQUISITION FROM ZERO
