@@ -43,7 +43,7 @@ module dky_secded_dec #(
     assign data_flip[bit_index] = (syndrome == COLUMN[CHECK_BITS-1:0]);
   end
 
-  assign check_flip = $onehot(syndrome);
+  assign check_flip = ($countones(syndrome) == 1);
 
   // CORRECT
   assign dec_data = received_data ^ data_flip;
