@@ -1,0 +1,317 @@
+Dunkery-ZS test plan
+====================
+
+The top-level tests drive ``dky_top`` from a C++ testbench and compare everything it sends
+with a transaction-level reference model. The model and the tests are written from the
+Dunkery-ZS interface specification alone. Where the specification leaves a choice open, the
+model takes one reading and the choice is listed at the end of this plan, so that it can be
+settled in the specification rather than in the RTL.
+
+Testbench
+---------
+
+The testbench is built from three folders:
+
+- ``dv/harness`` holds the clock and reset driver, a cycle counter with a per-test watchdog,
+  the ADC bank, the fast-command source, the APB master, the link sink and the adjacent chips.
+- ``dv/model`` holds the reference model, the frame encoder and decoder with CRC-32, and a
+  double-precision filter and pedestal used to bound the fixed-point error.
+- ``dv/tests`` holds the scoreboard and the tests, each registered by name.
+
+A run is ``Vdky_top +test=NAME +seed=SEED``. It prints ``PASS`` or ``FAIL`` on its last line
+and exits nonzero on a failure. The watchdog is the only time-out, and a test that exceeds
+its cycle budget fails with a message. An APB access that waits longer than the bound of its
+register class also fails the test, and so does a failed assertion in the design, which
+ends the test with FAIL.
+
+The harness records everything it drives: the samples, strobe and fast commands of every
+crossing with its capture cycle, the adjacent chips' edge bits per crossing, every completed
+APB write with its cycle, and the cycle in which the link took the last word of each frame.
+At the end of a test the model replays this record and predicts every frame, the edge outputs
+of every crossing, the calibration pulses, the trigger counters, and the pedestal, noise and
+hit counter of every channel.
+
+The build parameters reach the testbench as ``-DDKY_NUM_CHANNELS``, ``-DDKY_NUM_NEIGHBORS``
+and ``-DDKY_LATENCY_DEPTH``. Without them the two shipped builds are told apart by the width
+of ``adc_sample``. ``reset_smoke`` checks the ``BUILD`` register against them.
+
+Stimulus
+--------
+
+Each channel has a baseline of 300 to 500 counts, Gaussian noise of 1.2 counts RMS and a
+sinusoidal drift of 1.5 counts over 20,000 crossings. A pulse rises over two samples (0.55
+and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the tail that the
+"short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
+give pile-up, and a fifth of them saturate.
+
+The strobe comes every 11 cycles, and samples change in the cycle after the capture cycle.
+Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
+minimum spacing, or scripted by crossing, and BCR can be sent at each orbit wrap.
+
+The link sink takes words with one of four ready patterns: always, 8 in 11 cycles, random,
+or stalled. It checks that ``link_valid``, ``link_data`` and ``link_last`` hold until a word
+is taken, assembles frames, and checks the marker, zero fields, bitmap count, word count,
+padding and CRC of each.
+
+The adjacent chips drive their bits for crossing ``t`` for 11 cycles from the start of their
+own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip.
+
+Cluster model
+~~~~~~~~~~~~~
+
+Channels are laid over a tower map of 8 rows by 16 columns (4 by 8 in the minimum build),
+channel ``c`` at row ``c / columns`` and column ``c mod columns``. Each channel lists its
+8 surrounding towers (4 in the minimum build). The first and last columns list towers of the
+left and right chips through ``edge_left_in`` and ``edge_right_in``, one bit per row, and
+``EDGE_LEFT`` and ``EDGE_RIGHT`` entry ``i`` name row ``i`` of the first and last column. The
+map is symmetric, and the top and bottom rows have fewer neighbours.
+
+In every crossing each channel carries a seed with probability ``p``. A seed has an amplitude
+of 10 to 60 counts, which after the short filter passes the 20-count threshold, and each of
+its tower neighbours gets 5% of that charge, which stays below threshold. With peak-only hit
+finding a seed gives one hit. A channel is then kept when a seed lies in its own tower or a
+neighbour in one of three crossings, so the kept fraction of an inner channel is
+``1 - (1 - p)^(3 (1 + NUM_NEIGHBORS))``.
+
+"20% occupancy" and "30% kept occupancy" name the values of ``p`` for which this inner kept
+fraction is 20% and 30%:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Build
+     - Seed fraction ``p``
+     - Kept, inner rows
+     - Kept, top and bottom rows
+     - Kept, whole chip
+   * - 20% occupancy
+     - default
+     - 0.823%
+     - 20.0%
+     - 13.8%
+     - 18.5%
+   * - 20% occupancy
+     - minimum
+     - 1.477%
+     - 20.0%
+     - 16.3%
+     - 18.2%
+   * - 30% kept occupancy
+     - default
+     - 1.312%
+     - 30.0%
+     - 21.2%
+     - 27.8%
+   * - 30% kept occupancy
+     - minimum
+     - 2.350%
+     - 30.0%
+     - 24.8%
+     - 27.4%
+
+The model's kept fraction in ``e2e_basic`` is a little higher (22% in the default build),
+because the adjacent chips' bits, noise hits and pile-up pulses add to the seeds.
+
+Coverage of features and corner cases
+-------------------------------------
+
+Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature, corner case or target
+     - Test
+     - Status
+     - Cover points
+   * - Reset values of every register, idle outputs and PREADY low in reset
+     - ``reset_smoke``
+     - written
+     - every mapped address read; access held in reset; access in the first cycle after reset
+   * - Reset in mid-traffic, and an access, strobe and L1A in the first cycle after it
+     - ``reset_traffic``
+     - planned
+     - reset during a frame on the link, with events queued, with a commit pending
+   * - APB access: RW, RO, WO, W1C, PSTRB, PSLVERR
+     - ``apb_regs``
+     - written
+     - every RW register with four patterns and each byte lane; every unmapped word of the
+       map; absent channels; ``CH_NEIGHBORS_1`` in the minimum build; ``RUN_MODE`` 3
+   * - APB wait-state bounds per register class
+     - every test
+     - written
+     - global, channel, lane-resident, staged write while a commit is pending
+   * - Lane-resident readback with no strobe and from a gated lane
+     - ``apb_first_cycle``
+     - planned
+     - first cycle after reset; all channels of a lane masked
+   * - Framing and CRC, the worked example
+     - ``model_selftest``
+     - written
+     - example frame and CRC 0xEA087530; empty frame; corrupted word
+   * - Filter and pedestal fixed point, 1 count on 99.9% of samples
+     - ``model_selftest``
+     - written
+     - pulse train through the short set; pedestal at k = 8
+   * - End to end at 1 MHz triggers, 20% occupancy, ready 8 in 11
+     - ``e2e_basic``
+     - written
+     - every frame equal to the model; counters; pedestal, noise and hit counter readback
+   * - Readout windows W = 1 to 8 with every offset
+     - ``windows``
+     - written
+     - 64 (W, OFFSET) pairs, offsets above W - 1 clamped; each committed while running
+   * - Latency 16 and LATENCY_DEPTH
+     - ``latency_edges``
+     - written
+     - LATENCY 16, 17, depth - 1, depth, and 0 and 1023 clamped
+   * - Triggers with overlapping windows
+     - ``overlap``
+     - written
+     - pairs 1 to 8 crossings apart at W = 8; a burst of 20 past the queue depth;
+       minimum spacing 3 with rejections
+   * - Accept at crossing-counter wrap, t0 in the previous orbit
+     - ``bcid_wrap``
+     - written
+     - BCID 99, 0, 1 and 38 to 41 of a 100-crossing orbit with BCR at wrap; 4093 to 4096 and
+       4134, 4135 with ORBIT_LEN 4095
+   * - Every accepted trigger yields one frame, in order, with matching IDs
+     - scoreboard
+     - written
+     - checked in every traffic test
+   * - Kept set holds every hit and its mapped neighbours within t0 - 1 to t0 + 1
+     - scoreboard
+     - written
+     - checked on every frame that is neither truncated nor behind a pause
+   * - Pedestal never updates on a gated sample
+     - scoreboard
+     - written
+     - final pedestal and noise readback equal to the model, which skips gated updates
+   * - Edge outputs per crossing, edge inputs at strobe offsets -4, 0, +4
+     - ``edge_offset``
+     - planned
+     - hit on an edge channel whose neighbour lies on the adjacent chip; kept set and gate
+   * - Saturated sample inside a gated pedestal interval
+     - ``pedestal_gating``
+     - planned
+     - saturation, calibration gate, decimation, mask, each alone and together
+   * - Acquisition from a large baseline, unmask while running
+     - ``acq_reset_unmask``
+     - planned
+     - no neighbour frozen or kept while acquiring; reload after 16 over-threshold skips
+   * - Coefficient, map, mask and threshold commit while running
+     - ``commit_running``
+     - planned
+     - commit at crossing B applied to every stage; staged write waiting for the commit
+   * - Run mode RUN, PEDESTAL, RUN with events in flight
+     - ``mode_pause``
+     - planned
+     - L1A right after the return; partial windows; the pause ambiguity
+   * - Mask the last channel of a lane while running, then unmask
+     - ``lane_gating``
+     - planned
+     - no stale buffer words shipped; partial flag
+   * - Truncation under backpressure, peak derandomizer fill
+     - ``throughput``
+     - planned
+     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link
+   * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
+     - ``ped_accuracy``
+     - planned
+     - k = 4, 8 and 12 with drift, with and without 20% occupancy
+   * - Cluster retention 99.5% and volume at most 35% of unsuppressed
+     - ``retention_volume``
+     - planned
+     - 20% occupancy against keep-all mode and raw samples
+   * - BCR, ECR, RESYNC, CAL and misplaced strobes
+     - ``phase_realign``, ``fast_commands``
+     - planned
+     - L1A with RESYNC; BCR away from the preset; CAL replaced while pending; realignment
+   * - Shadow self-test
+     - ``shadow``
+     - planned
+     - replay with and without a planted difference; physics frames unchanged
+   * - Latency-buffer, derandomizer and configuration upsets
+     - ``secded_inject``, ``tmr_scrub``
+     - planned
+     - single and double errors per memory; scrub rewrite; commit in the scrub's cycle
+
+Model readings
+--------------
+
+The model takes these readings where the specification is silent:
+
+- The first strobe after reset is the capture cycle of crossing 0, and its fast commands count.
+- Pile-up compares the first sample after lock with a previous sample of 0.
+- An APB write that completes in cycle ``w`` applies to captures after ``w``. A frame whose
+  last word is taken in cycle ``w`` stops being outstanding for an L1A captured after ``w``.
+- During acquisition, "16 updates in a row skipped" counts skips for the slot's own
+  ``over`` bit. A masked or saturated sample neither counts nor breaks the run.
+- A CAL replaces an earlier one whose pulse period has not started, and the earlier one then
+  gives neither pulse nor gate window.
+- Reads of global staged registers return the staged value, and undefined bits read as zero.
+- The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
+  have the same run mode.
+- A crossing followed by an OFF crossing gets no final hit bits, because the look-ahead of
+  ``P(t+1)`` needs crossing ``t + 1``. It neither hits nor counts a peak.
+- The cycle of ``P(T)`` at which the 16-outstanding rule counts the queue is not given. When a
+  frame leaves inside ``P(T)`` the model takes the outcome seen on the link. The block was seen
+  to count frames whose last word left by the cycle after the capture cycle, and not those that
+  left four cycles after it.
+- An event is taken as depending on the pause ambiguity only when a crossing whose write
+  decision fell in a pause is inside the span that its fill count looks back over, and an
+  event was outstanding within three cycles of that decision.
+
+Results
+-------
+
+The suite was run on a copy of the RTL taken during its integration, with the default build
+and, for ``e2e_basic``, the minimum build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Result
+     - Frames
+   * - ``model_selftest``
+     - default
+     - pass
+     - none
+   * - ``reset_smoke``
+     - default
+     - pass
+     - none
+   * - ``apb_regs``
+     - default
+     - pass
+     - none
+   * - ``e2e_basic``
+     - default and minimum
+     - fail, known issue
+     - none
+   * - ``windows``
+     - default
+     - fail, known issue
+     - none
+   * - ``latency_edges``
+     - default
+     - pass
+     - 227, equal to the model
+   * - ``overlap``
+     - default
+     - pass
+     - 43, equal to the model
+   * - ``bcid_wrap``
+     - default
+     - pass
+     - 34, equal to the model
+
+``e2e_basic`` and ``windows`` start triggering as soon as the run starts, so their first
+windows are not covered. Such an L1A makes the latency buffer read words that were never
+written, and the block's own read-after-write assertion stops the run. With the first L1A
+held back until the windows are covered, both tests matched the model on every frame
+(228 and 984 frames, 12 of them truncated) and on every pedestal, noise and hit counter. The
+planned tests have not been run.

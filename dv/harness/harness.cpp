@@ -1,0 +1,487 @@
+// Clock, stimulus sources and monitors of the top-level testbench.
+#include "harness.h"
+
+#include <cmath>
+#include <cstdio>
+#include <utility>
+
+#include "Vdky_top.h"
+#include "verilated.h"
+
+namespace dky {
+
+// BUILD PARAMETERS
+// Taken from -DDKY_NUM_CHANNELS and friends when given, else from the sample port width,
+// which tells the two shipped builds apart.
+Params build_params() {
+  Params params;
+  constexpr int sample_bits = int(sizeof(std::declval<Vdky_top&>().adc_sample)) * 8;
+#ifdef DKY_NUM_CHANNELS
+  params.channels = DKY_NUM_CHANNELS;
+#else
+  params.channels = sample_bits / 14;
+#endif
+  const bool reduced = params.channels <= 32;
+#ifdef DKY_NUM_NEIGHBORS
+  params.neighbors = DKY_NUM_NEIGHBORS;
+#else
+  params.neighbors = reduced ? 4 : 8;
+#endif
+#ifdef DKY_LATENCY_DEPTH
+  params.latency_depth = DKY_LATENCY_DEPTH;
+#else
+  params.latency_depth = reduced ? 128 : 512;
+#endif
+  if ((params.channels * 14 + 31) / 32 * 32 != sample_bits)
+    throw Failure("build parameters disagree with the width of adc_sample");
+  return params;
+}
+
+// TOWER MAP
+TowerMap::TowerMap(const Params& params) {
+  rows = params.channels >= 64 ? 8 : 4;
+  columns = params.channels / rows;
+  entries.assign(size_t(params.channels), std::vector<uint8_t>(8, 0xFF));
+  physics_neighbors.assign(size_t(params.channels), {});
+  for (int channel = 0; channel < rows * columns; channel++) {
+    const int row = channel / columns, column = channel % columns;
+    int used = 0;
+    for (int dr = -1; dr <= 1; dr++) {
+      for (int dc = -1; dc <= 1; dc++) {
+        if ((dr == 0 && dc == 0) || (params.neighbors == 4 && dr != 0 && dc != 0)) continue;
+        const int r = row + dr, c = column + dc;
+        if (r < 0 || r >= rows) continue;
+        uint8_t entry;
+        if (c < 0) {
+          entry = uint8_t(0xE0 + r);
+        } else if (c >= columns) {
+          entry = uint8_t(0xE8 + r);
+        } else {
+          entry = uint8_t(r * columns + c);
+          physics_neighbors[size_t(channel)].push_back(r * columns + c);
+        }
+        entries[size_t(channel)][size_t(used++)] = entry;
+      }
+    }
+  }
+}
+
+uint32_t TowerMap::neighbor_word(int channel, int word) const {
+  uint32_t value = 0;
+  for (int i = 0; i < 4; i++) value |= uint32_t(entries[size_t(channel)][size_t(4 * word + i)]) << (8 * i);
+  return value;
+}
+
+// Entry i of EDGE_LEFT names row i of the first column, EDGE_RIGHT row i of the last
+uint32_t TowerMap::edge_word(bool left, int word) const {
+  uint32_t value = 0;
+  for (int i = 0; i < 4; i++) {
+    const int row = 4 * word + i;
+    if (row >= rows) continue;
+    const int channel = row * columns + (left ? 0 : columns - 1);
+    value |= (0x80u | uint32_t(channel)) << (8 * i);
+  }
+  return value;
+}
+
+// ADC BANK
+AdcBank::AdcBank(const Params& params, const TowerMap& map, Random& random)
+    : params_(params), map_(map), random_(random) {
+  for (int c = 0; c < params.channels; c++) baseline.push_back(300 + random.range(0, 200) + random.uniform());
+  pulses.assign(size_t(params.channels), {});
+  seeds.assign(size_t(params.channels), {});
+}
+
+// Two-sample rise, then an exponential tail that the pole-zero filter cancels
+double AdcBank::shape(int64_t index) const {
+  if (index < 0) return 0;
+  if (index == 0) return 0.55;
+  return std::pow(tail, double(index - 1));
+}
+
+double AdcBank::true_baseline(int channel, int64_t crossing) const {
+  const double phase = 2 * M_PI * double(crossing) / drift_period + double(channel);
+  return baseline[size_t(channel)] + drift_amplitude * std::sin(phase);
+}
+
+void AdcBank::add_pulse(int channel, int64_t crossing, double amplitude) {
+  pulses[size_t(channel)].push_back({crossing, amplitude});
+}
+
+std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
+  const int channels = params_.channels;
+  if (seed_probability > 0) {
+    for (int c = 0; c < channels; c++) {
+      if (!random_.chance(seed_probability)) continue;
+      const double amplitude = seed_low + (seed_high - seed_low) * random_.uniform();
+      add_pulse(c, crossing, amplitude);
+      seeds[size_t(c)].push_back(crossing);
+      for (int n : map_.physics_neighbors[size_t(c)]) add_pulse(n, crossing, share * amplitude);
+    }
+  }
+  if (pileup_probability > 0)
+    for (int c = 0; c < channels; c++)
+      if (random_.chance(pileup_probability))
+        add_pulse(c, crossing, random_.chance(0.2) ? 20000 : 2000 + 3000 * random_.uniform());
+
+  std::vector<uint16_t> out(static_cast<size_t>(channels));
+  for (int c = 0; c < channels; c++) {
+    double value = true_baseline(c, crossing) + random_.gaussian(noise_rms);
+    auto& list = pulses[size_t(c)];
+    for (size_t i = 0; i < list.size();) {
+      const int64_t age = crossing - list[i].start;
+      if (age > 200) {
+        list.erase(list.begin() + long(i));
+        continue;
+      }
+      value += list[i].amplitude * shape(age);
+      i++;
+    }
+    out[size_t(c)] = uint16_t(std::clamp(std::lround(value), 0L, 16383L));
+  }
+  return out;
+}
+
+// BENCH
+Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
+    : params(build), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
+  top = new Vdky_top(context, "top");
+  top->clk = 0;
+  top->rst_n = 0;
+  top->test_mode = 0;
+  top->adc_strobe = 0;
+  top->fcmd_bcr = top->fcmd_ecr = top->fcmd_resync = top->fcmd_cal = top->fcmd_l1a = 0;
+  top->apb_psel = top->apb_penable = top->apb_pwrite = 0;
+  top->apb_paddr = 0;
+  top->apb_pwdata = 0;
+  top->apb_pstrb = 0;
+  top->apb_pprot = 0;
+  top->link_ready = 0;
+  top->edge_left_in = top->edge_right_in = 0;
+  for (int w = 0; w < int(sizeof(top->adc_sample) / 4); w++) top->adc_sample[w] = 0;
+
+  // A falling edge on rst_n, so that the asynchronous reset takes effect before the first clock
+  top->rst_n = 1;
+  top->eval();
+  top->rst_n = 0;
+  top->eval();
+}
+
+Bench::~Bench() {
+  top->final();
+  delete top;
+}
+
+void Bench::error(const std::string& message) {
+  errors++;
+  if (errors <= 30) std::printf("error: cycle %llu: %s\n", (unsigned long long)cycle, message.c_str());
+}
+
+// STIMULUS PER CROSSING
+void Bench::generate(int64_t crossing) {
+  if (int64_t(model.crossings.size()) > crossing) return;
+  CrossingInput input;
+  input.capture_cycle = strobing_ ? capture_cycle(crossing) : 0;
+  input.samples = adc.sample(crossing);
+  for (int i = 0; i < 8; i++) {
+    if (i < map.rows && random.chance(edge_probability)) input.edge_left |= uint8_t(1 << i);
+    if (i < map.rows && random.chance(edge_probability)) input.edge_right |= uint8_t(1 << i);
+  }
+  model.crossings.push_back(input);
+}
+
+void Bench::drive_samples(int64_t crossing) {
+  generate(crossing);
+  const auto& samples = model.crossings[size_t(crossing)].samples;
+  const int words = int(sizeof(top->adc_sample) / 4);
+  for (int w = 0; w < words; w++) top->adc_sample[w] = 0;
+  for (int c = 0; c < params.channels; c++) {
+    const uint32_t value = samples[size_t(c)] & 0x3FFF;
+    const int bit = 14 * c;
+    top->adc_sample[bit / 32] |= value << (bit % 32);
+    if (bit % 32 > 18) top->adc_sample[bit / 32 + 1] |= value >> (32 - bit % 32);
+  }
+}
+
+void Bench::decide_commands(CrossingInput& input, int64_t crossing) {
+  auto found = scripted.find(crossing);
+  if (found != scripted.end()) {
+    input.bcr = found->second.bcr;
+    input.ecr = found->second.ecr;
+    input.resync = found->second.resync;
+    input.cal = found->second.cal;
+    input.l1a = found->second.l1a;
+  }
+  if (bcr_at_orbit_wrap && crossing > 0 && bcid_ == 0) input.bcr = true;
+  if (l1a_rate > 0 && crossing - last_l1a_ >= l1a_min_spacing && random.chance(l1a_rate)) input.l1a = true;
+  if (input.resync) bcid_ = 0;
+  if (input.l1a) {
+    last_l1a_ = crossing;
+    l1a_crossings.push_back(crossing);
+  }
+  bcid_ = bcid_ + 1 >= orbit_length ? 0 : bcid_ + 1;
+}
+
+void Bench::start_strobes() {
+  strobing_ = true;
+  first_strobe_ = cycle;
+  model.crossings.clear();
+  drive_samples(0);
+  model.crossings[0].capture_cycle = cycle;
+}
+
+// CLOCK
+bool Bench::ready_now() {
+  switch (ready_pattern) {
+    case READY_ALWAYS: return true;
+    case READY_EIGHT_OF_ELEVEN: return cycle % 11 < 8;
+    case READY_RANDOM: return random.chance(ready_probability);
+    case READY_STALLED: return false;
+  }
+  return true;
+}
+
+void Bench::step() {
+  if (cycle >= budget) throw Failure("watchdog: cycle budget of " + std::to_string(budget) + " cycles spent");
+  if (context_->gotError()) throw Failure("assertion failed in the design");
+
+  // Strobe, fast commands and samples
+  top->adc_strobe = 0;
+  top->fcmd_bcr = top->fcmd_ecr = top->fcmd_resync = top->fcmd_cal = top->fcmd_l1a = 0;
+  if (strobing_ && cycle >= first_strobe_) {
+    const uint64_t since = cycle - first_strobe_;
+    if (since % 11 == 0) {
+      const int64_t crossing = int64_t(since / 11);
+      generate(crossing);
+      CrossingInput& input = model.crossings[size_t(crossing)];
+      input.capture_cycle = cycle;
+      decide_commands(input, crossing);
+      top->adc_strobe = 1;
+      top->fcmd_bcr = input.bcr;
+      top->fcmd_ecr = input.ecr;
+      top->fcmd_resync = input.resync;
+      top->fcmd_cal = input.cal;
+      top->fcmd_l1a = input.l1a;
+      last_capture_ = crossing;
+    } else if (since % 11 == 1) {
+      drive_samples(last_capture_ + 1);
+    }
+    if (stray_strobes.count(cycle)) top->adc_strobe = 1;
+
+    // Adjacent chips launch H(t) at the start of their own P(t+3)
+    auto edge_value = [&](int offset, bool left) -> uint8_t {
+      const int64_t shifted = int64_t(cycle) - int64_t(first_strobe_) - 1 - offset;
+      if (shifted < 0) return 0;
+      const int64_t t = shifted / 11 - 3;
+      if (t < 0 || t >= int64_t(model.crossings.size())) return 0;
+      return left ? model.crossings[size_t(t)].edge_left : model.crossings[size_t(t)].edge_right;
+    };
+    top->edge_left_in = edge_value(left_offset, true);
+    top->edge_right_in = edge_value(right_offset, false);
+  }
+
+  // APB and link inputs
+  top->apb_psel = apb_sel_;
+  top->apb_penable = apb_enable_;
+  top->apb_pwrite = apb_write_;
+  top->apb_paddr = uint16_t(apb_address_);
+  top->apb_pwdata = apb_data_;
+  top->apb_pstrb = uint8_t(apb_strobe_);
+  top->apb_pprot = 0;
+  top->link_ready = ready_now();
+  for (auto& hook : cycle_hooks) hook(*this);
+
+  top->eval();
+  monitor();
+
+  top->clk = 1;
+  top->eval();
+  context_->timeInc(1);
+  top->clk = 0;
+  top->eval();
+  context_->timeInc(1);
+  cycle++;
+}
+
+void Bench::steps(uint64_t count) {
+  for (uint64_t i = 0; i < count; i++) step();
+}
+
+// MONITORS
+void Bench::monitor() {
+  pready_ = top->apb_pready;
+  pslverr_ = top->apb_pslverr;
+  prdata_ = top->apb_prdata;
+
+  // Link protocol and frame assembly
+  if (!top->rst_n) {
+    link_waiting_ = false;
+    return;
+  }
+  const bool valid = top->link_valid, ready = top->link_ready, last = top->link_last;
+  const uint32_t data = top->link_data;
+  if (link_waiting_ && (!valid || data != link_data_held_ || last != link_last_held_)) {
+    protocol_errors++;
+    error("link: valid, data or last changed before the word was taken");
+  }
+  if (valid && ready) {
+    link_words_.push_back(data);
+    if (last) {
+      Frame frame;
+      frame.words = std::move(link_words_);
+      frame.done_cycle = cycle;
+      frame.valid = decode_frame(params, frame.words, frame.decoded, frame.error);
+      if (!frame.valid) error("frame " + std::to_string(frames.size()) + ": " + frame.error);
+      model.frame_done.push_back(cycle);
+      model.observed_ids.push_back(frame.valid ? int64_t(frame.decoded.id) : -1);
+      frames.push_back(std::move(frame));
+      link_words_.clear();
+    }
+  }
+  link_waiting_ = valid && !ready;
+  link_data_held_ = data;
+  link_last_held_ = last;
+
+  // Edge outputs and calibration pulse, one value per period
+  if (strobing_ && cycle > first_strobe_) {
+    const uint64_t since = cycle - first_strobe_ - 1;
+    const int64_t period = int64_t(since / 11);
+    const int phase = int(since % 11);
+    const uint8_t left = top->edge_left_out, right = top->edge_right_out, cal = top->cal_inject;
+    if (phase == 0) {
+      period_left_ = left;
+      period_right_ = right;
+      period_cal_ = cal;
+      if (period >= 3) {
+        edge_left_seen[period - 3] = left;
+        edge_right_seen[period - 3] = right;
+      }
+      cal_seen[period] = cal;
+    } else if (left != period_left_ || right != period_right_ || cal != period_cal_) {
+      if (++period_changes <= 5) error("edge output or cal_inject changed inside a period");
+    }
+  }
+}
+
+// RESET
+void Bench::assert_reset_outputs() {
+  if (top->apb_pready || top->apb_prdata || top->apb_pslverr) error("APB response not idle in reset");
+  if (top->link_valid || top->link_last || top->link_data) error("link not idle in reset");
+  if (top->edge_left_out || top->edge_right_out || top->cal_inject || top->alarm)
+    error("edge, cal_inject or alarm not zero in reset");
+}
+
+// The block unlocks, so the record of the model starts again after a reset
+void Bench::reset(int cycles, bool access_in_reset) {
+  strobing_ = false;
+  last_capture_ = -1;
+  last_l1a_ = -1000000;
+  bcid_ = 0;
+  commit_written = false;
+  model.crossings.clear();
+  model.writes.clear();
+  model.frame_done.clear();
+  model.observed_ids.clear();
+  frames.clear();
+  link_words_.clear();
+  link_waiting_ = false;
+  l1a_crossings.clear();
+  scripted.clear();
+  edge_left_seen.clear();
+  edge_right_seen.clear();
+  cal_seen.clear();
+  top->rst_n = 0;
+  apb_sel_ = apb_enable_ = access_in_reset;
+  apb_write_ = false;
+  apb_address_ = reg::ID;
+  for (int i = 0; i < cycles; i++) {
+    step();
+    top->eval();
+    assert_reset_outputs();
+  }
+  top->rst_n = 1;
+  model.reset_release_cycle = cycle + 2;
+  apb_sel_ = apb_enable_ = false;
+  for (int i = 0; i < 2; i++) {
+    top->eval();
+    assert_reset_outputs();
+    step();
+  }
+}
+
+// CROSSING HELPERS
+void Bench::run_crossings(int64_t count) { steps(uint64_t(count) * 11); }
+
+void Bench::wait_phase(int phase) {
+  if (!strobing_) return;
+  while ((cycle - first_strobe_ + 10) % 11 != uint64_t(phase)) step();
+}
+
+// APB MASTER
+int Bench::wait_bound(uint32_t address, bool write) const {
+  address &= 0xFFFC;
+  const RegInfo info = reg_info(params, address);
+  const bool staged = info.staged || address == reg::COMMIT;
+  if (write && staged && commit_written && strobing_ &&
+      cycle - commit_cycle < uint64_t(11 * (orbit_length + 9) + 8 + 22))
+    return 11 * (orbit_length + 9) + 8;
+  if (address < 0x200) return 2;
+  return 6;
+}
+
+static ApbResult transfer(Bench& bench, bool write, uint32_t address, uint32_t data, uint32_t strobe,
+                          bool& sel, bool& enable, bool& write_flag, uint32_t& address_out,
+                          uint32_t& data_out, uint32_t& strobe_out, const bool& ready,
+                          const bool& slverr, const uint32_t& rdata) {
+  ApbResult result;
+  const int bound = bench.wait_bound(address, write);
+  sel = true;
+  enable = false;
+  write_flag = write;
+  address_out = address;
+  data_out = write ? data : 0;
+  strobe_out = write ? strobe : 0;
+  bench.step();
+  enable = true;
+  for (;;) {
+    bench.step();
+    if (ready) break;
+    if (++result.waits > bound) {
+      sel = enable = false;
+      throw Failure("APB " + std::string(write ? "write" : "read") + " of 0x" +
+                    [&] { char text[16]; std::snprintf(text, sizeof text, "%04X", address); return std::string(text); }() +
+                    " exceeded " + std::to_string(bound) + " wait states");
+    }
+  }
+  result.data = rdata;
+  result.error = slverr;
+  sel = enable = false;
+  return result;
+}
+
+ApbResult Bench::write(uint32_t address, uint32_t data, uint32_t strobe) {
+  ApbResult result = transfer(*this, true, address, data, strobe, apb_sel_, apb_enable_, apb_write_,
+                              apb_address_, apb_data_, apb_strobe_, pready_, pslverr_, prdata_);
+  model.writes.push_back({cycle - 1, address, data, strobe});
+  if ((address & 0xFFFC) == reg::COMMIT && (data & 1) && (strobe & 1)) {
+    commit_written = true;
+    commit_cycle = cycle - 1;
+  }
+  return result;
+}
+
+ApbResult Bench::read(uint32_t address) {
+  return transfer(*this, false, address, 0, 0, apb_sel_, apb_enable_, apb_write_, apb_address_,
+                  apb_data_, apb_strobe_, pready_, pslverr_, prdata_);
+}
+
+void Bench::commit() {
+  write(reg::COMMIT, 1);
+  const uint64_t limit = cycle + uint64_t(11 * (orbit_length + 9) + 8 + 200);
+  while (read(reg::COMMIT).data & 1) {
+    if (cycle > limit) throw Failure("commit still pending past its bound");
+    steps(10);
+  }
+}
+
+}  // namespace dky

@@ -1,0 +1,193 @@
+// Clocked testbench around dky_top with its stimulus sources and monitors.
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "model.h"
+
+class Vdky_top;
+class VerilatedContext;
+
+namespace dky {
+
+struct Failure : std::runtime_error {
+  explicit Failure(const std::string& what) : std::runtime_error(what) {}
+};
+
+Params build_params();
+
+// RANDOM SOURCE
+class Random {
+ public:
+  explicit Random(uint64_t seed) : engine_(seed) {}
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(engine_); }
+  int range(int low, int high) { return std::uniform_int_distribution<int>(low, high)(engine_); }
+  double gaussian(double sigma) { return std::normal_distribution<double>(0.0, sigma)(engine_); }
+  bool chance(double p) { return uniform() < p; }
+  std::mt19937_64& engine() { return engine_; }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// TOWER MAP
+class TowerMap {
+ public:
+  explicit TowerMap(const Params& params);
+  int rows, columns;
+  std::vector<std::vector<uint8_t>> entries;  // per physics channel, padded with 0xFF
+  std::vector<std::vector<int>> physics_neighbors;
+  uint32_t neighbor_word(int channel, int word) const;
+  uint32_t edge_word(bool left, int word) const;
+};
+
+// ADC BANK
+struct Pulse {
+  int64_t start;
+  double amplitude;
+};
+
+class AdcBank {
+ public:
+  AdcBank(const Params& params, const TowerMap& map, Random& random);
+  double noise_rms = 1.2;
+  double drift_amplitude = 1.5;  // counts
+  double drift_period = 20000;   // crossings
+  double tail = 0.875;           // ratio of successive tail samples
+  double seed_probability = 0;   // per channel per crossing
+  double seed_low = 40, seed_high = 200, share = 0.1;
+  double pileup_probability = 0;  // large pulses, a fifth of them saturating
+  std::vector<double> baseline;
+  std::vector<std::vector<Pulse>> pulses;
+  std::vector<std::vector<int64_t>> seeds;  // crossings of injected seeds per channel
+
+  void add_pulse(int channel, int64_t crossing, double amplitude);
+  std::vector<uint16_t> sample(int64_t crossing);
+  double shape(int64_t index) const;
+  double true_baseline(int channel, int64_t crossing) const;
+
+ private:
+  const Params& params_;
+  const TowerMap& map_;
+  Random& random_;
+};
+
+// LINK SINK
+enum ReadyPattern { READY_ALWAYS, READY_EIGHT_OF_ELEVEN, READY_RANDOM, READY_STALLED };
+
+struct Frame {
+  std::vector<uint32_t> words;
+  uint64_t done_cycle = 0;
+  bool valid = false;
+  std::string error;
+  Event decoded;
+};
+
+// BENCH
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+  int waits = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const Params& params, uint64_t seed);
+  ~Bench();
+
+  Params params;
+  Random random;
+  TowerMap map;
+  AdcBank adc;
+  Model model;
+  Vdky_top* top;
+
+  uint64_t cycle = 0;
+  uint64_t budget = 200000;  // watchdog, in cycles
+  int errors = 0;
+  void error(const std::string& message);
+
+  // Fault injection and other per-cycle hooks, run before the inputs are evaluated
+  std::vector<std::function<void(Bench&)>> cycle_hooks;
+
+  // Clock and reset
+  void step();
+  void steps(uint64_t count);
+  void reset(int cycles = 5, bool access_in_reset = false);
+  void assert_reset_outputs();
+
+  // Crossings
+  void start_strobes();
+  bool locked() const { return strobing_; }
+  int64_t captured() const { return last_capture_; }
+  uint64_t capture_cycle(int64_t crossing) const { return first_strobe_ + 11 * uint64_t(crossing); }
+  void run_crossings(int64_t count);
+  void wait_phase(int phase);
+  std::set<uint64_t> stray_strobes;
+
+  // Fast commands
+  double l1a_rate = 0;  // per crossing
+  int l1a_min_spacing = 1;
+  bool bcr_at_orbit_wrap = false;
+  int orbit_length = 3564;
+  std::map<int64_t, CrossingInput> scripted;  // fast commands by crossing
+  std::vector<int64_t> l1a_crossings;
+
+  // Adjacent chips
+  int left_offset = 0, right_offset = 0;  // strobe offset in cycles
+  double edge_probability = 0;
+
+  // APB master
+  ApbResult write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
+  ApbResult read(uint32_t address);
+  int wait_bound(uint32_t address, bool write) const;
+  uint64_t commit_cycle = 0;
+  bool commit_written = false;
+  void commit();  // write COMMIT and wait until it reads back zero
+
+  // Link sink
+  ReadyPattern ready_pattern = READY_ALWAYS;
+  double ready_probability = 0.6;
+  std::vector<Frame> frames;
+  int protocol_errors = 0;
+
+  // Observed edge outputs and calibration pulses, by crossing
+  std::map<int64_t, uint8_t> edge_left_seen, edge_right_seen, cal_seen;
+  int period_changes = 0;
+
+  std::vector<CrossingInput>& recorded() { return model.crossings; }
+
+ private:
+  VerilatedContext* context_;
+  bool strobing_ = false;
+  uint64_t first_strobe_ = 0;
+  int64_t last_capture_ = -1;
+  int64_t last_l1a_ = -1000000;
+  int64_t bcid_ = 0;
+
+  bool apb_sel_ = false, apb_enable_ = false, apb_write_ = false;
+  uint32_t apb_address_ = 0, apb_data_ = 0, apb_strobe_ = 0;
+  bool pready_ = false, pslverr_ = false;
+  uint32_t prdata_ = 0;
+
+  bool link_waiting_ = false, link_last_held_ = false;
+  uint32_t link_data_held_ = 0;
+  std::vector<uint32_t> link_words_;
+  uint8_t period_left_ = 0, period_right_ = 0, period_cal_ = 0;
+
+  void generate(int64_t crossing);
+  void drive_samples(int64_t crossing);
+  void decide_commands(CrossingInput& input, int64_t crossing);
+  bool ready_now();
+  void monitor();
+};
+
+}  // namespace dky

@@ -1,0 +1,506 @@
+// Crossing-by-crossing replay of a recorded run: timing, lanes, keep and events.
+#include <algorithm>
+
+#include "model.h"
+
+namespace dky {
+
+Model::Model(const Params& params) : params_(params) {}
+
+Config Model::config_at(int64_t crossing) const {
+  if (active_.empty()) return decode_config(params_, {});
+  if (crossing < 0 || config_of_.empty()) return active_.front().second;
+  const size_t index = std::min(size_t(crossing), config_of_.size() - 1);
+  return active_[size_t(config_of_[index])].second;
+}
+
+int64_t Model::outstanding_at(uint64_t cycle) const {
+  const int64_t started = std::lower_bound(accept_cycle_.begin(), accept_cycle_.end(), cycle) - accept_cycle_.begin();
+  const int64_t done = std::lower_bound(frame_done.begin(), frame_done.end(), cycle) - frame_done.begin();
+  return started - std::min(started, done);
+}
+
+void Model::run() {
+  timing_pass();
+  lane_pass();
+  build_events();
+}
+
+// TIMING, TRIGGER AND BUFFER WRITES
+void Model::timing_pass() {
+  const size_t count = crossings.size();
+  const int lanes = params_.lanes();
+  std::map<uint32_t, uint32_t> staged;
+  active_.assign(1, {0, decode_config(params_, staged)});
+  config_of_.assign(count, 0);
+  mode.assign(count, MODE_OFF);
+  bcid.assign(count, 0);
+  orbit.assign(count, 0);
+  cal_inject.assign(count + 300, 0);
+  cal_gate_.assign(count + 300, 0);
+  events.clear();
+  accept_cycle_.clear();
+
+  int run_mode = MODE_OFF;
+  bool commit_pending = false;
+  uint64_t commit_cycle = 0;
+  std::map<uint32_t, uint32_t> commit_snapshot;
+  size_t next_write = 0;
+
+  bool cal_pending = false;
+  int64_t cal_pulse = 0;
+  int cal_length = 0;
+  bool have_last_accept = false, dropped = false;
+  int64_t last_accept = 0;
+  std::vector<int64_t> fill(size_t(lanes), 0);
+  std::vector<std::vector<uint8_t>> wrote(count, std::vector<uint8_t>(size_t(lanes), 0));
+  event_counter = 0;
+
+  for (size_t n = 0; n < count; n++) {
+    const uint64_t capture = crossings[n].capture_cycle;
+
+    // Register writes seen by this capture
+    while (next_write < writes.size() && writes[next_write].cycle < capture) {
+      const ApbWrite& write = writes[next_write++];
+      const RegInfo info = reg_info(params_, write.address);
+      uint32_t lanes_mask = 0;
+      for (int b = 0; b < 4; b++)
+        if (write.strobe >> b & 1) lanes_mask |= 0xFFu << (8 * b);
+      const uint32_t address = write.address & 0xFFFC;
+      if (address == reg::RUN_MODE) {
+        const uint32_t value = ((uint32_t(run_mode) & ~lanes_mask) | (write.data & lanes_mask)) & 3;
+        if (value != 3) run_mode = int(value);
+      } else if (address == reg::COMMIT) {
+        if ((write.strobe & 1) && (write.data & 1)) {
+          if (n == 0) {
+            active_.back().second = decode_config(params_, staged);
+          } else {
+            commit_pending = true;
+            commit_cycle = write.cycle;
+            commit_snapshot = staged;
+          }
+        }
+      } else if (info.access == REG_RW && info.staged) {
+        const uint32_t old = staged.count(address) ? staged[address] : info.reset;
+        staged[address] = ((old & ~lanes_mask) | (write.data & lanes_mask)) & info.mask;
+      }
+    }
+
+    // Crossing counters
+    const Config& previous = active_.back().second;
+    const CrossingInput& in = crossings[n];
+    uint32_t natural_bcid = 0, natural_orbit = 0;
+    if (n > 0) {
+      natural_bcid = bcid[n - 1] + 1;
+      natural_orbit = orbit[n - 1];
+      if (int(natural_bcid) >= previous.orbit_len) {
+        natural_bcid = 0;
+        natural_orbit = (natural_orbit + 1) & 0xFFFFF;
+      }
+    }
+    bcid[n] = natural_bcid;
+    orbit[n] = natural_orbit;
+    const bool strobe = in.strobe;
+    if (strobe && in.resync) {
+      bcid[n] = uint32_t(previous.bcid_preset);
+      orbit[n] = 0;
+      event_counter = 0;
+      have_last_accept = false;
+    } else if (strobe && in.bcr) {
+      if (natural_bcid != uint32_t(previous.bcid_preset)) bcr_misaligned++;
+      bcid[n] = uint32_t(previous.bcid_preset);
+      orbit[n] = n > 0 ? (orbit[n - 1] + 1) & 0xFFFFF : 0;
+    }
+    if (strobe && in.ecr) event_counter = 0;
+
+    // Commit at the next BCID 0
+    if (commit_pending && bcid[n] == 0 && capture >= commit_cycle + 1) {
+      active_.push_back({int64_t(n), decode_config(params_, commit_snapshot)});
+      commit_pending = false;
+    }
+    config_of_[n] = int(active_.size() - 1);
+    const Config& config = active_.back().second;
+    mode[n] = run_mode;
+
+    // Calibration
+    if (strobe && in.cal) {
+      cal_pending = true;
+      cal_pulse = int64_t(n) + config.cal_delay;
+      cal_length = config.cal_gate;
+    }
+    if (cal_pending && cal_pulse == int64_t(n)) {
+      cal_inject[n] = 1;
+      for (int i = 0; i < cal_length; i++) cal_gate_[n + size_t(i)] = 1;
+      cal_pending = false;
+    }
+
+    // Level-1 accept
+    if (strobe && in.l1a) {
+      const uint32_t id = event_counter;
+      event_counter = (event_counter + 1) & 0xFFFFFF;
+      const int64_t spacing = std::max(config.min_spacing, 1);
+
+      // The specification does not fix the cycle of P(n) at which the queue is counted. When a
+      // frame leaves inside the period the outcome seen on the link decides.
+      bool full = outstanding_at(capture) >= 16;
+      if (full != (outstanding_at(capture + 11) >= 16)) {
+        const size_t next = events.size();
+        full = !(next < observed_ids.size() && observed_ids[next] == int64_t(id));
+      }
+      if (mode[n] != MODE_RUN) {
+        rejected_mode++;
+        dropped = true;
+      } else if (full) {
+        rejected_full++;
+        dropped = true;
+      } else if (have_last_accept && int64_t(n) - last_accept < spacing) {
+        rejected_spacing++;
+        dropped = true;
+      } else {
+        accepted++;
+        Event event;
+        const int latency = std::clamp(config.latency, 16, params_.latency_depth);
+        event.id = id;
+        event.trigger = int64_t(n);
+        event.t0 = int64_t(n) - latency;
+        int64_t event_bcid = int64_t(bcid[n]) - latency;
+        uint32_t event_orbit = orbit[n];
+        if (event_bcid < 0) {
+          event_bcid += config.orbit_len;
+          event_orbit = (event_orbit - 1) & 0xFFFFF;
+        }
+        event.bcid = uint32_t(event_bcid) & 0xFFF;
+        event.orbit = event_orbit;
+        event.window = config.w_minus_1 + 1;
+        event.offset = std::min(config.offset, event.window - 1);
+        event.keep_all = config.keep_all;
+        event.dropped_before = dropped;
+        dropped = false;
+        have_last_accept = true;
+        last_accept = int64_t(n);
+        event.lane_writing.assign(size_t(lanes), false);
+        event.lane_covered.assign(size_t(lanes), false);
+        for (int l = 0; l < lanes; l++) {
+          const bool writing = n >= 7 && wrote[n - 7][size_t(l)];
+          event.lane_writing[size_t(l)] = writing;
+          event.lane_covered[size_t(l)] = writing && fill[size_t(l)] >= latency + event.offset - 6;
+        }
+        // A pause inside the span that the fill count looks back over, while a frame was
+        // outstanding or had just left, makes the writes depend on link timing
+        for (int64_t t = std::max<int64_t>(event.t0 - event.offset, 0); t <= int64_t(n) - 7; t++) {
+          const size_t writer = size_t(t + 6);
+          if (mode[writer] != MODE_RUN && outstanding_at(crossings[writer].capture_cycle - 2) > 0)
+            event.ambiguous_pause = true;
+        }
+        events.push_back(event);
+        accept_cycle_.push_back(capture);
+      }
+    }
+
+    // Buffer writes of crossing n - 6 at the start of this period
+    if (n >= 6) {
+      const size_t t = n - 6;
+      const bool back_end = mode[n] == MODE_RUN || outstanding_at(capture + 1) > 0;
+      const Config& written = active_[size_t(config_of_[t])].second;
+      for (int l = 0; l < lanes; l++) {
+        bool lane_gated = true;
+        for (int s = 0; s < 11; s++) {
+          const int slot = s * lanes + l;
+          if (params_.index_of_slot(slot) >= 0 && !written.of_slot(params_, slot).mask) lane_gated = false;
+        }
+        const bool writes_now = mode[t] != MODE_OFF && !lane_gated && back_end;
+        wrote[t][size_t(l)] = writes_now;
+        fill[size_t(l)] = writes_now ? fill[size_t(l)] + 1 : 0;
+      }
+    }
+  }
+}
+
+// LANE ARITHMETIC, HIT FINDER AND NEIGHBOUR KEEP
+namespace {
+enum Acquire { ACQ_NONE, ACQ_WAIT_LOAD, ACQ_FAST, ACQ_RELOAD };
+
+struct SlotState {
+  int prev_x = 0, since = 15;
+  FilterState filter;
+  bool wait_prime = false;
+  int64_t last_d = 0;
+  int last_tot = 0;
+  int64_t last_start = -1;
+  std::vector<int64_t> starts;
+  size_t next_start = 0;
+  Acquire acquire = ACQ_NONE;
+  int64_t machine_start = -1;
+  bool machine_done = true;
+  int fast = 0, over_run = 0;
+};
+
+template <typename T>
+using Grid = std::vector<std::vector<T>>;
+}  // namespace
+
+void Model::lane_pass() {
+  const size_t count = crossings.size();
+  const int slots = params_.slots();
+  const int channels = params_.channels;
+  std::vector<SlotState> state(static_cast<size_t>(slots));
+  pedestal.assign(size_t(slots), PedestalState());
+  hit_count.assign(size_t(slots), 0);
+  acquiring_now.assign(size_t(slots), false);
+  accumulator_history.assign(size_t(slots), std::vector<int64_t>(count, 0));
+
+  auto grid8 = [&] { return Grid<uint8_t>(count, std::vector<uint8_t>(size_t(slots), 0)); };
+  Grid<uint16_t> sample(count, std::vector<uint16_t>(size_t(slots), 0));
+  Grid<int64_t> d_value(count, std::vector<int64_t>(size_t(slots), 0));
+  Grid<int64_t> d_before(count, std::vector<int64_t>(size_t(slots), 0));
+  Grid<int64_t> y_scaled(count, std::vector<int64_t>(size_t(slots), 0));
+  Grid<uint8_t> sat = grid8(), pileup = grid8(), masked = grid8(), over = grid8(), prime = grid8();
+  Grid<uint8_t> tot = grid8(), acquiring = grid8(), gate = grid8();
+  hit = grid8();
+  spatial = grid8();
+  keep = grid8();
+  gated = grid8();
+  updated = grid8();
+  edge_left_out.assign(count, 0);
+  edge_right_out.assign(count, 0);
+
+  int64_t replay_start = -1;
+
+  // Pedestal update of crossing t, in P(t+7)
+  auto update = [&](size_t t) {
+    if (mode[t] == MODE_OFF) return;
+    const Config config = config_at(int64_t(t));
+    for (int q = 0; q < slots; q++) {
+      if (params_.index_of_slot(q) < 0) continue;
+      SlotState& slot = state[size_t(q)];
+      PedestalState& ped = pedestal[size_t(q)];
+      if (slot.next_start < slot.starts.size() && slot.starts[slot.next_start] == int64_t(t)) {
+        slot.next_start++;
+        slot.acquire = ACQ_WAIT_LOAD;
+        slot.machine_start = int64_t(t);
+        slot.machine_done = false;
+        slot.fast = 0;
+        slot.over_run = 0;
+      }
+      const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)];
+      const int64_t y = y_scaled[t][size_t(q)];
+      switch (slot.acquire) {
+        case ACQ_WAIT_LOAD:
+          if (prime[t][size_t(q)]) {
+            pedestal_load(ped, y, config.noise_default);
+            updated[t][size_t(q)] = 1;
+            slot.acquire = ACQ_FAST;
+          }
+          break;
+        case ACQ_RELOAD:
+          if (clean) {
+            pedestal_load(ped, y, config.noise_default);
+            updated[t][size_t(q)] = 1;
+            slot.acquire = ACQ_FAST;
+            slot.fast = 0;
+            slot.over_run = 0;
+          }
+          break;
+        case ACQ_FAST:
+          if (!clean) break;
+          if (over[t][size_t(q)]) {
+            if (++slot.over_run >= 16) slot.acquire = ACQ_RELOAD;
+            break;
+          }
+          pedestal_update(ped, y, 4);
+          updated[t][size_t(q)] = 1;
+          slot.over_run = 0;
+          if (++slot.fast == 64) {
+            slot.acquire = ACQ_NONE;
+            slot.machine_done = true;
+          }
+          break;
+        case ACQ_NONE: {
+          const int decim = (1 << config.ped_decim) - 1;
+          if (!clean || cal_gate_[t] || (bcid[t] & uint32_t(decim)) != 0) break;
+          if (gate[t][size_t(q)]) {
+            gated[t][size_t(q)] = 1;
+            break;
+          }
+          pedestal_update(ped, y, std::clamp(config.ped_k, 4, 12));
+          updated[t][size_t(q)] = 1;
+          break;
+        }
+      }
+      accumulator_history[size_t(q)][t] = ped.accumulator;
+    }
+  };
+
+  auto s_at = [&](int64_t t, int q) { return t >= 0 && size_t(t) < count ? spatial[size_t(t)][size_t(q)] : uint8_t(0); };
+  auto over_at = [&](int64_t t, int q) { return t >= 0 && size_t(t) < count ? over[size_t(t)][size_t(q)] : uint8_t(0); };
+
+  for (size_t n = 0; n < count + 3; n++) {
+    if (n >= 8 && n - 8 < count) update(n - 8);
+
+    // Crossing n: capture, filter, over-threshold
+    if (n < count) {
+      const Config config = config_at(int64_t(n));
+      const bool processed = mode[n] != MODE_OFF;
+      if (config.st_enable && bcid[n] == uint32_t(config.st_start_bcid) &&
+          orbit[n] % uint32_t(config.st_period + 1) == 0)
+        replay_start = int64_t(n);
+      for (int q = 0; q < slots; q++) {
+        const int index = params_.index_of_slot(q);
+        if (index < 0) {
+          masked[n][size_t(q)] = 1;
+          continue;
+        }
+        SlotState& slot = state[size_t(q)];
+        const ChannelConfig& ch = config.of_slot(params_, q);
+        int x;
+        if (index < 128) {
+          x = crossings[n].samples[size_t(index)];
+        } else {
+          x = config.shadow_baseline;
+          const int64_t i = int64_t(n) - replay_start;
+          if (replay_start >= 0 && i < 16)
+            x = std::min(x + config.st_shape[config.st_shape_sel[index - 128]][i], 16383);
+        }
+        sample[n][size_t(q)] = uint16_t(x);
+        const bool rise = x - slot.prev_x > config.pileup_step;
+        pileup[n][size_t(q)] = rise && slot.since + 1 <= config.pileup_window;
+        slot.since = rise ? 0 : std::min(slot.since + 1, 15);
+        slot.prev_x = x;
+        sat[n][size_t(q)] = x >= config.sat_level;
+        masked[n][size_t(q)] = ch.mask;
+        if (!processed) continue;
+
+        const bool start = n == 0 || mode[n - 1] == MODE_OFF || (!ch.mask && masked[n - 1][size_t(q)]);
+        if (start) {
+          slot.wait_prime = true;
+          slot.last_start = int64_t(n);
+          slot.starts.push_back(int64_t(n));
+        }
+        int64_t y;
+        if (slot.wait_prime && !ch.mask && !sat[n][size_t(q)]) {
+          y = int64_t(x) << 8;
+          slot.filter.x1 = x;
+          slot.filter.y1 = y;
+          slot.wait_prime = false;
+          prime[n][size_t(q)] = 1;
+        } else {
+          y = filter_step(slot.filter, x, ch.coef_a, ch.coef_b, ch.coef_g);
+        }
+        const PedestalState& ped = pedestal[size_t(q)];
+        y_scaled[n][size_t(q)] = y << 2;
+        const int64_t d = (y << 2) - ped.accumulator;
+        int64_t threshold = int64_t(ch.thr_counts) << 10;
+        if (ch.noise_mode) threshold = (int64_t(ch.thr_mult) * (ped.noise + (ped.noise >> 2))) >> 4;
+        over[n][size_t(q)] = d > threshold && !ch.mask;
+        tot[n][size_t(q)] = over[n][size_t(q)] ? uint8_t(std::min(slot.last_tot + 1, 15)) : 0;
+        d_value[n][size_t(q)] = d;
+        d_before[n][size_t(q)] = slot.last_d;
+        slot.last_d = d;
+        slot.last_tot = tot[n][size_t(q)];
+        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+      }
+    }
+
+    // Crossing n - 1: final hit bits, spatial OR, edge outputs. The look-ahead needs crossing
+    // n, so a crossing followed by an OFF crossing never gets final hit bits.
+    if (n >= 1 && n - 1 < count && mode[n - 1] != MODE_OFF) {
+      const size_t t = n - 1;
+      const Config config = config_at(int64_t(t));
+      const bool next_processed = n < count && mode[n] != MODE_OFF;
+      for (int q = 0; q < slots; q++) {
+        if (params_.index_of_slot(q) < 0 || !over[t][size_t(q)] || !next_processed) continue;
+        const int64_t d = d_value[t][size_t(q)];
+        const bool next_over = next_processed && over[n][size_t(q)];
+        const bool peak = d >= d_before[t][size_t(q)] && d > d_value[n][size_t(q)];
+        const int t_tot = tot[t][size_t(q)];
+        const bool tot_ok = config.min_tot == 0 || t_tot >= config.min_tot || (next_over && t_tot + 1 >= config.min_tot);
+        const bool found = (!config.peak_only || peak) && tot_ok;
+        if (acquiring[t][size_t(q)]) continue;
+        hit[t][size_t(q)] = found;
+        if (peak && hit_count[size_t(q)] < 0xFFFF) hit_count[size_t(q)]++;
+      }
+      for (int q = 0; q < slots; q++) {
+        const int index = params_.index_of_slot(q);
+        if (index < 0) continue;
+        uint8_t s = hit[t][size_t(q)];
+        const ChannelConfig& ch = config.of_slot(params_, q);
+        for (int i = 0; i < params_.neighbors; i++) {
+          const int entry = ch.neighbors[i];
+          if (index < 128) {
+            if (entry < channels) s |= hit[t][size_t(entry)];
+            else if (entry >= 0xE0 && entry <= 0xE7) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
+            else if (entry >= 0xE8 && entry <= 0xEF) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
+          } else if (entry >= 128 && entry < 132) {
+            s |= hit[t][size_t(params_.slot_of_index(entry))];
+          }
+        }
+        spatial[t][size_t(q)] = s;
+      }
+      for (int i = 0; i < 8; i++) {
+        const int left = config.edge_left[i], right = config.edge_right[i];
+        if ((left & 0x80) && (left & 0x7F) < channels) edge_left_out[t] |= uint8_t(hit[t][size_t(left & 0x7F)] << i);
+        if ((right & 0x80) && (right & 0x7F) < channels) edge_right_out[t] |= uint8_t(hit[t][size_t(right & 0x7F)] << i);
+      }
+    }
+
+    // Crossing n - 2: keep; crossing n - 3: gate
+    if (n >= 2 && n - 2 < count) {
+      const size_t t = n - 2;
+      const bool keep_all = config_at(int64_t(t)).keep_all;
+      for (int q = 0; q < slots; q++) {
+        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || mode[t] == MODE_OFF) continue;
+        keep[t][size_t(q)] = s_at(int64_t(t) - 1, q) | s_at(int64_t(t), q) | s_at(int64_t(t) + 1, q) | keep_all;
+      }
+    }
+    if (n >= 3 && n - 3 < count) {
+      const int64_t t = int64_t(n) - 3;
+      for (int q = 0; q < slots; q++) {
+        uint8_t g = 0;
+        for (int64_t u = t - 2; u <= t + 2; u++) g |= s_at(u, q) | over_at(u, q);
+        gate[size_t(t)][size_t(q)] = g;
+      }
+    }
+  }
+
+  for (int q = 0; q < slots; q++) {
+    const SlotState& slot = state[size_t(q)];
+    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+  }
+  samples = std::move(sample);
+  saturated = std::move(sat);
+  pileups = std::move(pileup);
+}
+
+// EVENT BUILDING
+void Model::build_events() {
+  const int lanes = params_.lanes();
+  const int64_t count = int64_t(crossings.size());
+  for (Event& event : events) {
+    event.shipped.clear();
+    event.partial = false;
+    for (int l = 0; l < lanes; l++) {
+      if (event.lane_writing[size_t(l)] && !event.lane_covered[size_t(l)]) event.partial = true;
+      if (!event.lane_covered[size_t(l)]) continue;
+      for (int s = 0; s < 11; s++) {
+        const int q = s * lanes + l;
+        if (q >= params_.channels || event.t0 < 0 || event.t0 >= count || !keep[size_t(event.t0)][size_t(q)]) continue;
+        ShippedChannel ch;
+        ch.channel = q;
+        ch.saturated = false;
+        ch.pileup = false;
+        for (int i = 0; i < event.window; i++) {
+          const int64_t t = event.t0 - event.offset + i;
+          if (t < 0 || t >= count) continue;
+          ch.samples.push_back(samples[size_t(t)][size_t(q)]);
+          ch.saturated = ch.saturated || saturated[size_t(t)][size_t(q)];
+          ch.pileup = ch.pileup || pileups[size_t(t)][size_t(q)];
+        }
+        event.shipped.push_back(ch);
+      }
+    }
+    std::sort(event.shipped.begin(), event.shipped.end(),
+              [](const ShippedChannel& a, const ShippedChannel& b) { return a.channel < b.channel; });
+  }
+}
+
+}  // namespace dky

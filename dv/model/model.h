@@ -1,0 +1,199 @@
+// Transaction-level reference model of the zero-suppression block.
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace dky {
+
+// BUILD
+struct Params {
+  int channels = 128;
+  int neighbors = 8;
+  int latency_depth = 512;
+  int lanes() const { return (channels + 4 + 10) / 11; }
+  int slots() const { return 11 * lanes(); }
+  int bitmap_words() const { return (channels + 31) / 32; }
+  int buffer_crossings() const { return latency_depth + 160; }
+  int slot_of_index(int index) const;  // channel index to global slot, -1 when absent
+  int index_of_slot(int slot) const;   // global slot to channel index, -1 when unused
+};
+
+enum RunMode { MODE_OFF = 0, MODE_PEDESTAL = 1, MODE_RUN = 2 };
+
+// REGISTER MAP
+enum RegAccess { REG_NONE, REG_RO, REG_RW, REG_W1C, REG_WO };
+
+struct RegInfo {
+  RegAccess access = REG_NONE;
+  bool staged = false;
+  uint32_t mask = 0;   // defined bits
+  uint32_t reset = 0;  // reset value of the defined bits
+  int channel = -1;    // channel index of a per-channel register
+  uint32_t offset = 0; // offset inside the channel block
+};
+
+RegInfo reg_info(const Params& params, uint32_t address);
+
+namespace reg {
+constexpr uint32_t ID = 0x0000, BUILD = 0x0004, RUN_MODE = 0x0008, COMMIT = 0x000C;
+constexpr uint32_t STATUS = 0x0010, STICKY = 0x0014, COUNTER_CLEAR = 0x0018;
+constexpr uint32_t ORBIT_LEN = 0x0040, BCID_PRESET = 0x0044, LATENCY = 0x0048;
+constexpr uint32_t WINDOW = 0x004C, TRIGGER = 0x0050, CAL = 0x0054, SAT_LEVEL = 0x0058;
+constexpr uint32_t PILEUP = 0x005C, HIT_OPTIONS = 0x0060, PEDESTAL = 0x0064;
+constexpr uint32_t NOISE_DEFAULT = 0x0068, SHADOW_BASELINE = 0x006C;
+constexpr uint32_t EDGE_LEFT_0 = 0x0070, EDGE_RIGHT_0 = 0x0078;
+constexpr uint32_t ST_CTRL = 0x0080, ST_PED_LOW = 0x0084, ST_PED_HIGH = 0x0088;
+constexpr uint32_t ST_EXPECT_0 = 0x0090, ST_MISMATCH_0 = 0x00A0, ST_SHAPE = 0x0400;
+constexpr uint32_t ACCEPTED = 0x0100, REJECTED_MODE = 0x0104, REJECTED_FULL = 0x0108;
+constexpr uint32_t REJECTED_SPACING = 0x010C, TRUNCATED_EVENTS = 0x0110;
+constexpr uint32_t DR_HIGH_WATER = 0x0134, BCID = 0x0138, ORBIT = 0x013C;
+constexpr uint32_t EVENT_COUNT = 0x0140, OUTSTANDING = 0x0144;
+constexpr uint32_t CH_BASE = 0x1000, CH_STRIDE = 0x20, LANE_BASE = 0x3000, LANE_STRIDE = 0x10;
+constexpr uint32_t CH_CTRL = 0x00, CH_THRESHOLD = 0x04, CH_COEF_A = 0x08, CH_COEF_B = 0x0C;
+constexpr uint32_t CH_COEF_G = 0x10, CH_NEIGHBORS_0 = 0x14, CH_NEIGHBORS_1 = 0x18;
+constexpr uint32_t CH_PEDESTAL = 0x0, CH_NOISE = 0x4, CH_HIT_COUNT = 0x8, CH_STATUS = 0xC;
+inline uint32_t channel(int index, uint32_t offset) { return CH_BASE + CH_STRIDE * index + offset; }
+inline uint32_t lane_value(int index, uint32_t offset) { return LANE_BASE + LANE_STRIDE * index + offset; }
+}  // namespace reg
+
+// CONFIGURATION
+struct ChannelConfig {
+  bool mask = false;
+  bool noise_mode = false;
+  int thr_counts = 20;
+  int thr_mult = 0x50;
+  int coef_a = 0, coef_b = 0, coef_g = 0x400;
+  uint8_t neighbors[8] = {0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF};
+};
+
+struct Config {
+  int orbit_len = 3564, bcid_preset = 0, latency = 512;
+  int w_minus_1 = 4, offset = 2;
+  bool keep_all = false;
+  int min_spacing = 1, cal_delay = 0, cal_gate = 4, sat_level = 16383;
+  int pileup_step = 1000, pileup_window = 0;
+  bool peak_only = false;
+  int min_tot = 0, ped_k = 8, ped_decim = 0, noise_default = 1024, shadow_baseline = 400;
+  uint8_t edge_left[8] = {0}, edge_right[8] = {0};
+  bool st_enable = false;
+  int st_start_bcid = 0, st_period = 0, st_shape_sel[4] = {0, 0, 0, 0};
+  int st_shape[4][16] = {};
+  std::vector<ChannelConfig> channel;  // by channel index: physics then shadow 0..3
+
+  ChannelConfig& of_index(const Params& params, int index);
+  const ChannelConfig& of_slot(const Params& params, int slot) const;
+};
+
+Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& registers);
+
+// RECORDED STIMULUS
+struct CrossingInput {
+  uint64_t capture_cycle = 0;
+  std::vector<uint16_t> samples;  // physics channels
+  bool strobe = true;             // fast commands only count with a strobe
+  bool bcr = false, ecr = false, resync = false, cal = false, l1a = false;
+  uint8_t edge_left = 0, edge_right = 0;  // adjacent chips' bits for this crossing
+};
+
+struct ApbWrite {
+  uint64_t cycle;  // cycle in which the transfer completed
+  uint32_t address, data, strobe;
+};
+
+// PREDICTIONS
+struct ShippedChannel {
+  int channel;
+  bool saturated, pileup;
+  std::vector<uint16_t> samples;
+};
+
+struct Event {
+  uint32_t id = 0;
+  int64_t trigger = 0, t0 = 0;
+  uint32_t bcid = 0, orbit = 0;
+  int window = 5, offset = 2;
+  bool keep_all = false, dropped_before = false, partial = false, truncated = false;
+  bool ecc_uncorrectable = false, selftest = false, ecc_corrected = false;
+  bool ambiguous_pause = false;     // window reaches a pause with events outstanding
+  std::vector<ShippedChannel> shipped;
+  std::vector<bool> lane_writing, lane_covered;
+};
+
+std::vector<uint32_t> encode_frame(const Params& params, const Event& event);
+bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Event& event,
+                  std::string& error);
+uint32_t crc32(const std::vector<uint32_t>& words, size_t count);
+
+// LANE ARITHMETIC
+struct FilterState {
+  int64_t x1 = 0, y1 = 0;
+};
+int64_t filter_step(FilterState& state, int x, int a, int b, int g);
+
+struct PedestalState {
+  int64_t accumulator = 0, remainder = 0, noise = 0, noise_remainder = 0;
+};
+void pedestal_update(PedestalState& state, int64_t y_scaled, int k);
+void pedestal_load(PedestalState& state, int64_t y_scaled, int noise_default);
+
+// Double-precision filter and pedestal for bounding the fixed-point error
+struct FloatLane {
+  double x1 = 0, y1 = 0, accumulator = 0;
+  double filter(double x, double a, double b, double g);
+  double track(double y, int k);
+};
+
+// MODEL
+class Model {
+ public:
+  explicit Model(const Params& params);
+
+  // Recorded simulation
+  std::vector<CrossingInput> crossings;
+  std::vector<ApbWrite> writes;
+  std::vector<uint64_t> frame_done;  // cycle of each frame's last word, in order
+  uint64_t reset_release_cycle = 0;  // first cycle out of reset
+  std::vector<int64_t> observed_ids;  // event ID of each frame seen, -1 for a broken frame
+
+  void run();
+
+  // Results per crossing
+  std::vector<int> mode;
+  std::vector<uint32_t> bcid, orbit;
+  std::vector<uint8_t> edge_left_out, edge_right_out, cal_inject;
+  std::vector<Event> events;                 // accepted, in order
+  std::vector<std::vector<uint8_t>> hit;     // [crossing][slot] final hit H
+  std::vector<std::vector<uint8_t>> keep;    // [crossing][slot]
+  std::vector<std::vector<uint8_t>> spatial; // [crossing][slot] S
+  std::vector<std::vector<uint8_t>> gated;   // [crossing][slot] pedestal update skipped while tracking
+  std::vector<std::vector<uint8_t>> updated; // [crossing][slot] pedestal updated or loaded
+  std::vector<std::vector<uint16_t>> samples; // [crossing][slot] captured sample
+  std::vector<std::vector<uint8_t>> saturated, pileups;
+  uint32_t accepted = 0, rejected_mode = 0, rejected_full = 0, rejected_spacing = 0;
+  uint32_t bcr_misaligned = 0, event_counter = 0;
+
+  // Slot values after every update, and the hit counters
+  std::vector<PedestalState> pedestal;
+  std::vector<uint32_t> hit_count;
+  std::vector<bool> acquiring_now;
+  std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
+
+  Config config_at(int64_t crossing) const;
+  const Params& params() const { return params_; }
+
+ private:
+  Params params_;
+  std::vector<std::pair<int64_t, Config>> active_;  // first crossing and configuration
+  std::vector<int> config_of_;                       // index into active_ per crossing
+  std::vector<uint8_t> cal_gate_;
+  void timing_pass();
+  void lane_pass();
+  void build_events();
+  int64_t outstanding_at(uint64_t cycle) const;
+  std::vector<uint64_t> accept_cycle_;
+};
+
+}  // namespace dky

@@ -1,0 +1,248 @@
+// Self-test of the reference model on hand-computed cases.
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "tests.h"
+
+namespace {
+
+using dky::Bench;
+
+void check_equal(Bench& bench, int64_t seen, int64_t expected, const std::string& what) {
+  if (seen != expected)
+    bench.error(what + ": " + std::to_string(seen) + ", expected " + std::to_string(expected));
+}
+
+// WORKED FRAME EXAMPLE
+void frame_example(Bench& bench) {
+  dky::Params params;
+  dky::Event event;
+  event.id = 5;
+  event.bcid = 100;
+  event.orbit = 3;
+  event.window = 2;
+  event.offset = 1;
+  event.shipped = {{1, false, false, {1000, 1200}}, {7, true, false, {16383, 900}}};
+  const std::vector<uint32_t> expected = {0xDC122002, 0x00000005, 0x06400003, 0x00000082, 0x00000000,
+                                          0x00000000, 0x00000000, 0x20000000, 0x0FA04B0F, 0xFFC38400,
+                                          0x000C0000, 0xEA087530};
+  const auto words = dky::encode_frame(params, event);
+  if (words != expected) bench.error("worked frame example does not match the specification");
+
+  dky::Event decoded;
+  std::string problem;
+  if (!dky::decode_frame(params, words, decoded, problem)) bench.error("worked example does not decode: " + problem);
+  if (decoded.shipped.size() != 2 || decoded.shipped[1].samples[0] != 16383 || !decoded.shipped[1].saturated)
+    bench.error("worked example decodes to other channels");
+
+  // A corrupted word must fail the CRC
+  auto corrupted = words;
+  corrupted[8] ^= 0x100;
+  if (dky::decode_frame(params, corrupted, decoded, problem)) bench.error("corrupted frame passed the checks");
+
+  // Empty frame, minimum build
+  dky::Params reduced;
+  reduced.channels = 32;
+  dky::Event empty;
+  const auto short_words = dky::encode_frame(reduced, empty);
+  check_equal(bench, int64_t(short_words.size()), 6, "words of an empty frame with one bitmap word");
+  if (!dky::decode_frame(reduced, short_words, decoded, problem)) bench.error("empty frame does not decode");
+}
+
+// FILTER STEPS
+void filter_steps(Bench& bench) {
+  dky::FilterState state;
+  check_equal(bench, dky::filter_step(state, 1234, 0, 0, 1024), 1234 << 8, "pass set");
+
+  // Short set at DC, then a step of 100 counts: 4 * (500 - 0.875 * 400) + 0.5 * 400 = 800
+  state.x1 = 400;
+  state.y1 = 400 << 8;
+  check_equal(bench, dky::filter_step(state, 400, 57344, 32768, 4096), 400 << 8, "short set at DC");
+  check_equal(bench, dky::filter_step(state, 500, 57344, 32768, 4096), 800 << 8, "short set after a step");
+
+  // Undershoot clamps at zero and the recursion forgets it
+  state.x1 = 16383;
+  state.y1 = 0;
+  check_equal(bench, dky::filter_step(state, 0, 65535, 0, 1024), 0, "clamp at zero");
+  state.x1 = 0;
+  state.y1 = (1 << 22) - 1;
+  check_equal(bench, dky::filter_step(state, 16383, 0, 65535, 0xFFFF), (1 << 22) - 1, "clamp at full scale");
+
+  // Rounding: g = 1.0, a = 0.5, x1 = 1, x = 1 gives 0.5 counts, 128 in units of 2^-8
+  state.x1 = 1;
+  state.y1 = 0;
+  check_equal(bench, dky::filter_step(state, 1, 32768, 0, 1024), 128, "half count");
+}
+
+// PEDESTAL STEPS
+void pedestal_steps(Bench& bench) {
+  dky::PedestalState ped;
+  dky::pedestal_update(ped, 400 << 10, 4);
+  check_equal(bench, ped.accumulator, 25600, "first update, accumulator");
+  check_equal(bench, ped.remainder, 0, "first update, remainder");
+  check_equal(bench, ped.noise, 4095, "first update, noise");
+  check_equal(bench, ped.noise_remainder, 15, "first update, noise remainder");
+
+  ped = {100, 3, 0, 0};
+  dky::pedestal_update(ped, 107, 2);
+  check_equal(bench, ped.accumulator, 102, "remainder carried, accumulator");
+  check_equal(bench, ped.remainder, 2, "remainder carried, remainder");
+  check_equal(bench, ped.noise, 1, "remainder carried, noise");
+  check_equal(bench, ped.noise_remainder, 3, "remainder carried, noise remainder");
+
+  ped = {100, 0, 0, 0};
+  dky::pedestal_update(ped, 95, 2);
+  check_equal(bench, ped.accumulator, 98, "negative error floors");
+  check_equal(bench, ped.remainder, 3, "negative error remainder");
+
+  dky::pedestal_load(ped, 409613, 1024);
+  check_equal(bench, ped.accumulator, 409613, "load");
+  check_equal(bench, ped.remainder, 8, "load remainder");
+
+  // A constant input settles exactly at k = 12
+  ped = {};
+  for (int i = 0; i < 200000; i++) dky::pedestal_update(ped, 409613, 12);
+  check_equal(bench, ped.accumulator, 409613, "settled accumulator at k = 12");
+}
+
+// FIXED POINT AGAINST DOUBLE PRECISION
+void precision(Bench& bench) {
+  dky::Random random(bench.random.range(1, 1 << 30));
+  dky::FilterState fixed;
+  dky::PedestalState ped;
+  dky::FloatLane exact;
+  const double a = 57344 / 65536.0, b = 0.5, g = 4.0;
+  int filter_within = 0, pedestal_within = 0, total = 0, pedestal_total = 0;
+  double pulse = 0;
+  for (int n = 0; n < 200000; n++) {
+    pulse *= 0.875;
+    if (random.chance(0.01)) pulse += 20 + 400 * random.uniform();
+    const int x = int(std::lround(std::clamp(400 + 2 * std::sin(n / 3000.0) + random.gaussian(1.2) + pulse, 0.0, 16383.0)));
+    const int64_t y = n == 0 ? (fixed.x1 = x, fixed.y1 = int64_t(x) << 8) : dky::filter_step(fixed, x, 57344, 32768, 4096);
+    const double y_exact = n == 0 ? (exact.x1 = x, exact.y1 = x) : exact.filter(x, a, b, g);
+    total++;
+    if (std::fabs(y / 256.0 - y_exact) <= 1.0) filter_within++;
+    if (n == 0) {
+      dky::pedestal_load(ped, y << 2, 1024);
+      exact.accumulator = y_exact;
+    } else if (pulse < 1) {
+      dky::pedestal_update(ped, y << 2, 8);
+      exact.track(y_exact, 8);
+      pedestal_total++;
+      if (std::fabs(ped.accumulator / 1024.0 - exact.accumulator) <= 1.0) pedestal_within++;
+    }
+  }
+  const double filter_share = double(filter_within) / total, pedestal_share = double(pedestal_within) / pedestal_total;
+  std::printf("fixed point within one count: filter %.5f, pedestal %.5f\n", filter_share, pedestal_share);
+  if (filter_share < 0.999 || pedestal_share < 0.999) bench.error("fixed-point error above one count too often");
+}
+
+// MODEL ON A SCRIPTED RECORDING
+// One seed on an interior channel, an L1A that triggers its crossing, and the frame that follows.
+void scripted_event(Bench& bench) {
+  dky::Params params;
+  dky::TowerMap map(params);
+  dky::Model model(params);
+  const int seed_channel = 3 * map.columns + 5;
+  const int latency = 20;
+  const int hit_crossing = 300;
+  const int trigger = hit_crossing + latency;
+
+  model.writes.push_back({1, dky::reg::LATENCY, uint32_t(latency), 0xF});
+  model.writes.push_back({2, dky::reg::HIT_OPTIONS, 1, 0xF});
+  for (int c = 0; c < params.channels; c++) {
+    model.writes.push_back({3, dky::reg::channel(c, dky::reg::CH_NEIGHBORS_0), map.neighbor_word(c, 0), 0xF});
+    model.writes.push_back({3, dky::reg::channel(c, dky::reg::CH_NEIGHBORS_1), map.neighbor_word(c, 1), 0xF});
+  }
+  model.writes.push_back({4, dky::reg::COMMIT, 1, 0xF});
+  model.writes.push_back({5, dky::reg::RUN_MODE, dky::MODE_RUN, 0xF});
+  for (int n = 0; n < trigger + 40; n++) {
+    dky::CrossingInput input;
+    input.capture_cycle = 100 + 11 * uint64_t(n);
+    input.samples.assign(size_t(params.channels), 400);
+    if (n == hit_crossing) input.samples[size_t(seed_channel)] = 600;
+    input.l1a = n == trigger;
+    model.crossings.push_back(input);
+  }
+  model.run();
+
+  check_equal(bench, int64_t(model.events.size()), 1, "accepted events");
+  if (model.events.empty()) return;
+  const dky::Event& event = model.events[0];
+  check_equal(bench, event.t0, hit_crossing, "triggered crossing");
+  check_equal(bench, event.bcid, hit_crossing, "BCID of t0");
+  check_equal(bench, model.hit[hit_crossing][size_t(seed_channel)], 1, "hit on the seed");
+  std::vector<int> expected = {seed_channel};
+  for (int n : map.physics_neighbors[size_t(seed_channel)]) expected.push_back(n);
+  std::sort(expected.begin(), expected.end());
+  std::vector<int> shipped;
+  for (const auto& ch : event.shipped) shipped.push_back(ch.channel);
+  if (shipped != expected) bench.error("shipped set is not the seed and its eight neighbours");
+  if (!event.shipped.empty() && event.shipped[0].samples.size() != 5) bench.error("default window is not 5");
+  for (const auto& ch : event.shipped) {
+    if (ch.channel == seed_channel && ch.samples[2] != 600) bench.error("seed sample not at the window offset");
+  }
+  if (event.partial) bench.error("event flagged partial with every lane written");
+}
+
+// TRIGGER RULES ON A SCRIPTED RECORDING
+void scripted_triggers(Bench& bench) {
+  dky::Params params;
+  dky::Model model(params);
+  model.writes.push_back({1, dky::reg::ORBIT_LEN, 50, 0xF});
+  model.writes.push_back({1, dky::reg::LATENCY, 20, 0xF});
+  model.writes.push_back({1, dky::reg::TRIGGER, 3, 0xF});
+  model.writes.push_back({2, dky::reg::COMMIT, 1, 0xF});
+  model.writes.push_back({3, dky::reg::RUN_MODE, dky::MODE_RUN, 0xF});
+  for (int n = 0; n < 140; n++) {
+    dky::CrossingInput input;
+    input.capture_cycle = 100 + 11 * uint64_t(n);
+    input.samples.assign(size_t(params.channels), 400);
+    if (n == 10) input.samples[0] = 2000;
+    input.l1a = n == 5 || n == 7 || n == 10 || n == 60 || n == 70 || n == 81;
+    input.resync = n == 70;
+    input.ecr = n == 80;
+    input.bcr = n == 90;
+    input.cal = n == 100;
+    model.crossings.push_back(input);
+  }
+  model.run();
+
+  check_equal(bench, int64_t(model.events.size()), 5, "accepted events");
+  check_equal(bench, model.rejected_spacing, 1, "rejected for spacing");
+  check_equal(bench, model.bcr_misaligned, 1, "misaligned BCR");
+  check_equal(bench, model.bcid[90], 0, "BCID after BCR");
+  check_equal(bench, model.orbit[90], 1, "orbit after BCR");
+  check_equal(bench, model.cal_inject[100], 1, "calibration pulse");
+  check_equal(bench, model.hit[10][0], 0, "hit forced to zero while acquiring");
+  if (model.events.size() != 5) return;
+  const struct {
+    uint32_t id, bcid, orbit;
+    bool dropped, partial;
+  } expected[] = {
+      {0, 35, 0xFFFFF, false, false}, {2, 40, 0xFFFFF, true, true}, {3, 40, 0, false, false},
+      {0, 30, 0xFFFFF, false, false}, {0, 41, 0xFFFFF, false, false},
+  };
+  for (size_t i = 0; i < 5; i++) {
+    const dky::Event& event = model.events[i];
+    const std::string name = "scripted event " + std::to_string(i);
+    check_equal(bench, event.id, expected[i].id, name + " ID");
+    check_equal(bench, event.bcid, expected[i].bcid, name + " BCID");
+    check_equal(bench, event.orbit, expected[i].orbit, name + " orbit");
+    check_equal(bench, event.dropped_before, expected[i].dropped, name + " dropped-before");
+    check_equal(bench, event.partial, expected[i].partial, name + " partial");
+  }
+}
+
+}  // namespace
+
+// MODEL SELF-TEST
+DKY_TEST(model_selftest) {
+  frame_example(bench);
+  filter_steps(bench);
+  pedestal_steps(bench);
+  precision(bench);
+  scripted_event(bench);
+  scripted_triggers(bench);
+}

@@ -1,0 +1,179 @@
+// Traffic tests checked frame by frame against the reference model.
+#include <cmath>
+#include <cstdio>
+
+#include "tests.h"
+
+namespace {
+
+using dky::Bench;
+using dky::RunSetup;
+
+// Seed probability per channel and crossing for a kept fraction of 20% (see the test plan)
+double seed_probability(const dky::Params& params, double kept) {
+  const int footprint = 3 * (1 + params.neighbors);
+  return 1.0 - std::pow(1.0 - kept, 1.0 / footprint);
+}
+
+// COMMON FLOW
+void start_run(Bench& bench, const RunSetup& setup) {
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  bench.run_crossings(setup.pedestal_crossings);
+  dky::set_mode(bench, dky::MODE_RUN);
+}
+
+void finish_run(Bench& bench, int latency) {
+  dky::drain_and_stop(bench, latency);
+  dky::check_against_model(bench);
+  dky::check_counters(bench);
+  dky::check_lane_values(bench);
+}
+
+int64_t crossing_now(Bench& bench) { return bench.captured() + 2; }
+
+void schedule_l1a(Bench& bench, int64_t crossing) { bench.scripted[crossing].l1a = true; }
+
+void commit_register(Bench& bench, uint32_t address, uint32_t value) {
+  bench.write(address, value);
+  bench.commit();
+}
+
+}  // namespace
+
+// END TO END
+DKY_TEST(e2e_basic) {
+  bench.budget = 400000;
+  RunSetup setup;
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  bench.adc.pileup_probability = 0.0005;
+  bench.edge_probability = 0.03;
+  bench.left_offset = -2;
+  bench.right_offset = 3;
+  bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
+  start_run(bench, setup);
+  bench.l1a_rate = 1.0 / 40;
+  bench.run_crossings(bench.params.latency_depth + 9000);
+  finish_run(bench, bench.params.latency_depth);
+  std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
+}
+
+// READOUT WINDOWS
+DKY_TEST(windows) {
+  bench.budget = 600000;
+  RunSetup setup;
+  setup.orbit_length = 64;
+  setup.latency = 24;
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  start_run(bench, setup);
+  bench.l1a_rate = 1.0 / 12;
+  for (int w = 1; w <= 8; w++) {
+    for (int offset = 0; offset <= 7; offset++) {
+      commit_register(bench, dky::reg::WINDOW, uint32_t(w - 1) | uint32_t(offset) << 4);
+      bench.run_crossings(2 * setup.orbit_length);
+    }
+  }
+  finish_run(bench, setup.latency);
+}
+
+// LATENCY LIMITS
+DKY_TEST(latency_edges) {
+  bench.budget = 600000;
+  RunSetup setup;
+  setup.orbit_length = 1000;
+  setup.latency = 16;
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  start_run(bench, setup);
+  bench.l1a_rate = 1.0 / 30;
+  const int depth = bench.params.latency_depth;
+  for (int latency : {16, depth, 0, 1023, 17, depth - 1}) {
+    commit_register(bench, dky::reg::LATENCY, uint32_t(latency));
+    bench.run_crossings(depth + 100);
+  }
+  finish_run(bench, depth);
+}
+
+// OVERLAPPING WINDOWS
+DKY_TEST(overlap) {
+  bench.budget = 400000;
+  RunSetup setup;
+  setup.orbit_length = 200;
+  setup.latency = 40;
+  setup.window = 7 | 3 << 4;
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  start_run(bench, setup);
+  bench.run_crossings(setup.latency + 20);
+
+  // Pairs at every distance inside the window, then a burst past the queue depth
+  int64_t base = crossing_now(bench) + 5;
+  for (int distance = 1; distance <= 8; distance++) {
+    schedule_l1a(bench, base);
+    schedule_l1a(bench, base + distance);
+    base += 40;
+  }
+  for (int i = 0; i < 20; i++) schedule_l1a(bench, base + i);
+  base += 100;
+  for (int i = 0; i < 6; i++) schedule_l1a(bench, base + 2 * i);
+  bench.run_crossings(base + 20 - crossing_now(bench));
+
+  // Minimum spacing of three
+  commit_register(bench, dky::reg::TRIGGER, 3);
+  base = crossing_now(bench) + 5;
+  for (int distance : {1, 2, 3, 4, 1, 1, 5}) {
+    schedule_l1a(bench, base);
+    base += distance;
+  }
+  bench.run_crossings(base + 20 - crossing_now(bench));
+  finish_run(bench, setup.latency);
+}
+
+// CROSSING COUNTER WRAP
+DKY_TEST(bcid_wrap) {
+  bench.budget = 500000;
+  RunSetup setup;
+  setup.orbit_length = 100;
+  setup.latency = 40;
+  bench.bcr_at_orbit_wrap = true;
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  start_run(bench, setup);
+  bench.run_crossings(setup.latency + 20);
+
+  // Short orbit: the crossing number modulo 100 is the BCID
+  int64_t orbit_start = (crossing_now(bench) / 100 + 1) * 100;
+  for (int orbit = 0; orbit < 4; orbit++) {
+    for (int bcid : {99, 0, 1, 38, 39, 40, 41}) {
+      const int64_t crossing = bcid == 99 ? orbit_start - 1 : orbit_start + bcid;
+      schedule_l1a(bench, crossing + 100 * orbit);
+    }
+  }
+  bench.run_crossings(orbit_start + 450 - crossing_now(bench));
+
+  // Longest orbit, accepts on both sides of the wrap
+  bench.bcr_at_orbit_wrap = false;
+  bench.write(dky::reg::ORBIT_LEN, 4095);
+  bench.commit();
+  const uint64_t after = bench.commit_cycle + 1;
+  int64_t start = 0;
+  while (bench.capture_cycle(start) < after || start % 100 != 0) start++;
+  bench.orbit_length = 4095;
+  for (int64_t delta : {4093, 4094, 4095, 4096, 4095 + 39, 4095 + 40}) schedule_l1a(bench, start + delta);
+  bench.run_crossings(start + 4095 + 60 - crossing_now(bench));
+  finish_run(bench, setup.latency);
+}
