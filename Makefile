@@ -1,4 +1,6 @@
 include tools/tools.mk
+include tools/synth.mk
+include formal/formal.mk
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
