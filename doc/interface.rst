@@ -156,8 +156,9 @@ Phase lock
 ~~~~~~~~~~
 
 A free-running phase counter (0 to 10) divides time into crossing periods. Before the first
-strobe after reset the block is unlocked and processes nothing. The first strobe locks it. The
-strobe cycle of crossing ``n`` is its *capture cycle*: the ADC words and the fast commands are
+strobe after reset the block is unlocked and processes nothing. The first strobe locks it and is the
+capture cycle of crossing 0, with its fast commands. The strobe cycle of crossing ``n`` is its
+*capture cycle*: the ADC words and the fast commands are
 taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, at phases 0 to
 10. While locked, the capture cycle of the next crossing is phase 10 of ``P(n)``.
 
@@ -214,11 +215,12 @@ Edge bits
 ~~~~~~~~~
 
 The edge outputs carry bits of ``H(t)``, the final hit bits of crossing ``t`` (see Hit finder).
-Output ``edge_left_out[i]`` is ``H(c, t)`` when entry ``i`` of ``EDGE_LEFT`` is enabled and
-names a physics channel ``c < NUM_CHANNELS``, and 0 otherwise; ``edge_right_out`` likewise with
+During ``P(t+3)``, output ``edge_left_out[i]`` is ``H(c, t)`` when entry ``i`` of
+``EDGE_LEFT`` (as active for crossing ``t``) is enabled and names a physics channel
+``c < NUM_CHANNELS``, and 0 otherwise; ``edge_right_out`` likewise with
 ``EDGE_RIGHT``. Shadow channels never drive an edge output. Both outputs change on the rising
-edge that starts ``P(t+3)`` and hold for its 11 cycles. They are zero while unlocked and while
-the run mode is OFF.
+edge that starts ``P(t+3)`` and hold for its 11 cycles. They are zero while unlocked, and they
+carry zeros for a crossing ``t`` whose run mode is OFF.
 
 ``edge_left_in`` and ``edge_right_in`` are sampled by the rising edge at the end of the phase-5
 cycle of ``P(t+3)`` and are taken as the adjacent chips' bits for crossing ``t``. The left chip's
@@ -497,7 +499,8 @@ Fast commands of crossing ``n`` are applied in this order:
 3. ECR: event counter cleared.
 4. CAL: ``cal_inject`` is high for the 11 cycles of ``P(n + CAL.DELAY)``, and crossings
    ``n + CAL.DELAY`` to ``n + CAL.DELAY + CAL.GATE - 1`` form a calibration gate window. A CAL
-   while an earlier one is pending replaces it.
+   that arrives before the pulse of an earlier one has started replaces it: the earlier one
+   gives neither pulse nor window.
 5. L1A, evaluated after the above with the settings active for crossing ``n``.
 
 Accepting an L1A
@@ -507,7 +510,9 @@ Every L1A takes the current event counter value as its event ID and then increme
 counter. The L1A of crossing ``T`` is rejected, in this order of causes, when the run mode of
 ``T`` is not RUN (``REJECTED_MODE``), when 16 events are outstanding (``REJECTED_FULL``), or
 when fewer than ``TRIGGER.MIN_SPACING`` crossings have passed since the last accepted L1A
-(``T - T_last < MIN_SPACING``, a spacing of 0 acts as 1; ``REJECTED_SPACING``). A rejection
+(``T - T_last < MIN_SPACING``, a spacing of 0 acts as 1; ``REJECTED_SPACING``). The decision
+is taken at phase 1 of ``P(T)``: an event whose last word the link took up to phase 0 of
+``P(T)`` no longer counts as outstanding. A rejection
 counts once, under its first cause, and sets the *dropped-before* flag of the next accepted
 event. An event is outstanding from its accept until the link takes its last word.
 
@@ -515,7 +520,7 @@ An accepted L1A at crossing ``T`` with latency ``L = clamp(LATENCY, 16, LATENCY_
 triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
 
 - the event ID;
-- ``BCID(t0) = BCID(T) - L``, plus ``ORBIT_LEN`` with ``orbit(t0) = orbit(T) - 1`` when that is
+- ``BCID(t0) = BCID(T) - L``, plus ``ORBIT_LEN`` (as active for ``T``) with ``orbit(t0) = orbit(T) - 1`` when that is
   negative, else ``orbit(t0) = orbit(T)`` (one borrow; ``ORBIT_LEN`` must exceed ``L`` for the
   IDs to be meaningful, and a BCR or RESYNC between ``t0`` and ``T`` is not undone);
 - ``W = WINDOW.W_MINUS_1 + 1`` and ``off = min(WINDOW.OFFSET, W - 1)`` as active for ``T``; the
@@ -652,7 +657,8 @@ Run modes
 ---------
 
 ``RUN_MODE`` selects OFF (0), PEDESTAL (1) or RUN (2); 3 is refused with ``PSLVERR``. The mode
-of a crossing is the register value at its capture cycle.
+of a crossing is the register value at its capture cycle, so a write that completes in cycle
+``w`` acts on the captures after ``w``.
 
 .. list-table::
    :header-rows: 1
@@ -738,7 +744,8 @@ is raised, with no effect, on:
 - a write to a read-only register;
 - a write of 3 to ``RUN_MODE``.
 
-A read of a write-only register returns zero without error.
+A read of a write-only register returns zero without error, and bits that no field defines
+read as zero.
 
 Wait states (cycles with ``apb_pready`` low in the access phase), at most:
 
@@ -749,10 +756,10 @@ Wait states (cycles with ``apb_pready`` low in the access phase), at most:
      - Registers
      - Wait states
    * - global
-     - 0x0000 to 0x01FF
+     - 0x0000 to 0x0FFF
      - 2
    * - channel
-     - 0x1000 to 0x1FFF and 0x3000 to 0x3FFF
+     - 0x1000 to 0x3FFF
      - 6
    * - staged write while a commit is pending
      - any staged register and ``COMMIT``

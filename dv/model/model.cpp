@@ -302,7 +302,10 @@ void Model::lane_pass() {
           }
           break;
         case ACQ_FAST:
-          if (!clean) break;
+          if (!clean) {
+            slot.over_run = 0;
+            break;
+          }
           if (over[t][size_t(q)]) {
             if (++slot.over_run >= 16) slot.acquire = ACQ_RELOAD;
             break;
