@@ -1,0 +1,240 @@
+// Shared steps of the review, fault and target tests.
+
+#include "review_util.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+
+#include "Vdky_top.h"
+#include "verilated.h"
+#if VM_VPI
+#include "verilated_vpi.h"
+#endif
+
+namespace dky {
+namespace review {
+
+// FLOW
+void start(Bench& bench, const RunSetup& setup, bool to_run) {
+  bench.reset();
+  configure(bench, setup);
+  bench.start_strobes();
+  set_mode(bench, MODE_PEDESTAL);
+  bench.run_crossings(setup.pedestal_crossings);
+  if (to_run) set_mode(bench, MODE_RUN);
+}
+
+// Until no event is outstanding
+void drain(Bench& bench) {
+  for (int i = 0; i < 1000; i++) {
+    if (read(bench, reg::OUTSTANDING) == 0) return;
+    bench.run_crossings(10);
+  }
+  throw Failure("events still outstanding after 10000 crossings");
+}
+
+void finish(Bench& bench, int latency) {
+  drain_and_stop(bench, latency);
+  check_against_model(bench);
+  check_counters(bench);
+  check_lane_values(bench);
+}
+
+// The crossing after the one whose fast commands are already decided
+int64_t next_crossing(Bench& bench) { return bench.captured() + 2; }
+
+void l1a_at(Bench& bench, int64_t crossing) { bench.scripted[crossing].l1a = true; }
+
+uint32_t read(Bench& bench, uint32_t address) {
+  const ApbResult result = bench.read(address);
+  if (result.error) bench.error("read of " + hex(address) + " raised PSLVERR");
+  return result.data;
+}
+
+void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& what) {
+  const uint32_t seen = read(bench, address);
+  if (seen != value) bench.error(what + " reads " + hex(seen) + ", expected " + hex(value));
+}
+
+void commit_value(Bench& bench, uint32_t address, uint32_t value) {
+  bench.write(address, value);
+  bench.commit();
+}
+
+std::vector<int> lane_slots(const Params& params, int lane) {
+  std::vector<int> indices;
+  for (int s = 0; s < 11; s++) {
+    const int index = params.index_of_slot(s * params.lanes() + lane);
+    if (index >= 0) indices.push_back(index);
+  }
+  return indices;
+}
+
+double pedestal_counts(Bench& bench, int channel) {
+  return double(read(bench, reg::lane_value(channel, reg::CH_PEDESTAL)) & 0xFFFFFF) / 1024.0;
+}
+
+// Adjacent chips' bits of a crossing not yet launched
+void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right) {
+  if (crossing <= bench.captured() || crossing >= int64_t(bench.model.crossings.size()))
+    throw Failure("edge bits of crossing " + std::to_string(crossing) + " can no longer be set");
+  bench.model.crossings[size_t(crossing)].edge_left = left;
+  bench.model.crossings[size_t(crossing)].edge_right = right;
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08X", value);
+  return text;
+}
+
+// FRAMES
+int compare_data(Bench& bench, const std::vector<size_t>& skipped) {
+  Model& model = bench.model;
+  model.crossings.resize(size_t(bench.captured() + 1));
+  model.run();
+  if (bench.frames.size() != model.events.size())
+    bench.error(std::to_string(bench.frames.size()) + " frames for " + std::to_string(model.events.size()) +
+                " accepted triggers");
+  int compared = 0;
+  const size_t count = std::min(bench.frames.size(), model.events.size());
+  for (size_t i = 0; i < count; i++) {
+    if (std::find(skipped.begin(), skipped.end(), i) != skipped.end()) continue;
+    const Frame& frame = bench.frames[i];
+    const Event& want = model.events[i];
+    const std::string name = "frame " + std::to_string(i);
+    if (!frame.valid) continue;
+    const Event& seen = frame.decoded;
+    if (seen.id != want.id || seen.bcid != want.bcid || seen.orbit != want.orbit || seen.window != want.window) {
+      bench.error(name + ": header differs from the prediction");
+      continue;
+    }
+    if (seen.partial != want.partial && !want.ambiguous_pause) bench.error(name + ": partial flag differs");
+    size_t next = 0;
+    for (const ShippedChannel& got : seen.shipped) {
+      while (seen.truncated && next < want.shipped.size() && want.shipped[next].channel != got.channel) next++;
+      if (next >= want.shipped.size() || want.shipped[next].channel != got.channel ||
+          want.shipped[next].samples != got.samples || want.shipped[next].saturated != got.saturated ||
+          want.shipped[next].pileup != got.pileup) {
+        bench.error(name + ": channel " + std::to_string(got.channel) + " differs from the prediction");
+        break;
+      }
+      next++;
+    }
+    if (!seen.truncated && seen.shipped.size() != want.shipped.size())
+      bench.error(name + ": " + std::to_string(seen.shipped.size()) + " channels shipped, expected " +
+                  std::to_string(want.shipped.size()));
+    compared++;
+  }
+  return compared;
+}
+
+// PUBLIC SIGNAL ACCESS
+#if VM_VPI
+namespace {
+// Generate blocks are internal scopes, not modules
+void walk(vpiHandle scope, std::vector<std::pair<std::string, Instance>>& found) {
+  vpiHandle iterator = vpi_iterate(scope ? vpiInternalScope : vpiModule, scope);
+  if (!iterator) return;
+  while (vpiHandle module = vpi_scan(iterator)) {
+    const char* definition = vpi_get(vpiType, module) == vpiModule ? vpi_get_str(vpiDefName, module) : nullptr;
+    const char* name = vpi_get_str(vpiFullName, module);
+    found.push_back({definition ? definition : "", Instance{module, name ? name : ""}});
+    walk(module, found);
+  }
+}
+
+const std::vector<std::pair<std::string, Instance>>& hierarchy() {
+  static std::vector<std::pair<std::string, Instance>> found;
+  static bool walked = false;
+  if (!walked) {
+    walk(nullptr, found);
+    walked = true;
+  }
+  return found;
+}
+
+vpiHandle element(const Signal& signal, int index) {
+  vpiHandle handle = static_cast<vpiHandle>(signal.handle);
+  if (index < 0) return handle;
+  vpiHandle word = vpi_handle_by_index(handle, index);
+  if (!word) throw Failure("no word " + std::to_string(index) + " in " + signal.name);
+  return word;
+}
+}  // namespace
+
+bool public_access() { return true; }
+
+std::vector<Instance> instances(const std::string& module) {
+  std::vector<Instance> result;
+  for (const auto& [definition, instance] : hierarchy())
+    if (definition == module) result.push_back(instance);
+  return result;
+}
+
+Signal signal(const Instance& instance, const std::string& name) {
+  vpiHandle iterator = vpi_iterate(vpiReg, static_cast<vpiHandle>(instance.handle));
+  while (iterator) {
+    vpiHandle handle = vpi_scan(iterator);
+    if (!handle) break;
+    const char* own = vpi_get_str(vpiName, handle);
+    if (own && name == own) {
+      Signal found;
+      found.handle = handle;
+      found.name = instance.name + "." + name;
+      found.width = vpi_get(vpiSize, handle);
+      return found;
+    }
+  }
+  throw Failure("no public signal " + name + " in " + instance.name);
+}
+
+std::vector<uint32_t> get(const Signal& signal, int index) {
+  vpiHandle handle = element(signal, index);
+  const int width = vpi_get(vpiSize, handle);
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(handle, &value);
+  std::vector<uint32_t> words(size_t((width + 31) / 32));
+  for (size_t i = 0; i < words.size(); i++) words[i] = value.value.vector[i].aval;
+  return words;
+}
+
+void put(const Signal& signal, const std::vector<uint32_t>& value, int index) {
+  std::vector<s_vpi_vecval> words;
+  for (uint32_t word : value) words.push_back({word, 0});
+  s_vpi_value written;
+  written.format = vpiVectorVal;
+  written.value.vector = words.data();
+  vpi_put_value(element(signal, index), &written, nullptr, vpiNoDelay);
+}
+
+void flip(const Signal& signal, int bit, int index) {
+  std::vector<uint32_t> words = get(signal, index);
+  words[size_t(bit / 32)] ^= 1u << (bit % 32);
+  put(signal, words, index);
+}
+#else
+bool public_access() { return false; }
+
+static void missing() { throw Failure("the simulator was built without public signal access (--vpi)"); }
+
+std::vector<Instance> instances(const std::string&) {
+  missing();
+  return {};
+}
+Signal signal(const Instance&, const std::string&) {
+  missing();
+  return {};
+}
+std::vector<uint32_t> get(const Signal&, int) {
+  missing();
+  return {};
+}
+void put(const Signal&, const std::vector<uint32_t>&, int) { missing(); }
+void flip(const Signal&, int, int) { missing(); }
+#endif
+
+}  // namespace review
+}  // namespace dky

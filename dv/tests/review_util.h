@@ -1,0 +1,57 @@
+// Shared steps of the review, fault and target tests.
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "tests.h"
+
+namespace dky {
+namespace review {
+
+// COUNTERS NOT NAMED BY THE MODEL
+constexpr uint32_t LB_CORRECTED = 0x0114, LB_UNCORRECTABLE = 0x0118, DR_CORRECTED = 0x011C;
+constexpr uint32_t DR_UNCORRECTABLE = 0x0120, TMR_CORRECTED = 0x0124, STROBE_PHASE_ERRORS = 0x0128;
+constexpr uint32_t PHASE_REALIGNS = 0x012C;
+
+// FLOW
+void start(Bench& bench, const RunSetup& setup, bool to_run = true);
+void drain(Bench& bench);
+void finish(Bench& bench, int latency);
+int64_t next_crossing(Bench& bench);
+void l1a_at(Bench& bench, int64_t crossing);
+uint32_t read(Bench& bench, uint32_t address);
+void expect_register(Bench& bench, uint32_t address, uint32_t value, const std::string& what);
+void commit_value(Bench& bench, uint32_t address, uint32_t value);
+std::vector<int> lane_slots(const Params& params, int lane);  // channel indices, shadow included
+double pedestal_counts(Bench& bench, int channel);
+void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right);
+
+// FRAMES
+// Compares frames with the model, leaving the status bits of injected faults to the caller
+int compare_data(Bench& bench, const std::vector<size_t>& skipped);
+std::string hex(uint32_t value);
+
+// PUBLIC SIGNAL ACCESS
+// Needs a build with public signal access, and a test that uses it fails without one
+struct Signal {
+  void* handle = nullptr;
+  std::string name;
+  int width = 0;
+};
+
+struct Instance {
+  void* handle = nullptr;
+  std::string name;
+};
+
+bool public_access();
+std::vector<Instance> instances(const std::string& module);
+Signal signal(const Instance& instance, const std::string& name);
+std::vector<uint32_t> get(const Signal& signal, int index = -1);  // index selects a memory word
+void put(const Signal& signal, const std::vector<uint32_t>& value, int index = -1);
+void flip(const Signal& signal, int bit, int index = -1);
+
+}  // namespace review
+}  // namespace dky

@@ -1,0 +1,241 @@
+// Measurements of the pedestal, retention, volume and throughput targets.
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "Vdky_top.h"
+#include "review_util.h"
+
+namespace {
+
+using dky::Bench;
+using dky::RunSetup;
+namespace reg = dky::reg;
+namespace review = dky::review;
+
+// REPORTING
+void target(Bench& bench, const std::string& name, double value, double limit, bool at_most) {
+  const bool met = at_most ? value <= limit : value >= limit;
+  std::printf("TARGET %s %.4f %s%.4f %s\n", name.c_str(), value, at_most ? "<=" : ">=", limit, met ? "PASS" : "FAIL");
+  std::fflush(stdout);
+  if (!met) bench.error("target " + name + " missed");
+}
+
+// Seed probability per channel and crossing for a kept fraction, with the keep footprint
+// of a seed: itself and its neighbours over three crossings
+double seed_probability(const dky::Params& params, double kept) {
+  return 1.0 - std::pow(1.0 - kept, 1.0 / (3.0 * (1 + params.neighbors)));
+}
+
+// Error of every channel's pedestal against the true baseline, one sweep of reads
+std::vector<double> pedestal_errors(Bench& bench) {
+  std::vector<double> errors;
+  for (int c = 0; c < bench.params.channels; c++) {
+    const double counts = review::pedestal_counts(bench, c);
+    errors.push_back(counts - bench.adc.true_baseline(c, bench.captured()));
+  }
+  return errors;
+}
+
+// Kept fraction of the frames from first on, whole frames only
+double kept_fraction(const Bench& bench, size_t first) {
+  double kept = 0, possible = 0;
+  for (size_t i = first; i < bench.frames.size(); i++) {
+    const dky::Event& seen = bench.frames[i].decoded;
+    if (seen.partial || seen.truncated) continue;
+    kept += double(seen.shipped.size());
+    possible += bench.params.channels;
+  }
+  return possible > 0 ? kept / possible : 0;
+}
+
+// Seed probability that gives the wanted kept fraction, from one trial rate and the kept
+// fraction it gave: hits of neighbours make the footprint of a seed larger than its map
+double calibrated(double trial, double measured, double wanted) {
+  if (measured <= 0 || measured >= 1) throw dky::Failure("occupancy calibration measured " + std::to_string(measured));
+  const double footprint = std::log(1 - measured) / std::log(1 - trial);
+  std::printf("calibration: kept fraction %.3f at seed probability %.5f, footprint %.1f\n", measured, trial, footprint);
+  return 1 - std::pow(1 - wanted, 1 / footprint);
+}
+
+struct Cluster {
+  int64_t crossing;
+  int seed;
+  double amplitude;
+};
+
+}  // namespace
+
+// PEDESTAL ACCURACY
+DKY_TEST(ped_accuracy) {
+  bench.budget = 3000000;
+  RunSetup setup;
+  setup.short_filter = false;
+  setup.peak_only = false;
+  setup.orbit_length = 64;
+  setup.pedestal_crossings = 200;
+  review::start(bench, setup, false);
+
+  // Noise and drift alone, pass coefficients
+  for (int k : {4, 8, 12}) {
+    review::commit_value(bench, reg::PEDESTAL, uint32_t(k));
+    bench.run_crossings(2 << k);
+    double sum = 0;
+    int count = 0;
+    for (int sweep = 0; sweep < 8; sweep++) {
+      for (double error : pedestal_errors(bench)) {
+        sum += error * error;
+        count++;
+      }
+      bench.run_crossings(20);
+    }
+    target(bench, "ped_rms_k" + std::to_string(k), std::sqrt(sum / count), 0.3, true);
+  }
+
+  // Bias at 20% occupancy, k = 8, with the tail-cancelling filter of the pulse shape
+  review::commit_value(bench, reg::PEDESTAL, 8);
+  for (int c = 0; c < bench.params.channels; c++) {
+    bench.write(reg::channel(c, reg::CH_COEF_A), 57344);
+    bench.write(reg::channel(c, reg::CH_COEF_B), 32768);
+    bench.write(reg::channel(c, reg::CH_COEF_G), 4096);
+  }
+  bench.commit();
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.run_crossings(1000);
+  double sum = 0;
+  int count = 0;
+  for (int sweep = 0; sweep < 12; sweep++) {
+    for (double error : pedestal_errors(bench)) {
+      sum += error;
+      count++;
+    }
+    bench.run_crossings(30);
+  }
+  target(bench, "ped_bias_20pct", std::fabs(sum / count), 0.2, true);
+  dky::set_mode(bench, dky::MODE_OFF);
+  bench.run_crossings(12);
+  dky::check_against_model(bench);
+  dky::check_lane_values(bench);
+}
+
+// CLUSTER RETENTION AND OUTPUT VOLUME
+DKY_TEST(retention_volume) {
+  bench.budget = 2000000;
+  const dky::Params& params = bench.params;
+  RunSetup setup;
+  setup.latency = 64;
+  review::start(bench, setup);
+  bench.run_crossings(setup.latency + 20);
+
+  // Clusters laid over the tower map, one crossing ahead of the samples
+  const double share = 0.1, low = 40, high = 200;
+  std::vector<Cluster> clusters;
+  auto lay = [&](double probability, int crossings) {
+    for (int n = 0; n < crossings; n++) {
+      const int64_t crossing = review::next_crossing(bench) + 1;
+      for (int c = 0; c < params.channels; c++) {
+        if (!bench.random.chance(probability)) continue;
+        const double amplitude = low + (high - low) * bench.random.uniform();
+        bench.adc.add_pulse(c, crossing, amplitude);
+        for (int neighbour : bench.map.physics_neighbors[size_t(c)])
+          bench.adc.add_pulse(neighbour, crossing, share * amplitude);
+        clusters.push_back({crossing, c, amplitude});
+      }
+      bench.run_crossings(1);
+    }
+  };
+  bench.l1a_rate = 1.0 / 10;
+  const double trial = seed_probability(params, 0.20);
+  lay(trial, 600);
+  bench.l1a_rate = 0;
+  lay(0, setup.latency + 20);
+  const double probability = calibrated(trial, kept_fraction(bench, 0), 0.20);
+  lay(0, 20);
+  const size_t first_frame = bench.frames.size();
+  bench.l1a_rate = 1.0 / 40;
+  lay(probability, 3000);
+  dky::drain_and_stop(bench, setup.latency);
+  dky::check_against_model(bench);
+  std::printf("kept fraction in the measured frames: %.3f\n", kept_fraction(bench, first_frame));
+
+  // Charge of clusters whose seed hit, and the share of it shipped
+  const dky::Model& model = bench.model;
+  double injected = 0, retained = 0, words = 0, keep_all_words = 0;
+  const size_t frames = std::min(bench.frames.size(), model.events.size());
+  for (size_t i = first_frame; i < frames; i++) {
+    const dky::Event& seen = bench.frames[i].decoded;
+    const dky::Event& want = model.events[i];
+    words += double(bench.frames[i].words.size());
+    dky::Event full = seen;
+    full.shipped.clear();
+    for (int c = 0; c < params.channels; c++) full.shipped.push_back({c, false, false, std::vector<uint16_t>(size_t(seen.window), 0)});
+    keep_all_words += double(dky::encode_frame(params, full).size());
+
+    std::vector<bool> shipped(size_t(params.channels), false);
+    for (const auto& ch : seen.shipped) shipped[size_t(ch.channel)] = true;
+    // Clusters of the triggered crossing, within the one-crossing keep span
+    for (const Cluster& cluster : clusters) {
+      const int64_t peak = cluster.crossing + 1;
+      if (peak < want.t0 - 1 || peak > want.t0 + 1) continue;
+      bool seed_hit = false;
+      for (int64_t t = cluster.crossing; t <= cluster.crossing + 2 && size_t(t) < model.hit.size(); t++)
+        seed_hit = seed_hit || model.hit[size_t(t)][size_t(cluster.seed)];
+      if (!seed_hit) continue;
+      injected += cluster.amplitude;
+      retained += shipped[size_t(cluster.seed)] ? cluster.amplitude : 0;
+      for (int neighbour : bench.map.physics_neighbors[size_t(cluster.seed)]) {
+        injected += share * cluster.amplitude;
+        retained += shipped[size_t(neighbour)] ? share * cluster.amplitude : 0;
+      }
+    }
+  }
+  std::printf("%zu frames, %zu clusters, %.0f counts of seeded charge in windows\n", frames, clusters.size(), injected);
+  if (injected <= 0 || keep_all_words <= 0) throw dky::Failure("no triggered cluster to measure");
+  target(bench, "retention", retained / injected, 0.995, false);
+  target(bench, "volume_vs_keep_all", words / keep_all_words, 0.35, true);
+}
+
+// THROUGHPUT AT 1 MHZ
+DKY_TEST(throughput) {
+  bench.budget = 2000000;
+  RunSetup setup;
+  setup.latency = 64;
+  const double trial = seed_probability(bench.params, 0.30);
+  bench.adc.seed_probability = trial;
+  bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
+  review::start(bench, setup);
+  bench.run_crossings(setup.latency + 20);
+
+  // Occupancy set from a trial run with sparse triggers
+  bench.l1a_rate = 1.0 / 12;
+  bench.run_crossings(500);
+  bench.l1a_rate = 0;
+  bench.run_crossings(setup.latency + 20);
+  bench.adc.seed_probability = calibrated(trial, kept_fraction(bench, 0), 0.30);
+  review::drain(bench);
+  bench.write(reg::COUNTER_CLEAR, 1);
+  const size_t first = bench.frames.size();
+  bench.run_crossings(20);
+  bench.l1a_rate = 1.0 / 40;
+  bench.run_crossings(5000);
+
+  // Counters were cleared, so the counter readback of the model is left out
+  dky::drain_and_stop(bench, setup.latency);
+  dky::check_against_model(bench);
+  dky::check_lane_values(bench);
+  std::printf("kept fraction in the measured frames: %.3f\n", kept_fraction(bench, first));
+
+  int truncated = 0;
+  for (size_t i = first; i < bench.frames.size(); i++) truncated += bench.frames[i].decoded.truncated;
+  const uint32_t counted = review::read(bench, reg::TRUNCATED_EVENTS);
+  std::printf("%d truncated frames before the counters were cleared\n", [&] {
+    int before = 0;
+    for (size_t i = 0; i < first; i++) before += bench.frames[i].decoded.truncated;
+    return before;
+  }());
+  const uint32_t high_water = review::read(bench, reg::DR_HIGH_WATER) & 0x1FF;
+  std::printf("%zu frames, peak derandomizer fill %u items (DR_HIGH_WATER)\n", bench.frames.size(), high_water);
+  if (int(counted) != truncated) bench.error("TRUNCATED_EVENTS differs from the truncated frames");
+  target(bench, "truncated_events", truncated, 0, true);
+}
