@@ -90,7 +90,7 @@ ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS)
 
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k $(ALL_RESULTS) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ALL_RESULTS) || true
 	@passed=0; failed=0; known=0; fixed=""; \
 	for result in $(ALL_RESULTS); do \
 	  status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo missing); \
