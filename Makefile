@@ -1,6 +1,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
+include dv/mutants/mutants.mk
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
