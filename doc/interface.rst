@@ -649,9 +649,11 @@ and 900:
     payload 0x0FA04B0F 0xFFC38400
     T0  0x000C0000      T1  0xEA087530
 
-The link framer presents at least 28 bits of payload per cycle when items are waiting, so
-with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not the framer,
-sets the rate.
+The link framer takes up to two items per cycle (28 bits of payload) from the prefetch
+queues, so with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not
+the framer, sets the rate while the queues hold the items. Builder writes have priority over
+prefetch reads in each lane's single-port memory, so under a sustained burst of events the
+words of a frame can come with gaps (``link_valid`` low between words).
 
 Run modes
 ---------

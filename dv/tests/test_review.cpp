@@ -585,8 +585,10 @@ DKY_TEST(reset_traffic) {
   bench.run_crossings(100);
 
   // Reset while a frame is on the link
+  // Words of a frame may come with gaps, so wait for the next one after the first three cycles
   for (int i = 0; i < 5000 && !bench.top->link_valid; i++) bench.step();
   bench.steps(3);
+  for (int i = 0; i < 5000 && !bench.top->link_valid; i++) bench.step();
   if (!bench.top->link_valid)
     throw dky::Failure("no frame on the link to cut: " + std::to_string(bench.frames.size()) + " frames, ACCEPTED " +
                        std::to_string(review::read(bench, reg::ACCEPTED)) + ", OUTSTANDING " +
