@@ -7,7 +7,8 @@ module dky_tmr_reg_checker #(
   input logic             tmr_load,
   input logic [WIDTH-1:0] tmr_load_value,
   input logic             tmr_scrub,
-  input logic [WIDTH-1:0] tmr_voted
+  input logic [WIDTH-1:0] tmr_voted,
+  input logic             tmr_mismatch
 );
 
   // A single upset between edges leaves the vote unchanged, so these hold
@@ -27,6 +28,14 @@ module dky_tmr_reg_checker #(
     !$isunknown({tmr_load, tmr_scrub})
   );
 
+  // Checked only where there is a disagreement to repair, so an upset that
+  // lands just after a scrub or load, while the copies agree, is not flagged.
+  // A second upset before the first is repaired is not modelled.
+  scrub_restores_agreement: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (tmr_scrub || tmr_load) && tmr_mismatch |=> !tmr_mismatch
+  );
+
 endmodule
 
 bind dky_tmr_reg dky_tmr_reg_checker #(
@@ -37,5 +46,6 @@ bind dky_tmr_reg dky_tmr_reg_checker #(
   .tmr_load       (tmr_load),
   .tmr_load_value (tmr_load_value),
   .tmr_scrub      (tmr_scrub),
-  .tmr_voted      (tmr_voted)
+  .tmr_voted      (tmr_voted),
+  .tmr_mismatch   (tmr_mismatch)
 );

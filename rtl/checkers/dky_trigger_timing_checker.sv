@@ -2,7 +2,8 @@
 module dky_trigger_timing_checker
   import dky_pkg::*;
 #(
-  parameter int LATENCY_DEPTH = 512
+  parameter int LATENCY_DEPTH = 512,
+  localparam int QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1)
 ) (
   input logic                 clk,
   input logic                 rst_n,
@@ -18,8 +19,10 @@ module dky_trigger_timing_checker
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [OUTSTANDING_W-1:0] tt_cfg_outstanding,
   input logic                 cal_inject,
+  input logic [EVENT_ID_W-1:0] eval_id_q,
   input logic                 entry2_valid_q,
-  input accept_entry_t        entry_push
+  input accept_entry_t        entry_push,
+  input logic [QUEUE_COUNT_W-1:0] queue_count
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -44,6 +47,39 @@ module dky_trigger_timing_checker
   pop_needs_entry: assert property (
     @(posedge clk) disable iff (!rst_n)
     eb_tt_accept_pop |-> tt_eb_accept_valid
+  );
+
+  // The event flags are registered like the count, so accept is not delayed
+  outstanding_follows_events: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> tt_cfg_outstanding == $past(tt_cfg_outstanding)
+        + OUTSTANDING_W'(tt_cfg_events.accept) - OUTSTANDING_W'($past(lf_tt_frame_done))
+  );
+
+  // QUEUE PUSH
+  push_follows_accept: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> entry2_valid_q == $past(tt_cfg_events.accept)
+  );
+
+  push_carries_accept_id: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    entry2_valid_q |-> entry_push.event_id == $past(eval_id_q, 2)
+  );
+
+  logic [QUEUE_COUNT_W-1:0] queued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else if (entry2_valid_q != eb_tt_accept_pop) begin
+      queued_q <= entry2_valid_q ? queued_q + 1'b1 : queued_q - 1'b1;
+    end
+  end
+
+  queue_holds_every_push: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    queue_count == queued_q
   );
 
   // QUEUE ORDER
