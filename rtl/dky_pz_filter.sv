@@ -42,14 +42,15 @@ module dky_pz_filter
     assign y1_q[slot] = '0;
   end
 
-  // STAGE 1: ZERO PRODUCT
-  logic                      valid_s1;
-  logic [SLOT_W-1:0]         slot_s1;
-  logic [SAMPLE_W-1:0]       sample_s1;
-  logic                      prime_s1;
-  logic [COEF_W-1:0]         coef_b_s1;
-  logic [COEF_W-1:0]         coef_g_s1;
-  logic [ZERO_PRODUCT_W-1:0] zero_product_s1;
+  // STAGE 1: SLOT READ
+  logic                valid_s1;
+  logic [SLOT_W-1:0]   slot_s1;
+  logic [SAMPLE_W-1:0] sample_s1;
+  logic                prime_s1;
+  logic [COEF_W-1:0]   coef_a_s1;
+  logic [COEF_W-1:0]   coef_b_s1;
+  logic [COEF_W-1:0]   coef_g_s1;
+  logic [SAMPLE_W-1:0] x1_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,16 +65,18 @@ module dky_pz_filter
       slot_s1 <= '0;
       sample_s1 <= '0;
       prime_s1 <= 1'b0;
+      coef_a_s1 <= '0;
       coef_b_s1 <= '0;
       coef_g_s1 <= '0;
-      zero_product_s1 <= '0;
+      x1_s1 <= '0;
     end else if (pz_in_valid) begin
       slot_s1 <= pz_in_slot;
       sample_s1 <= pz_in_sample;
       prime_s1 <= pz_in_prime;
+      coef_a_s1 <= pz_in_coef_a;
       coef_b_s1 <= pz_in_coef_b;
       coef_g_s1 <= pz_in_coef_g;
-      zero_product_s1 <= pz_in_coef_a * x1_q[pz_in_slot];
+      x1_s1 <= x1_q[pz_in_slot];
     end
   end
 
@@ -88,20 +91,22 @@ module dky_pz_filter
     end
   end
 
-  // STAGE 2: ZERO SUBTRACTION
+  // STAGE 2: ZERO
+  // The rounding constant sits in the zero low bits of x << 16, so the
+  // subtraction is one more row of the a * x1 multiply.
   /* verilator lint_off UNUSEDSIGNAL */  // rounded away
-  logic signed [V_W-1:0] v_s1;
+  logic signed [V_W-1:0]  v_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  valid_s2;
-  logic [SLOT_W-1:0]     slot_s2;
-  logic [SAMPLE_W-1:0]   sample_s2;
-  logic                  prime_s2;
-  logic [COEF_W-1:0]     coef_b_s2;
-  logic [COEF_W-1:0]     coef_g_s2;
+  logic                   valid_s2;
+  logic [SLOT_W-1:0]      slot_s2;
+  logic [SAMPLE_W-1:0]    sample_s2;
+  logic                   prime_s2;
+  logic [COEF_W-1:0]      coef_b_s2;
+  logic [COEF_W-1:0]      coef_g_s2;
   logic signed [V8_W-1:0] v8_s2;
 
-  // Rounding constant sits in the zero low bits of x << 16
-  assign v_s1 = $signed({1'b0, sample_s1, 8'h00, V_ROUND}) - $signed({1'b0, zero_product_s1});
+  assign v_s1 = $signed({1'b0, sample_s1, 8'h00, V_ROUND})
+              - $signed({1'b0, ZERO_PRODUCT_W'(coef_a_s1 * x1_s1)});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,9 +134,13 @@ module dky_pz_filter
     end
   end
 
-  // STAGE 3: GAIN PARTIAL PRODUCTS
+  // STAGE 3: GAIN PARTIAL PRODUCTS AND Y1 READ
   // g * v8 is 16 x 23 bits, so it is split at bit 12 of v8 into two 16x12
   // products that the next stage adds.
+  //
+  // After a realignment a slot can come back two cycles after its last entry,
+  // when its y is still in stage 5. The read is then replaced in stage 4 by the
+  // output register, which holds that y by then.
   logic                     valid_s3;
   logic [SLOT_W-1:0]        slot_s3;
   logic [SAMPLE_W-1:0]      sample_s3;
@@ -139,6 +148,10 @@ module dky_pz_filter
   logic [COEF_W-1:0]        coef_b_s3;
   logic [PART_W-1:0]        gain_low_s3;
   logic signed [PART_W-1:0] gain_high_s3;
+  logic [Y_W-1:0]           y1_s3;
+  logic                     y1_bypass_s3;
+  logic                     valid_s4;
+  logic [SLOT_W-1:0]        slot_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +169,8 @@ module dky_pz_filter
       coef_b_s3 <= '0;
       gain_low_s3 <= '0;
       gain_high_s3 <= '0;
+      y1_s3 <= '0;
+      y1_bypass_s3 <= 1'b0;
     end else if (valid_s2) begin
       slot_s3 <= slot_s2;
       sample_s3 <= sample_s2;
@@ -163,17 +178,16 @@ module dky_pz_filter
       coef_b_s3 <= coef_b_s2;
       gain_low_s3 <= coef_g_s2 * v8_s2[V8_LOW_W-1:0];
       gain_high_s3 <= $signed({1'b0, coef_g_s2}) * $signed(v8_s2[V8_W-1:V8_LOW_W]);
+      y1_s3 <= y1_q[slot_s2];
+      y1_bypass_s3 <= valid_s4 && slot_s4 == slot_s2;
     end
   end
 
   // STAGE 4: GAIN SUM AND POLE PRODUCT
-  // b * y1 stays in one stage so that y1 is read as late as possible and a slot
-  // can come back after two cycles, as a realignment allows. Booth-recoded b gives
-  // the nine partial-product rows of a 16x16 multiply with a 38-bit final adder,
-  // and the rounding constant is one more row.
+  // Booth-recoded b gives the nine partial-product rows of a 16x16 multiply
+  // with a 38-bit final adder, and the rounding constant is one more row.
   logic signed [P_W-1:0] gain_s3;
-  logic                  valid_s4;
-  logic [SLOT_W-1:0]     slot_s4;
+  logic [Y_W-1:0]        y1_operand_s3;
   logic [SAMPLE_W-1:0]   sample_s4;
   logic                  prime_s4;
   logic signed [P_W-1:0] gain_s4;
@@ -181,6 +195,7 @@ module dky_pz_filter
 
   assign gain_s3 = $signed({gain_high_s3, {V8_LOW_W{1'b0}}})
                  + $signed({{(P_W - PART_W) {1'b0}}, gain_low_s3});
+  assign y1_operand_s3 = y1_bypass_s3 ? pz_out_y : y1_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +217,7 @@ module dky_pz_filter
       sample_s4 <= sample_s3;
       prime_s4 <= prime_s3;
       gain_s4 <= gain_s3;
-      pole_s4 <= coef_b_s3 * y1_q[slot_s3] + Y_ROUND;
+      pole_s4 <= coef_b_s3 * y1_operand_s3 + Y_ROUND;
     end
   end
 

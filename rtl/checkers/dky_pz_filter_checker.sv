@@ -17,8 +17,9 @@ module dky_pz_filter_checker
     pz_in_valid |-> int'(pz_in_slot) < SLOTS_PER_LANE
   );
 
-  // A slot's y1 is read three cycles after its input and written four cycles
-  // after it, so entries of one slot must be at least two cycles apart.
+  // A slot's y1 is read two cycles after its input and taken from the output
+  // register when the slot came two cycles earlier, so entries of one slot
+  // must be at least two cycles apart.
   slot_reentry_spacing: assert property (
     @(posedge clk) disable iff (!rst_n)
     pz_in_valid |=> !(pz_in_valid && pz_in_slot == $past(pz_in_slot))
