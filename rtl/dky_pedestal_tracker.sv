@@ -252,7 +252,7 @@ module dky_pedestal_tracker
   assign deviation_u1 = (|magnitude_u1[ERROR_W-1:NOISE_W]) ? NOISE_MAX
                                                            : magnitude_u1[NOISE_W-1:0];
 
-  // STAGE 2: ACCUMULATOR AND NOISE DIFFERENCE
+  // STAGE 2: ACCUMULATOR STEP AND NOISE DIFFERENCE
   logic                      valid_u2;
   logic                      load_u2;
   logic [SLOT_W-1:0]         slot_u2;
@@ -263,8 +263,6 @@ module dky_pedestal_tracker
   logic [NOISE_W-1:0]        deviation_u2;
   logic [REM_W-1:0]          k_mask_u2;
   logic signed [U_W-1:0]     step_u2;
-  logic signed [ACC_SUM_W-1:0] acc_sum_u2;
-  logic [ACC_W-1:0]          acc_next_u2;
   logic [REM_W-1:0]          acc_rem_next_u2;
   logic signed [UN_W-1:0]    noise_diff_u2;
 
@@ -298,41 +296,37 @@ module dky_pedestal_tracker
 
   assign k_mask_u2 = ~({REM_W{1'b1}} << k_u2);
   assign step_u2 = sum_u2 >>> k_u2;
-  assign acc_sum_u2 = $signed({3'b000, acc_q[slot_u2]}) + ACC_SUM_W'(step_u2);
   assign noise_diff_u2 = $signed({2'b00, deviation_u2}) - $signed({2'b00, noise_q[slot_u2]});
+  assign acc_rem_next_u2 = load_u2 ? LOAD_REMAINDER : sum_u2[REM_W-1:0] & k_mask_u2;
 
-  // A remainder left by a larger k can push the sum past full scale once k
-  // drops, so the top is clamped. The sum never goes negative.
-  always_comb begin
-    if (load_u2) begin
-      acc_next_u2 = y_scaled_u2;
-      acc_rem_next_u2 = LOAD_REMAINDER;
-    end else begin
-      acc_next_u2 = (|acc_sum_u2[ACC_SUM_W-1:ACC_W]) ? ACC_MAX : acc_sum_u2[ACC_W-1:0];
-      acc_rem_next_u2 = sum_u2[REM_W-1:0] & k_mask_u2;
-    end
-  end
-
-  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc_rem
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        acc_q[slot] <= '0;
         acc_rem_q[slot] <= '0;
       end else if (valid_u2 && slot_u2 == SLOT_W'(slot)) begin
-        acc_q[slot] <= acc_next_u2;
         acc_rem_q[slot] <= acc_rem_next_u2;
       end
     end
   end
 
-  // STAGE 3: NOISE REMAINDER SUM
-  logic                   valid_u3;
-  logic                   load_u3;
-  logic [SLOT_W-1:0]      slot_u3;
-  logic [K_W-1:0]         k_u3;
-  logic [NOISE_W-1:0]     noise_default_u3;
-  logic signed [UN_W-1:0] noise_diff_u3;
-  logic signed [UN_W-1:0] noise_sum_u3;
+  // STAGE 3: ACCUMULATOR AND NOISE REMAINDER SUM
+  // The accumulator lands four cycles after its update, one cycle after its
+  // remainder. A slot updated again within four cycles, which only a
+  // realignment can cause, forms its error from the accumulator before the
+  // first update and adds its step to the accumulator after it.
+  logic                        valid_u3;
+  logic                        load_u3;
+  logic [SLOT_W-1:0]           slot_u3;
+  logic [K_W-1:0]              k_u3;
+  logic [ACC_W-1:0]            y_scaled_u3;
+  logic signed [U_W-1:0]       step_u3;
+  logic [NOISE_W-1:0]          noise_default_u3;
+  logic signed [UN_W-1:0]      noise_diff_u3;
+  logic signed [UN_W-1:0]      noise_sum_u3;
+  logic [SLOTS_PER_LANE-1:0]   slot_select_u3;  // one-hot slot_u3
+  logic [ACC_W-1:0]            acc_read_u3;
+  logic signed [ACC_SUM_W-1:0] acc_sum_u3;
+  logic [ACC_W-1:0]            acc_next_u3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,18 +341,55 @@ module dky_pedestal_tracker
       load_u3 <= 1'b0;
       slot_u3 <= '0;
       k_u3 <= '0;
+      y_scaled_u3 <= '0;
+      step_u3 <= '0;
+      slot_select_u3 <= '0;
       noise_default_u3 <= '0;
       noise_diff_u3 <= '0;
     end else if (valid_u2) begin
       load_u3 <= load_u2;
       slot_u3 <= slot_u2;
       k_u3 <= k_u2;
+      y_scaled_u3 <= y_scaled_u2;
+      step_u3 <= step_u2;
+      for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+        slot_select_u3[slot] <= slot_u2 == SLOT_W'(slot);
+      end
       noise_default_u3 <= noise_default_u2;
       noise_diff_u3 <= noise_diff_u2;
     end
   end
 
   assign noise_sum_u3 = noise_diff_u3 + $signed({{(UN_W - REM_W) {1'b0}}, noise_rem_q[slot_u3]});
+  // The slot is decoded a stage early to keep it out of the add
+  always_comb begin
+    acc_read_u3 = '0;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      acc_read_u3 = acc_read_u3 | (acc_q[slot] & {ACC_W{slot_select_u3[slot]}});
+    end
+  end
+
+  assign acc_sum_u3 = $signed({3'b000, acc_read_u3}) + ACC_SUM_W'(step_u3);
+
+  // A remainder left by a larger k can push the sum past full scale once k
+  // drops, so the top is clamped. The sum never goes negative.
+  always_comb begin
+    if (load_u3) begin
+      acc_next_u3 = y_scaled_u3;
+    end else begin
+      acc_next_u3 = (|acc_sum_u3[ACC_SUM_W-1:ACC_W]) ? ACC_MAX : acc_sum_u3[ACC_W-1:0];
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_q[slot] <= '0;
+      end else if (valid_u3 && slot_select_u3[slot]) begin
+        acc_q[slot] <= acc_next_u3;
+      end
+    end
+  end
 
   // STAGE 4: NOISE ESTIMATE
   logic                         valid_u4;

@@ -22,7 +22,7 @@ module dky_pedestal_tracker_checker
 );
 
   // Cycles from an update to its written accumulator and noise
-  localparam int ACC_DELAY = 3;
+  localparam int ACC_DELAY = 4;
   localparam int NOISE_DELAY = 5;
 
   // SLOT INDICES
