@@ -7,7 +7,7 @@ module dky_hit_finder
   input  logic                    hf_in_valid,
   input  logic [SLOT_W-1:0]       hf_in_slot,
   input  logic signed [DIFF_W-1:0] hf_in_diff,
-  input  logic [NOISE_W-1:0]      hf_in_noise,
+  input  logic [NOISE_W:0]        hf_in_sigma,  // N + (N >> 2)
   input  logic                    hf_in_acquiring,
   input  logic                    hf_in_masked,
   input  logic                    hf_in_noise_mode,
@@ -53,14 +53,11 @@ module dky_hit_finder
   end
 
   // STAGE 0: NOISE THRESHOLD PRODUCT AND NEIGHBOUR COMPARES
-  // THR_MULT * (N + (N >> 2)) is summed as one multiply whose partial products
-  // come from N and N >> 2, sixteen rows of 18 bits in all.
   logic [NOISE_PRODUCT_W-1:0] noise_product_h0;
   logic                       falling_h0;
   logic                       rising_h0;
 
-  assign noise_product_h0 = hf_in_thr_mult * {1'b0, hf_in_noise}
-                          + hf_in_thr_mult * {3'b000, hf_in_noise[NOISE_W-1:2]};
+  assign noise_product_h0 = hf_in_thr_mult * hf_in_sigma;
   assign falling_h0 = diff_prev_q[hf_in_slot] > hf_in_diff;
   assign rising_h0 = hf_in_diff >= diff_prev_q[hf_in_slot];
 

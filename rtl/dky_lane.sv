@@ -278,7 +278,7 @@ module dky_lane
   logic                      diff_valid_s2;
   logic [SLOT_W-1:0]         diff_slot_s2;
   logic signed [DIFF_W-1:0]  diff_value_s2;
-  logic [NOISE_W-1:0]        diff_noise_s2;
+  logic [NOISE_W:0]          diff_sigma_s2;
   logic                      diff_acquiring_s2;
   logic signed [DIFF_W-1:0]  diff_value;
 
@@ -303,14 +303,14 @@ module dky_lane
       diff_valid_s2 <= 1'b0;
       diff_slot_s2 <= '0;
       diff_value_s2 <= '0;
-      diff_noise_s2 <= '0;
+      diff_sigma_s2 <= '0;
       diff_acquiring_s2 <= 1'b0;
     end else begin
       diff_valid_s2 <= diff_valid_s1;
       if (diff_valid_s1) begin
         diff_slot_s2 <= diff_slot_s1;
         diff_value_s2 <= diff_value;
-        diff_noise_s2 <= pt_rd_noise;
+        diff_sigma_s2 <= {1'b0, pt_rd_noise} + {3'b000, pt_rd_noise[NOISE_W-1:2]};
         diff_acquiring_s2 <= pt_rd_acquiring;
       end
     end
@@ -331,7 +331,7 @@ module dky_lane
     .hf_in_valid      (diff_valid_s2),
     .hf_in_slot       (diff_slot_s2),
     .hf_in_diff       (diff_value_s2),
-    .hf_in_noise      (diff_noise_s2),
+    .hf_in_sigma      (diff_sigma_s2),
     .hf_in_acquiring  (diff_acquiring_s2),
     .hf_in_masked     (hf_settings.masked),
     .hf_in_noise_mode (hf_settings.noise_mode),
