@@ -88,8 +88,10 @@ module dky_input_capture
     logic [SLOTS_PER_LANE-1:0]               mask_prev;
 
     // Select stage, phase s
+    // One slot index per lane, kept so that synthesis does not merge them
+    // into a single register that fans out to every lane.
     logic                            sel_present_s0;
-    logic [SLOT_W-1:0]               sel_slot_s0;
+    (* keep *) logic [SLOT_W-1:0]    sel_slot_s0;
     logic [SAMPLE_W-1:0]             sel_sample_s0;
     logic signed [DIFF_SAMPLE_W-1:0] sel_step_s0;
     logic [SINCE_W-1:0]              sel_since_s0;

@@ -12,10 +12,11 @@ module dky_tmr_reg #(
   output logic             tmr_mismatch
 );
 
-  // Copies are public so that a testbench can upset one of them
-  logic [WIDTH-1:0] copy_a  /* verilator public_flat_rw */;
-  logic [WIDTH-1:0] copy_b  /* verilator public_flat_rw */;
-  logic [WIDTH-1:0] copy_c  /* verilator public_flat_rw */;
+  // Copies are public so that a testbench can upset one of them. They are
+  // kept because synthesis would otherwise merge the three identical registers.
+  (* keep *) logic [WIDTH-1:0] copy_a  /* verilator public_flat_rw */;
+  (* keep *) logic [WIDTH-1:0] copy_b  /* verilator public_flat_rw */;
+  (* keep *) logic [WIDTH-1:0] copy_c  /* verilator public_flat_rw */;
   logic             copy_update;
   logic [WIDTH-1:0] copy_next;
 
