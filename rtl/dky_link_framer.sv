@@ -33,6 +33,10 @@ module dky_link_framer
   localparam int FLAG_COUNT_W = $clog2(FLAG_GROUP + 1);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_COUNT_W = 3;
+  localparam int QUEUE_POINTER_W = 2;
+  localparam int WALK_GROUP = 16;
+  localparam int WALK_GROUPS = TREE_LEAVES / WALK_GROUP;
+  localparam int WALK_LOCAL_W = $clog2(WALK_GROUP);
   localparam int WINDOW_COUNT_W = WINDOW_W + 1;
   localparam int CHUNK_LENGTH_W = 6;
   localparam int WORD_COUNT_W = 16;
@@ -187,108 +191,190 @@ module dky_link_framer
   assign bitmap_word = bitmap_all[section_word_q];
 
   // CHANNEL WALKER
+  // Channels are walked sixteen to a group. Each group finds its own first two
+  // remaining channels, and the registered group-not-empty bits pick the groups
+  // to take them from, so the group choice stays out of the loop through the
+  // remaining mask.
   logic                   walk_active_q;
   logic [TREE_LEAVES-1:0] remaining_q;
-  walk_node_t             walk_node [1:2*TREE_LEAVES-1];
-  walk_node_t             walk_root;
+  logic [WALK_GROUPS-1:0] group_any_q;
+  logic [WALK_GROUPS-1:0] next_group_any;
+  walk_node_t             group_node [WALK_GROUPS];
+  logic [WALK_GROUPS-1:0] group_first;
+  logic [WALK_GROUPS-1:0] group_second;
+  logic                   group_third;
+  walk_node_t             walk_low;
+  walk_node_t             walk_high;
+  logic [1:0]             walk_count;
+  logic                   walk_second_low;
   logic                   walk_push;
   logic                   walk_push_second;
   logic                   walk_finish;
   walk_entry_t            walk_first;
   walk_entry_t            walk_second;
   logic [TREE_LEAVES-1:0] walk_taken;
-
-  always_comb begin
-    for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
-      walk_node[TREE_LEAVES+leaf] = '{
-        count: {1'b0, remaining_q[leaf]},
-        first: CHANNEL_W'(leaf),
-        second: CHANNEL_W'(leaf)
-      };
-    end
-    for (int node = TREE_LEAVES - 1; node >= 1; node--) begin
-      walk_node[node] = walk_merge(walk_node[2*node], walk_node[2*node+1]);
-    end
-  end
-
-  assign walk_root = walk_node[1];
-
-  // QUEUE OF WALKED CHANNELS
-  walk_entry_t              queue_q [QUEUE_DEPTH];
+  logic [WALK_GROUPS-1:0] walk_group_any;
   logic [QUEUE_COUNT_W-1:0] queue_count_q;
-  logic [1:0]               queue_pop;
-  walk_entry_t              queue_head;
-  walk_entry_t              queue_next;
-  logic                     queue_has_next;
 
-  // Entries past the end read as empty when the queue shifts
-  walk_entry_t              queue_padded [2**QUEUE_COUNT_W];
-  logic [QUEUE_COUNT_W-1:0] queue_kept;
+  // Group trees
+  for (genvar group = 0; group < WALK_GROUPS; group++) begin : g_walk_group
+    walk_node_t node [1:2*WALK_GROUP-1];
 
+    always_comb begin
+      for (int leaf = 0; leaf < WALK_GROUP; leaf++) begin
+        node[WALK_GROUP+leaf] = '{
+          count: {1'b0, remaining_q[group*WALK_GROUP+leaf]},
+          first: CHANNEL_W'(group * WALK_GROUP + leaf),
+          second: CHANNEL_W'(group * WALK_GROUP + leaf)
+        };
+      end
+      for (int index = WALK_GROUP - 1; index >= 1; index--) begin
+        node[index] = walk_merge(node[2*index], node[2*index+1]);
+      end
+    end
+
+    assign group_node[group] = node[1];
+    assign next_group_any[group] = |next_shipped_mask[group*WALK_GROUP+:WALK_GROUP];
+  end
+
+  // First, second and third non-empty groups, from registers
   always_comb begin
-    for (int entry = 0; entry < 2 ** QUEUE_COUNT_W; entry++) begin
-      queue_padded[entry] = (entry < QUEUE_DEPTH) ? queue_q[entry] : '0;
+    logic [1:0] seen;
+    seen = 2'd0;
+    group_first = '0;
+    group_second = '0;
+    group_third = 1'b0;
+    for (int group = 0; group < WALK_GROUPS; group++) begin
+      if (group_any_q[group]) begin
+        group_first[group] = (seen == 2'd0);
+        group_second[group] = (seen == 2'd1);
+        group_third = group_third || (seen == 2'd2);
+        seen = (seen == 2'd2) ? 2'd2 : seen + 1'b1;
+      end
     end
   end
 
-  assign queue_kept = queue_count_q - QUEUE_COUNT_W'(queue_pop);
+  always_comb begin
+    walk_low = '0;
+    walk_high = '0;
+    for (int group = 0; group < WALK_GROUPS; group++) begin
+      if (group_first[group]) begin
+        walk_low = walk_low | group_node[group];
+      end
+      if (group_second[group]) begin
+        walk_high = walk_high | group_node[group];
+      end
+    end
+  end
 
-  assign queue_head = queue_q[0];
-  assign queue_next = queue_q[1];
-  assign queue_has_next = (queue_count_q >= QUEUE_COUNT_W'(2)) && !queue_head.last;
+  // Count of remaining channels, saturating at 3
+  always_comb begin
+    logic [2:0] total;
+    total = {1'b0, walk_low.count} + {1'b0, walk_high.count};
+    walk_count = (group_third || total > 3'd3) ? 2'd3 : total[1:0];
+  end
+
+  assign walk_second_low = (walk_low.count >= 2'd2);
 
   assign walk_push = walk_active_q
-                   && (walk_root.count != 2'd0)
+                   && (walk_count != 2'd0)
                    && (queue_count_q <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
-  assign walk_push_second = walk_push && (walk_root.count >= 2'd2);
-  assign walk_finish = walk_push && (walk_root.count <= 2'd2);
+  assign walk_push_second = walk_push && (walk_count >= 2'd2);
+  assign walk_finish = walk_push && (walk_count <= 2'd2);
 
   assign walk_first = '{
-    lane: CHANNEL_LANE[walk_root.first],
-    last: (walk_root.count == 2'd1)
+    lane: CHANNEL_LANE[walk_low.first],
+    last: (walk_count == 2'd1)
   };
   assign walk_second = '{
-    lane: CHANNEL_LANE[walk_root.second],
-    last: (walk_root.count == 2'd2)
+    lane: CHANNEL_LANE[walk_second_low ? walk_low.second : walk_high.first],
+    last: (walk_count == 2'd2)
   };
 
-  always_comb begin
-    walk_taken = '0;
-    walk_taken[walk_root.first] = walk_push;
-    walk_taken[walk_root.second] = walk_push_second;
+  // Each group clears the channels taken from it by its own indices
+  for (genvar group = 0; group < WALK_GROUPS; group++) begin : g_walk_take
+    logic                  take_first;
+    logic                  take_second;
+    logic                  take_second_high;
+    logic [1:0]            take_count;
+    logic [WALK_LOCAL_W-1:0] first_local;
+    logic [WALK_LOCAL_W-1:0] second_local;
+    logic [WALK_GROUP-1:0]   taken;
+
+    assign take_first = walk_push && group_first[group];
+    assign take_second = walk_push_second && group_first[group] && walk_second_low;
+    assign take_second_high = walk_push_second && group_second[group] && !walk_second_low;
+    assign take_count = {1'b0, take_first} + {1'b0, take_second} + {1'b0, take_second_high};
+    assign first_local = group_node[group].first[WALK_LOCAL_W-1:0];
+    assign second_local = group_node[group].second[WALK_LOCAL_W-1:0];
+
+    always_comb begin
+      // A group with one channel left has the same first and second index
+      taken = '0;
+      taken[first_local] = take_first || take_second_high;
+      taken[second_local] = taken[second_local] || take_second;
+    end
+
+    assign walk_taken[group*WALK_GROUP+:WALK_GROUP] = taken;
+
+    // A count of 3 means more than two remain, so the group stays non-empty
+    assign walk_group_any[group] = group_node[group].count > take_count;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q <= 1'b0;
       remaining_q <= '0;
+      group_any_q <= '0;
     end else if (frame_load) begin
       walk_active_q <= (next_shipped_mask != '0);
       remaining_q <= next_shipped_mask;
+      group_any_q <= next_group_any;
     end else if (walk_finish) begin
       walk_active_q <= 1'b0;
       remaining_q <= '0;
+      group_any_q <= '0;
     end else if (walk_push) begin
       remaining_q <= remaining_q & ~walk_taken;
+      group_any_q <= walk_group_any;
+    end
+  end
+
+  // QUEUE OF WALKED CHANNELS
+  // A ring, so that a pop moves only the read pointer. The walker pushes only
+  // while two entries are free, so a push never meets an unread entry.
+  walk_entry_t                queue_q [QUEUE_DEPTH];
+  logic [QUEUE_POINTER_W-1:0] queue_read_q;
+  logic [QUEUE_POINTER_W-1:0] queue_write_q;
+  logic [1:0]                 queue_pop;
+  walk_entry_t                queue_head;
+  walk_entry_t                queue_next;
+  logic                       queue_has_next;
+
+  assign queue_head = queue_q[queue_read_q];
+  assign queue_next = queue_q[queue_read_q+1'b1];
+  assign queue_has_next = (queue_count_q >= QUEUE_COUNT_W'(2)) && !queue_head.last;
+
+  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_queue
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_q[entry] <= '0;
+      end else if (walk_push && (queue_write_q == QUEUE_POINTER_W'(entry))) begin
+        queue_q[entry] <= walk_first;
+      end else if (walk_push_second && (queue_write_q + 1'b1 == QUEUE_POINTER_W'(entry))) begin
+        queue_q[entry] <= walk_second;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        queue_q[entry] <= '0;
-      end
+      queue_read_q <= '0;
+      queue_write_q <= '0;
       queue_count_q <= '0;
     end else if (walk_push || (queue_pop != 2'd0)) begin
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        if (walk_push && (QUEUE_COUNT_W'(entry) == queue_kept)) begin
-          queue_q[entry] <= walk_first;
-        end else if (walk_push_second && (QUEUE_COUNT_W'(entry) == queue_kept + 1'b1)) begin
-          queue_q[entry] <= walk_second;
-        end else begin
-          queue_q[entry] <= queue_padded[QUEUE_COUNT_W'(entry)+QUEUE_COUNT_W'(queue_pop)];
-        end
-      end
+      queue_read_q <= queue_read_q + QUEUE_POINTER_W'(queue_pop);
+      queue_write_q <= queue_write_q + QUEUE_POINTER_W'(walk_push) + QUEUE_POINTER_W'(walk_push_second);
       queue_count_q <= queue_count_q - QUEUE_COUNT_W'(queue_pop)
                      + QUEUE_COUNT_W'(walk_push) + QUEUE_COUNT_W'(walk_push_second);
     end

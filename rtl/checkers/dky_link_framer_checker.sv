@@ -3,13 +3,18 @@ module dky_link_framer_checker
   import dky_pkg::*;
 #(
   parameter int NUM_CHANNELS = 128,
-  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS),
+  localparam int TREE_LEAVES = 2 ** $clog2(NUM_CHANNELS),
+  localparam int WALK_GROUP = 16,
+  localparam int WALK_GROUPS = TREE_LEAVES / WALK_GROUP
 ) (
   input logic                          clk,
   input logic                          rst_n,
   input descriptor_t                   dr_lf_desc,
   input logic                          dr_lf_desc_valid,
   input logic                          lf_dr_desc_pop,
+  input logic [TREE_LEAVES-1:0]        remaining_q,
+  input logic [WALK_GROUPS-1:0]        group_any_q,
   input dr_item_t [NUM_LANES-1:0][1:0] dr_lf_item,
   input logic [NUM_LANES-1:0][1:0]     lf_dr_pop_count,
   input logic [LINK_W-1:0]             link_data,
@@ -51,6 +56,14 @@ module dky_link_framer_checker
     @(posedge clk) disable iff (!rst_n)
     chunk_push && chunk_trailer |-> packer_empty
   );
+
+  // CHANNEL WALKER
+  for (genvar group = 0; group < WALK_GROUPS; group++) begin : g_walk_group
+    group_any_matches_remaining: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      group_any_q[group] == (remaining_q[group*WALK_GROUP+:WALK_GROUP] != '0)
+    );
+  end
 
   // DESCRIPTORS AND ITEMS
   desc_pop_only_valid: assert property (
