@@ -272,25 +272,58 @@ module dky_derandomizer
   assign dr_cfg_high_water = high_water_q;
 
   // DESCRIPTOR QUEUE
+  // Two flop FIFOs, pushed and popped together, so that neither array passes
+  // the flop-array size limit. The per-channel flags go in the second.
+  localparam int DESC_CHAN_W = 2 * MAX_CHANNELS;
+  localparam int DESC_MAIN_W = $bits(descriptor_t) - DESC_CHAN_W;
+
+  logic [DESC_MAIN_W-1:0]          desc_main_push;
+  logic [DESC_MAIN_W-1:0]          desc_main_head;
+  logic [DESC_CHAN_W-1:0]          desc_chan_push;
+  logic [DESC_CHAN_W-1:0]          desc_chan_head;
   logic                            desc_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker only
   logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  // The second FIFO holds the same count as the first
+  logic                            desc_chan_empty;
+  logic                            desc_chan_full;
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_chan_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Saturation and pile-up bits are the last fields of the descriptor
+  assign desc_main_push = eb_dr_desc[$bits(descriptor_t)-1:DESC_CHAN_W];
+  assign desc_chan_push = {eb_dr_desc.chan_saturated, eb_dr_desc.chan_pileup};
+  assign dr_lf_desc = {desc_main_head, desc_chan_head};
+
   dky_fifo #(
-    .WIDTH ($bits(descriptor_t)),
+    .WIDTH (DESC_MAIN_W),
     .DEPTH (DESC_DEPTH)
   ) u_desc_fifo (
     .clk            (clk),
     .rst_n          (rst_n),
     .fifo_push      (eb_dr_desc_push),
-    .fifo_push_data (eb_dr_desc),
+    .fifo_push_data (desc_main_push),
     .fifo_pop       (lf_dr_desc_pop),
-    .fifo_head      (dr_lf_desc),
+    .fifo_head      (desc_main_head),
     .fifo_empty     (desc_empty),
     .fifo_full      (dr_eb_desc_full),
     .fifo_count     (desc_count)
+  );
+
+  dky_fifo #(
+    .WIDTH (DESC_CHAN_W),
+    .DEPTH (DESC_DEPTH)
+  ) u_desc_chan_fifo (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fifo_push      (eb_dr_desc_push),
+    .fifo_push_data (desc_chan_push),
+    .fifo_pop       (lf_dr_desc_pop),
+    .fifo_head      (desc_chan_head),
+    .fifo_empty     (desc_chan_empty),
+    .fifo_full      (desc_chan_full),
+    .fifo_count     (desc_chan_count)
   );
 
   assign dr_lf_desc_valid = !desc_empty;

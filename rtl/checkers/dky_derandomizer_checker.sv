@@ -27,7 +27,8 @@ module dky_derandomizer_checker
   input logic [NUM_LANES-1:0]                       fetch_issue,
   input logic [NUM_LANES-1:0]                       fetch_pending_q,
   input logic [NUM_LANES-1:0][PREFETCH_COUNT_W-1:0] prefetch_count_q,
-  input logic [$clog2(DESC_DEPTH+1)-1:0]            desc_count
+  input logic [$clog2(DESC_DEPTH+1)-1:0]            desc_count,
+  input logic [$clog2(DESC_DEPTH+1)-1:0]            desc_chan_count
 );
 
   // DESCRIPTOR QUEUE
@@ -44,6 +45,11 @@ module dky_derandomizer_checker
   desc_count_in_range: assert property (
     @(posedge clk) disable iff (!rst_n)
     int'(desc_count) <= DESC_DEPTH
+  );
+
+  desc_halves_in_step: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    desc_chan_count == desc_count
   );
 
   // COUNTERS
