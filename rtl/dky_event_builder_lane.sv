@@ -44,6 +44,7 @@ module dky_event_builder_lane
   localparam int SIZE_W = WINDOW_W + 1;  // W itself, 1 to 8
   localparam int SPAN_W = 7;  // up to 11 * 8 items
   localparam int WORD_SLOTS = 4;
+  localparam int WORD_ENTRIES = 4;  // range of the 2-bit word index
   localparam int KEEP_LSB = 48;
   localparam int PLAN_STEP_W = 3;
   localparam logic [PLAN_STEP_W-1:0] PLAN_LAST = PLAN_STEP_W'(5);
@@ -109,6 +110,9 @@ module dky_event_builder_lane
   logic [SPAN_W-1:0]                      offset_word1_q;
   logic [SPAN_W-1:0]                      offset_word2_q;
   logic [LB_WORDS-1:0][DR_ADDR_W-1:0]     word_base_q;
+  // Padded to the full index range, so every index reads a known value
+  logic [2**RANK_W-1:0]                   fits_index;
+  logic [WORD_ENTRIES-1:0][DR_ADDR_W-1:0] word_base_index;
 
   // UNPACK
   logic                                   run;
@@ -251,10 +255,12 @@ module dky_event_builder_lane
   end
 
   // Only the first floor(F / W) selected channels are shipped
+  assign fits_index = (2**RANK_W)'(fits_q);
+
   always_ff @(posedge clk) begin
     if (plan_step_2) begin
       for (int s = 0; s < SLOTS_PER_LANE; s++) begin
-        ship_q[s] <= select_q[s] && fits_q[rank_q[s]];
+        ship_q[s] <= select_q[s] && fits_index[rank_q[s]];
       end
     end
   end
@@ -311,8 +317,10 @@ module dky_event_builder_lane
   assign write = run && (word_active != '0);
   assign pop = run && ((word_active & ~word_pick) == '0);
 
+  assign word_base_index = {DR_ADDR_W'(0), word_base_q};
+
   // Channel items are W apart, so the next item of a word is one stride on
-  assign item_addr = (done_mask_q == '0) ? word_base_q[stage_head.word] + DR_ADDR_W'(stage_head.xing) :
+  assign item_addr = (done_mask_q == '0) ? word_base_index[stage_head.word] + DR_ADDR_W'(stage_head.xing) :
                                            last_addr_q + DR_ADDR_W'(size_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
