@@ -160,6 +160,9 @@ Latency buffer
 - The buffer encodes it and writes the memory at phase 2, 6 or 10 at word address
   ``3 * ((xing_addr - 6) mod BUFFER_CROSSINGS) + w``, when ``back_end_active`` holds for the
   current crossing.
+- A realigning capture cuts ``P(t+6)`` short. The packer drops a word formed in the realigning
+  cycle and the buffer drops a word presented in it, so only the words presented before the
+  strobe are written.
 - The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
   realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written.
 - ``eb_lb_read`` may be valid at every phase except 2, 6 and 10. Its ``lanes`` field enables

@@ -10,6 +10,7 @@ module dky_lane_history
   input  logic                      rst_n,
   input  logic                      test_mode,
   input  logic [PHASE_W-1:0]        pl_hist_phase,
+  input  logic                      pl_hist_realign,
   input  logic [XING_W-1:0]         lane_hist_xing,
   // record, at the slot's first lane cycle
   input  logic                      lane_hist_valid,
@@ -273,7 +274,9 @@ module dky_lane_history
     if (!rst_n) begin
       hist_lb_write <= '0;
     end else begin
-      hist_lb_write.valid <= pack_now && lane_hist_write;
+      // A word formed in a realigning capture cycle would reach the buffer at
+      // phase 0 of the new period, so it is dropped with the rest of the cut period.
+      hist_lb_write.valid <= pack_now && lane_hist_write && !pl_hist_realign;
       if (pack_now) begin
         hist_lb_write.word <= pack_word;
         hist_lb_write.data <= pack_data;

@@ -251,6 +251,7 @@ module dky_top
       .test_mode              (test_mode),
       .pl_lane_phase          (pl_all_phase),
       .pl_lane_start          (pl_all_start),
+      .pl_lane_realign        (pl_all_realign),
       .tt_lane_xing           (tt_all_xing),
       .tt_lane_ped_cal_gate   (tt_lane_ped_cal_gate),
       .tt_lane_ped_bcid       (tt_lane_ped_bcid),
