@@ -54,10 +54,12 @@ module dky_lane
   logic lane_clk;
   logic bank_hf_clear;
 
-  // A hit-counter clear opens the gate for its own cycle, so it also reaches an idle lane
+  // A hit-counter clear opens the gate for its own cycle, so it also reaches an idle lane.
+  // The gate is also open in reset, so that no history sampled on the lane clock
+  // spans a reset.
   dky_clock_gate u_clock_gate (
     .clk       (clk),
-    .cg_enable (ic_lane_enable || bank_hf_clear),
+    .cg_enable (ic_lane_enable || bank_hf_clear || !rst_n),
     .test_mode (test_mode),
     .gated_clk (lane_clk)
   );
