@@ -23,9 +23,12 @@ module dky_input_capture
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int SHADOW_FIRST = NUM_SLOTS - NUM_SHADOW;
   localparam int WORK_HISTORY = 9;  // crossings a lane keeps its clock after its last work
+  localparam int FEED_HISTORY = WORK_HISTORY - 2;  // crossings a lane keeps taking samples
   localparam int DIFF_SAMPLE_W = SAMPLE_W + 1;
   localparam int SINCE_W = PILEUP_WINDOW_W;
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+
+  logic [NUM_LANES-1:0] ic_lane_feed;
 
   // SLOT KINDS
   function automatic logic slot_is_physics(input int lane, input int slot);
@@ -184,13 +187,14 @@ module dky_input_capture
 
     always_comb begin
       ic_lane_sample[lane] = '0;
-      ic_lane_sample[lane].valid = sel_present_s0 && sel_live_s0;
+      ic_lane_sample[lane].valid = sel_present_s0 && sel_live_s0 && ic_lane_feed[lane];
       ic_lane_sample[lane].slot = sel_slot_s0;
       ic_lane_sample[lane].sample = sel_sample_s0;
       ic_lane_sample[lane].saturated = out_saturated_s1;
       ic_lane_sample[lane].pileup = out_pileup_s1;
       ic_lane_sample[lane].masked = out_masked_s1;
-      ic_lane_sample[lane].acquire_start = sel_present_s0 && sel_live_s0 && out_start_s1;
+      ic_lane_sample[lane].acquire_start = sel_present_s0 && sel_live_s0 && ic_lane_feed[lane] &&
+                                           out_start_s1;
     end
 
     // PILE-UP STATE
@@ -225,6 +229,9 @@ module dky_input_capture
       end
     end
 
+    // Samples stop two crossings before the clock does, so that the lane pipeline
+    // is empty when its clock stops and nothing stale comes out when it restarts.
+    assign ic_lane_feed[lane] = work_now || |work_history[FEED_HISTORY-1:0];
     assign ic_lane_enable[lane] = work_now || |work_history;
   end
 

@@ -15,10 +15,12 @@ module dky_input_capture_checker
   input xing_info_t                               tt_ic_xing,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] lane_ic_mask,
   input lane_sample_t [NUM_LANES-1:0]             ic_lane_sample,
-  input logic [NUM_LANES-1:0]                     ic_lane_enable
+  input logic [NUM_LANES-1:0]                     ic_lane_enable,
+  input logic [NUM_LANES-1:0]                     ic_lane_feed
 );
 
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
+  localparam int PIPELINE_CYCLES = 16;  // lane entry to the last tracker write
 
   function automatic logic slot_used(input int lane, input int slot);
     return slot * NUM_LANES + lane < NUM_CHANNELS || slot * NUM_LANES + lane >= NUM_SLOTS - NUM_SHADOW;
@@ -48,9 +50,33 @@ module dky_input_capture_checker
     );
 
     // The lane never stalls: every used slot is presented in every processed crossing
+    // of a lane that takes samples
     every_slot_presented: assert property (
       @(posedge clk) disable iff (!rst_n)
-      period_open && USED[pl_ic_phase] |=> ic_lane_sample[lane].valid
+      period_open && USED[pl_ic_phase] |=> ic_lane_sample[lane].valid || !ic_lane_feed[lane]
+    );
+
+    // The clock stops only after the pipeline has emptied
+    logic [4:0] since_feed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_feed_q <= '1;
+      end else if (ic_lane_feed[lane]) begin
+        since_feed_q <= '0;
+      end else if (since_feed_q != '1) begin
+        since_feed_q <= since_feed_q + 1'b1;
+      end
+    end
+
+    clock_stops_when_empty: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      $fell(ic_lane_enable[lane]) |-> since_feed_q >= 5'(PIPELINE_CYCLES)
+    );
+
+    fed_lane_is_clocked: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_feed[lane] |-> ic_lane_enable[lane]
     );
 
     unused_slot_idle: assert property (
@@ -93,5 +119,6 @@ bind dky_input_capture dky_input_capture_checker #(
   .tt_ic_xing     (tt_ic_xing),
   .lane_ic_mask   (lane_ic_mask),
   .ic_lane_sample (ic_lane_sample),
-  .ic_lane_enable (ic_lane_enable)
+  .ic_lane_enable (ic_lane_enable),
+  .ic_lane_feed   (ic_lane_feed)
 );
