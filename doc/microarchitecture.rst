@@ -96,7 +96,9 @@ Lane pipeline
 -------------
 
 ``dky_input_capture`` presents slot ``s`` of crossing ``t`` to lane ``l`` in the cycle at phase
-``s + 1`` of ``P(t)`` (slot 10 at phase 0 of ``P(t+1)``). Call that cycle ``L0``.
+``s + 1`` of ``P(t)`` (slot 10 at phase 0 of ``P(t+1)``). Call that cycle ``L0``. A lane takes samples while some used slot was unmasked in
+the current or the last 7 crossings, and keeps its clock for 2 crossings more, so its pipeline
+is empty whenever the clock stops.
 
 .. list-table::
    :header-rows: 1
