@@ -160,9 +160,10 @@ module dky_event_builder
   logic unused_inputs;
   assign unused_inputs = ^{dr_eb_desc_full, event_count};
 
-  // The clock runs from an accept until the last output pulse has cleared
+  // The clock runs from an accept until the last output pulse has cleared, and
+  // in reset, so that no history sampled on this clock spans a reset
   always_comb begin
-    builder_busy = tt_eb_accept_valid || !event_empty || (prep_state_q != PREP_EMPTY) || issue_active_q ||
+    builder_busy = !rst_n || tt_eb_accept_valid || !event_empty || (prep_state_q != PREP_EMPTY) || issue_active_q ||
                    req_valid_q || read_d1_q.valid || read_d2_q.valid || (|lane_busy) || desc_valid_q ||
                    desc_push_q || (|ecc_corrected_q) || (|ecc_uncorrectable_q) || (events_q != '0);
   end
