@@ -170,9 +170,15 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   wrong phase, with no strobe at phase 10 between them), the third is taken as a capture cycle.
   Its fast commands are taken, the phase counter restarts from it, the sticky ``REALIGN`` bit is
   set, ``PHASE_REALIGNS`` counts, and the fill count of every lane is cleared. Each of the three
-  strobes also counts in ``STROBE_PHASE_ERRORS``. The period that the realignment cut short is
-  processed only for the slots whose phase came before the realigning strobe. An isolated stray
-  strobe never moves the phase.
+  strobes also counts in ``STROBE_PHASE_ERRORS``. An isolated stray strobe never moves the phase.
+- A realigning strobe at phase ``p`` of ``P(n)`` keeps only the slots whose processing was
+  complete before it. Slots ``0`` to ``p - 1`` of crossing ``n`` and slots ``p + 2`` to 10 of
+  crossing ``n - 1`` are dropped, and slots ``p`` to 10 of crossing ``n`` are never processed.
+  These slots are treated as masked for their crossing: they give no hit bit and no keep bit,
+  and their pedestal and noise do not update. Their filter state stays as it was, and an
+  acquisition prime that they carried is taken by the slot's next sample. The hit bits
+  ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10, because
+  their look-ahead sample was dropped. The time over threshold of every slot restarts.
 
 Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
 orbit number and a run mode, fixed at its capture cycle.

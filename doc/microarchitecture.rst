@@ -124,6 +124,16 @@ gives the "updates up to ``t - 8``" rule of the specification. ``dky_hit_finder`
 thresholds given with ``D(t)`` to ``over(t)`` and the options given with ``D(t)`` to
 ``hit(t-1)``.
 
+A realigning capture flushes the lane. Every slot that entered the filter in that cycle or in the
+eight before it has its valid bits cleared in all stages of the filter, the difference stage and
+the hit finder, and the pedestal update prepared in that cycle is dropped, so nothing leaves a
+stage at a phase that no longer matches its slot. The filter writes ``x1`` and ``y1`` only at
+``L0 + 9``, after the slot has left the hit finder, so a dropped slot keeps its filter state.
+``dky_lane_history`` marks the records of the dropped slots and of the uncaptured rest of the
+cut crossing as masked, clears the ``over`` bits that the cut period would have written, and
+returns the dropped primes, which the lane arms again. The hit finder clears every slot's
+``over`` and time-over-threshold state.
+
 Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
 lane and travel with it to the hit finder, because they apply to the previous crossing's hit
 bit. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
@@ -142,7 +152,10 @@ Neighbour keep
 
 - ``lane_nk_hit[l]`` carries ``H(q, t)`` of slot ``s = phase`` in the cycle at phase ``s`` of
   ``P(t+2)``. ``dky_neighbor_keep`` collects the bits and snapshots ``H(t)`` at the edge that
-  starts ``P(t+3)``; the edge outputs are loaded at the same edge.
+  starts ``P(t+3)``; the edge outputs are loaded at the same edge. The collected bits and the
+  sampled edge inputs are cleared at the snapshot, so slots that a cut period never reached
+  read as 0. At the late boundary after a realignment, slot 0 takes a zero ``S`` bit, because
+  its hit snapshot is not yet the new one.
 - ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
   ``s``, taken from the bank's active copy. The bank copies the map at phase 9 of ``P(B+3)``,
   two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are

@@ -4,6 +4,7 @@ module dky_hit_finder
 (
   input  logic                    clk,
   input  logic                    rst_n,
+  input  logic                    hf_flush,
   input  logic                    hf_in_valid,
   input  logic [SLOT_W-1:0]       hf_in_slot,
   input  logic signed [DIFF_W-1:0] hf_in_diff,
@@ -82,7 +83,7 @@ module dky_hit_finder
     if (!rst_n) begin
       valid_h1 <= 1'b0;
     end else begin
-      valid_h1 <= hf_in_valid;
+      valid_h1 <= hf_in_valid && !hf_flush;
     end
   end
 
@@ -148,7 +149,7 @@ module dky_hit_finder
     logic count_here;
     logic clear_here;
 
-    assign write_here = valid_h1 && slot_h1 == SLOT_W'(slot);
+    assign write_here = valid_h1 && !hf_flush && slot_h1 == SLOT_W'(slot);
     assign count_here = write_here && peak_prev_h1 && !acquiring_prev_h1
                      && hit_count_q[slot] != HIT_COUNT_MAX;
     assign clear_here = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
@@ -157,15 +158,26 @@ module dky_hit_finder
       if (!rst_n) begin
         diff_prev_q[slot] <= '0;
         rising_prev_q[slot] <= 1'b0;
-        over_prev_q[slot] <= 1'b0;
-        tot_prev_q[slot] <= '0;
         acquiring_prev_q[slot] <= 1'b0;
       end else if (write_here) begin
         diff_prev_q[slot] <= diff_h1;
         rising_prev_q[slot] <= rising_h1;
+        acquiring_prev_q[slot] <= acquiring_h1;
+      end
+    end
+
+    // After a flush the next crossing of every slot is not the one after its
+    // last decision, so the over run restarts and no hit is found for the gap.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        over_prev_q[slot] <= 1'b0;
+        tot_prev_q[slot] <= '0;
+      end else if (hf_flush) begin
+        over_prev_q[slot] <= 1'b0;
+        tot_prev_q[slot] <= '0;
+      end else if (write_here) begin
         over_prev_q[slot] <= over_h1;
         tot_prev_q[slot] <= tot_h1;
-        acquiring_prev_q[slot] <= acquiring_h1;
       end
     end
 
@@ -186,7 +198,7 @@ module dky_hit_finder
     if (!rst_n) begin
       hf_out_valid <= 1'b0;
     end else begin
-      hf_out_valid <= valid_h1;
+      hf_out_valid <= valid_h1 && !hf_flush;
     end
   end
 

@@ -154,6 +154,7 @@ module dky_lane
   logic                      l0_prime;
   logic                      l0_prime_pending;
   logic [SLOTS_PER_LANE-1:0] prime_pending;
+  logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop;
   hit_settings_t             l0_settings;
 
   always_comb begin
@@ -171,6 +172,7 @@ module dky_lane
   assign l0_prime = ic_lane_sample.valid && (l0_start || l0_prime_pending)
                  && !ic_lane_sample.masked && !ic_lane_sample.saturated;
 
+  // A prime dropped by a realignment is taken again by the slot's next sample
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_prime
     logic pending_write;
 
@@ -179,8 +181,10 @@ module dky_lane
     always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
         prime_pending[slot] <= 1'b0;
+      end else if (pl_lane_realign && hist_lane_prime_drop[slot]) begin
+        prime_pending[slot] <= 1'b1;
       end else if (pending_write) begin
-        prime_pending[slot] <= (l0_start || prime_pending[slot]) && !l0_prime;
+        prime_pending[slot] <= (l0_start || prime_pending[slot]) && !(l0_prime && !pl_lane_realign);
       end
     end
   end
@@ -203,6 +207,7 @@ module dky_lane
   dky_pz_filter u_pz_filter (
     .clk          (lane_clk),
     .rst_n        (rst_n),
+    .pz_flush     (pl_lane_realign),
     .pz_in_valid  (ic_lane_sample.valid),
     .pz_in_slot   (ic_lane_sample.slot),
     .pz_in_sample (ic_lane_sample.sample),
@@ -275,6 +280,8 @@ module dky_lane
   );
 
   // DIFFERENCE
+  // A realigning capture flushes every slot still in flight in the lane, because
+  // it would leave its stages at phases that no longer match its slot.
   logic                      diff_valid_s1;
   logic [SLOT_W-1:0]         diff_slot_s1;
   logic [Y_W-1:0]            diff_y_s1;
@@ -291,7 +298,7 @@ module dky_lane
       diff_slot_s1 <= '0;
       diff_y_s1 <= '0;
     end else begin
-      diff_valid_s1 <= pz_out_valid;
+      diff_valid_s1 <= pz_out_valid && !pl_lane_realign;
       if (pz_out_valid) begin
         diff_slot_s1 <= pz_out_slot;
         diff_y_s1 <= pz_out_y;
@@ -309,7 +316,7 @@ module dky_lane
       diff_sigma_s2 <= '0;
       diff_acquiring_s2 <= 1'b0;
     end else begin
-      diff_valid_s2 <= diff_valid_s1;
+      diff_valid_s2 <= diff_valid_s1 && !pl_lane_realign;
       if (diff_valid_s1) begin
         diff_slot_s2 <= diff_slot_s1;
         diff_value_s2 <= diff_value;
@@ -331,6 +338,7 @@ module dky_lane
   dky_hit_finder u_hit_finder (
     .clk              (lane_clk),
     .rst_n            (rst_n),
+    .hf_flush         (pl_lane_realign),
     .hf_in_valid      (diff_valid_s2),
     .hf_in_slot       (diff_slot_s2),
     .hf_in_diff       (diff_value_s2),
@@ -362,7 +370,7 @@ module dky_lane
     if (!rst_n) begin
       lane_nk_hit <= 1'b0;
     end else begin
-      lane_nk_hit <= hf_out_valid && hf_out_hit_prev && hit_live;
+      lane_nk_hit <= hf_out_valid && hf_out_hit_prev && hit_live && !pl_lane_realign;
     end
   end
 
@@ -409,6 +417,7 @@ module dky_lane
     .hist_lane_upd_saturated   (hist_lane_upd_saturated),
     .hist_lane_upd_masked      (hist_lane_upd_masked),
     .hist_lane_upd_over        (hist_lane_upd_over),
+    .hist_lane_prime_drop      (hist_lane_prime_drop),
     .lane_hist_write           (work_past[D_KEEP-1]),
     .lane_hist_keep_all        (cfg_lane_global.keep_all),
     .nk_hist_keep              (nk_lane_keep),
@@ -518,10 +527,10 @@ module dky_lane
     if (!rst_n) begin
       upd_s0 <= '0;
     end else begin
-      upd_s0.valid <= upd_next.valid;
       if (upd_next.valid) begin
         upd_s0 <= upd_next;
       end
+      upd_s0.valid <= upd_next.valid && !pl_lane_realign;
     end
   end
 

@@ -33,6 +33,8 @@ module dky_lane_history
   output logic                      hist_lane_upd_saturated,
   output logic                      hist_lane_upd_masked,
   output logic [4:0]                hist_lane_upd_over,
+  // primes of the slots that a realignment drops
+  output logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop,
   // buffer words
   input  logic                      lane_hist_write,
   input  logic                      lane_hist_keep_all,
@@ -91,8 +93,19 @@ module dky_lane_history
   assign unused_xing = ^{record_xing[XING_W-1:ENTRY_W], y_xing[XING_W-1:ENTRY_W]};
   // verilator lint_on UNUSEDSIGNAL
 
+  // DROP AT REALIGNMENT
+  // The cut crossing n is marked masked in every slot, and so is crossing n - 1
+  // in the slots still in flight from it. Their over bits that the cut period
+  // would have written are cleared, so that no stale bit reaches a gate window.
+  logic [XING_W-1:0] xing_prev;
+
+  assign xing_prev = lane_hist_xing - 1'b1;
+
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
     if (slot_used(slot)) begin : g_used
+      logic drop_current;
+      logic drop_prev;
+      logic drop_over_current;
       logic record_slot_write;
       logic y_slot_write;
       logic over_slot_write;
@@ -109,10 +122,17 @@ module dky_lane_history
       assign record_slot_write = lane_hist_valid && (lane_hist_slot == SLOT_W'(slot));
       assign y_slot_write = pz_hist_valid && (pz_hist_slot == SLOT_W'(slot));
       assign over_slot_write = over_slot == SLOT_W'(slot);
+      assign drop_current = pl_hist_realign && int'(pl_hist_phase) > slot;
+      assign drop_prev = pl_hist_realign && slot > int'(pl_hist_phase) + 1;
+      assign drop_over_current = pl_hist_realign && slot == 0;
+
+      assign hist_lane_prime_drop[slot] =
+        (drop_current && bank_prime[lane_hist_xing[ENTRY_W-1:0]])
+        || (drop_prev && bank_prime[xing_prev[ENTRY_W-1:0]]);
 
       dky_clock_gate u_record_gate (
         .clk       (clk),
-        .cg_enable (record_slot_write),
+        .cg_enable (record_slot_write || pl_hist_realign),
         .test_mode (test_mode),
         .gated_clk (record_clk)
       );
@@ -126,25 +146,37 @@ module dky_lane_history
 
       dky_clock_gate u_over_gate (
         .clk       (clk),
-        .cg_enable (over_slot_write),
+        .cg_enable (over_slot_write || drop_prev || drop_over_current),
         .test_mode (test_mode),
         .gated_clk (over_clk)
       );
 
       for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
         logic record_write;
+        logic drop_write;
         logic y_write;
 
         assign record_write = record_slot_write && (record_xing[ENTRY_W-1:0] == ENTRY_W'(entry));
+        assign drop_write = (pl_hist_realign && lane_hist_xing[ENTRY_W-1:0] == ENTRY_W'(entry))
+                         || (drop_prev && xing_prev[ENTRY_W-1:0] == ENTRY_W'(entry));
         assign y_write = y_slot_write && (y_xing[ENTRY_W-1:0] == ENTRY_W'(entry));
 
         always_ff @(posedge record_clk or negedge rst_n) begin
           if (!rst_n) begin
             bank_record[entry] <= '0;
+          end else if (record_write) begin
+            bank_record[entry] <= lane_hist_record;
+          end
+        end
+
+        always_ff @(posedge record_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_masked[entry] <= 1'b1;
+            bank_prime[entry] <= 1'b0;
+          end else if (drop_write) begin
             bank_masked[entry] <= 1'b1;
             bank_prime[entry] <= 1'b0;
           end else if (record_write) begin
-            bank_record[entry] <= lane_hist_record;
             bank_masked[entry] <= lane_hist_masked;
             bank_prime[entry] <= lane_hist_prime;
           end
@@ -162,11 +194,16 @@ module dky_lane_history
       // Every crossing writes its over bit, so stale bits never reach the window
       for (genvar entry = 0; entry < OVER_ENTRIES; entry++) begin : g_over
         logic over_write;
+        logic over_clear;
 
         assign over_write = over_slot_write && (over_xing == XING_W'(entry));
+        assign over_clear = (drop_prev && xing_prev == XING_W'(entry))
+                         || (drop_over_current && lane_hist_xing == XING_W'(entry));
 
         always_ff @(posedge over_clk or negedge rst_n) begin
           if (!rst_n) begin
+            bank_over[entry] <= 1'b0;
+          end else if (over_clear) begin
             bank_over[entry] <= 1'b0;
           end else if (over_write) begin
             bank_over[entry] <= hf_hist_valid && hf_hist_over;
@@ -180,6 +217,7 @@ module dky_lane_history
       assign y_mem[slot] = bank_y;
       assign over_mem[slot] = bank_over;
     end else begin : g_unused
+      assign hist_lane_prime_drop[slot] = 1'b0;
       assign record_mem[slot] = '0;
       assign masked_mem[slot] = '1;
       assign prime_mem[slot] = '0;

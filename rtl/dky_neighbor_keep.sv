@@ -122,13 +122,18 @@ module dky_neighbor_keep
   end
 
   // HIT COLLECTION
+  // Bits are cleared once snapshot, so slots that a cut period never reached
+  // read as zero instead of the previous crossing's bits. Slot 10 is taken
+  // straight from the lane at phase 10.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_p2_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS_PER_LANE; s++) begin
-        if (pl_nk_phase == PHASE_W'(s)) begin
+        if (pl_nk_phase == PHASE_W'(s) && !phase_last) begin
           hit_p2_q[s] <= lane_nk_hit;
+        end else if (period_boundary) begin
+          hit_p2_q[s] <= '0;
         end
       end
     end
@@ -178,11 +183,14 @@ module dky_neighbor_keep
   end
 
   // EDGE INPUTS
+  // Cleared once snapshot, for a cut period that ends before the sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remote_p3_q <= '0;
     end else if (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE)) begin
       remote_p3_q <= {edge_right_in, edge_left_in};
+    end else if (period_boundary) begin
+      remote_p3_q <= '0;
     end
   end
 
@@ -232,6 +240,8 @@ module dky_neighbor_keep
 
   // SPATIAL HISTORY
   // Every slot shifts at the start, so a cut period leaves zeros, not a skew.
+  // At a late boundary the hit snapshot of slot 0 is still the previous
+  // crossing's, so slot 0 takes a zero there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spatial_history_q <= '0;
@@ -241,7 +251,7 @@ module dky_neighbor_keep
           if (pl_nk_start) begin
             spatial_history_q[l][s] <= {
               spatial_history_q[l][s][HISTORY-2:0],
-              (pl_nk_phase == PHASE_W'(s)) && spatial_p4[l]
+              (pl_nk_phase == PHASE_W'(s)) && phase_last_q && spatial_p4[l]
             };
           end else if (pl_nk_phase == PHASE_W'(s)) begin
             spatial_history_q[l][s][0] <= spatial_p4[l];

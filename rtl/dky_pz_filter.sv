@@ -4,6 +4,7 @@ module dky_pz_filter
 (
   input  logic                clk,
   input  logic                rst_n,
+  input  logic                pz_flush,
   input  logic                pz_in_valid,
   input  logic [SLOT_W-1:0]   pz_in_slot,
   input  logic [SAMPLE_W-1:0] pz_in_sample,
@@ -29,6 +30,7 @@ module dky_pz_filter
   localparam logic [R_W-1:0] Y_ROUND = R_W'(1) << 15;
   localparam logic [7:0] V_ROUND = 8'h80;
   localparam logic [Y_W-1:0] Y_MAX = '1;
+  localparam int STATE_STAGES = 4;  // output to slot state write
 
   // SLOT STATE
   // Entries past the last slot read as zero, so any slot index reads a known value
@@ -56,7 +58,7 @@ module dky_pz_filter
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= pz_in_valid;
+      valid_s1 <= pz_in_valid && !pz_flush;
     end
   end
 
@@ -77,17 +79,6 @@ module dky_pz_filter
       coef_b_s1 <= pz_in_coef_b;
       coef_g_s1 <= pz_in_coef_g;
       x1_s1 <= x1_q[pz_in_slot];
-    end
-  end
-
-  // The slot's x1 is read above in the same cycle, before this write lands
-  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_x1
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        x1_q[slot] <= '0;
-      end else if (pz_in_valid && pz_in_slot == SLOT_W'(slot)) begin
-        x1_q[slot] <= pz_in_sample;
-      end
     end
   end
 
@@ -112,7 +103,7 @@ module dky_pz_filter
     if (!rst_n) begin
       valid_s2 <= 1'b0;
     end else begin
-      valid_s2 <= valid_s1;
+      valid_s2 <= valid_s1 && !pz_flush;
     end
   end
 
@@ -137,10 +128,6 @@ module dky_pz_filter
   // STAGE 3: GAIN PARTIAL PRODUCTS AND Y1 READ
   // g * v8 is 16 x 23 bits, so it is split at bit 12 of v8 into two 16x12
   // products that the next stage adds.
-  //
-  // After a realignment a slot can come back two cycles after its last entry,
-  // when its y is still in stage 5. The read is then replaced in stage 4 by the
-  // output register, which holds that y by then.
   logic                     valid_s3;
   logic [SLOT_W-1:0]        slot_s3;
   logic [SAMPLE_W-1:0]      sample_s3;
@@ -149,15 +136,12 @@ module dky_pz_filter
   logic [PART_W-1:0]        gain_low_s3;
   logic signed [PART_W-1:0] gain_high_s3;
   logic [Y_W-1:0]           y1_s3;
-  logic                     y1_bypass_s3;
-  logic                     valid_s4;
-  logic [SLOT_W-1:0]        slot_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
     end else begin
-      valid_s3 <= valid_s2;
+      valid_s3 <= valid_s2 && !pz_flush;
     end
   end
 
@@ -170,7 +154,6 @@ module dky_pz_filter
       gain_low_s3 <= '0;
       gain_high_s3 <= '0;
       y1_s3 <= '0;
-      y1_bypass_s3 <= 1'b0;
     end else if (valid_s2) begin
       slot_s3 <= slot_s2;
       sample_s3 <= sample_s2;
@@ -179,7 +162,6 @@ module dky_pz_filter
       gain_low_s3 <= coef_g_s2 * v8_s2[V8_LOW_W-1:0];
       gain_high_s3 <= $signed({1'b0, coef_g_s2}) * $signed(v8_s2[V8_W-1:V8_LOW_W]);
       y1_s3 <= y1_q[slot_s2];
-      y1_bypass_s3 <= valid_s4 && slot_s4 == slot_s2;
     end
   end
 
@@ -187,7 +169,8 @@ module dky_pz_filter
   // Booth-recoded b gives the nine partial-product rows of a 16x16 multiply
   // with a 38-bit final adder, and the rounding constant is one more row.
   logic signed [P_W-1:0] gain_s3;
-  logic [Y_W-1:0]        y1_operand_s3;
+  logic                  valid_s4;
+  logic [SLOT_W-1:0]     slot_s4;
   logic [SAMPLE_W-1:0]   sample_s4;
   logic                  prime_s4;
   logic signed [P_W-1:0] gain_s4;
@@ -195,13 +178,12 @@ module dky_pz_filter
 
   assign gain_s3 = $signed({gain_high_s3, {V8_LOW_W{1'b0}}})
                  + $signed({{(P_W - PART_W) {1'b0}}, gain_low_s3});
-  assign y1_operand_s3 = y1_bypass_s3 ? pz_out_y : y1_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
     end else begin
-      valid_s4 <= valid_s3;
+      valid_s4 <= valid_s3 && !pz_flush;
     end
   end
 
@@ -217,7 +199,7 @@ module dky_pz_filter
       sample_s4 <= sample_s3;
       prime_s4 <= prime_s3;
       gain_s4 <= gain_s3;
-      pole_s4 <= coef_b_s3 * y1_operand_s3 + Y_ROUND;
+      pole_s4 <= coef_b_s3 * y1_s3 + Y_ROUND;
     end
   end
 
@@ -244,22 +226,14 @@ module dky_pz_filter
     end
   end
 
-  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_y1
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        y1_q[slot] <= '0;
-      end else if (valid_s4 && slot_s4 == SLOT_W'(slot)) begin
-        y1_q[slot] <= y_s4;
-      end
-    end
-  end
-
   // OUTPUT
+  logic [SAMPLE_W-1:0] sample_s5;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pz_out_valid <= 1'b0;
     end else begin
-      pz_out_valid <= valid_s4;
+      pz_out_valid <= valid_s4 && !pz_flush;
     end
   end
 
@@ -267,9 +241,67 @@ module dky_pz_filter
     if (!rst_n) begin
       pz_out_slot <= '0;
       pz_out_y <= '0;
+      sample_s5 <= '0;
     end else if (valid_s4) begin
       pz_out_slot <= slot_s4;
       pz_out_y <= y_s4;
+      sample_s5 <= sample_s4;
+    end
+  end
+
+  // SLOT STATE WRITE
+  // x1 and y1 are written only once the slot has also left the lane's hit
+  // finder, so that a flush leaves the state of every dropped slot unchanged.
+  // The next entry of the slot reads them no earlier than a cycle later.
+  logic [STATE_STAGES-1:0]               valid_c;
+  logic [STATE_STAGES-1:0][SLOT_W-1:0]   slot_c;
+  logic [STATE_STAGES-1:0][SAMPLE_W-1:0] sample_c;
+  logic [STATE_STAGES-1:0][Y_W-1:0]      y_c;
+  logic [STATE_STAGES-1:0]               valid_c_next;
+  logic [STATE_STAGES-1:0][SLOT_W-1:0]   slot_c_next;
+  logic [STATE_STAGES-1:0][SAMPLE_W-1:0] sample_c_next;
+  logic [STATE_STAGES-1:0][Y_W-1:0]      y_c_next;
+
+  assign valid_c_next = {valid_c[STATE_STAGES-2:0], pz_out_valid};
+  assign slot_c_next = {slot_c[STATE_STAGES-2:0], pz_out_slot};
+  assign sample_c_next = {sample_c[STATE_STAGES-2:0], sample_s5};
+  assign y_c_next = {y_c[STATE_STAGES-2:0], pz_out_y};
+
+  for (genvar stage = 0; stage < STATE_STAGES; stage++) begin : g_commit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_c[stage] <= 1'b0;
+      end else begin
+        valid_c[stage] <= valid_c_next[stage] && !pz_flush;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_c[stage] <= '0;
+        sample_c[stage] <= '0;
+        y_c[stage] <= '0;
+      end else if (valid_c_next[stage]) begin
+        slot_c[stage] <= slot_c_next[stage];
+        sample_c[stage] <= sample_c_next[stage];
+        y_c[stage] <= y_c_next[stage];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_state
+    logic state_write;
+
+    assign state_write = valid_c[STATE_STAGES-1] && slot_c[STATE_STAGES-1] == SLOT_W'(slot);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        x1_q[slot] <= '0;
+        y1_q[slot] <= '0;
+      end else if (state_write) begin
+        x1_q[slot] <= sample_c[STATE_STAGES-1];
+        y1_q[slot] <= y_c[STATE_STAGES-1];
+      end
     end
   end
 

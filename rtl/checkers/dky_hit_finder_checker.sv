@@ -4,6 +4,7 @@ module dky_hit_finder_checker
 (
   input logic                   clk,
   input logic                   rst_n,
+  input logic                   hf_flush,
   input logic                   hf_in_valid,
   input logic [SLOT_W-1:0]      hf_in_slot,
   input logic                   hf_in_masked,
@@ -27,17 +28,23 @@ module dky_hit_finder_checker
   // LATENCY
   output_follows_input: assert property (
     @(posedge clk) disable iff (!rst_n)
-    hf_in_valid |-> ##HF_LATENCY hf_out_valid && hf_out_slot == $past(hf_in_slot, HF_LATENCY)
+    hf_in_valid && !hf_flush ##1 !hf_flush [*HF_LATENCY-1] |=>
+      hf_out_valid && hf_out_slot == $past(hf_in_slot, HF_LATENCY)
   );
 
   output_only_for_input: assert property (
     @(posedge clk) disable iff (!rst_n)
-    hf_out_valid |-> $past(hf_in_valid, HF_LATENCY)
+    hf_out_valid |-> $past(hf_in_valid, HF_LATENCY) && !$past(hf_flush, 1) && !$past(hf_flush, 2)
   );
 
   masked_never_over: assert property (
     @(posedge clk) disable iff (!rst_n)
-    hf_in_valid && hf_in_masked |-> ##HF_LATENCY !hf_out_over
+    hf_in_valid && hf_in_masked && !hf_flush ##1 !hf_flush [*HF_LATENCY-1] |=> !hf_out_over
+  );
+
+  flush_drops_outputs: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hf_flush |=> !hf_out_valid [*HF_LATENCY]
   );
 
   output_known: assert property (

@@ -4,6 +4,7 @@ module dky_pz_filter_checker
 (
   input logic                clk,
   input logic                rst_n,
+  input logic                pz_flush,
   input logic                pz_in_valid,
   input logic [SLOT_W-1:0]   pz_in_slot,
   input logic                pz_out_valid,
@@ -11,29 +12,45 @@ module dky_pz_filter_checker
   input logic [Y_W-1:0]      pz_out_y
 );
 
+  localparam int STATE_DELAY = PZ_LATENCY + 4;  // entry to x1 and y1 write
+
+  // Bit k is high when a flush came k + 1 cycles ago
+  logic [STATE_DELAY-1:0] flush_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_seen <= '0;
+    end else begin
+      flush_seen <= {flush_seen[STATE_DELAY-2:0], pz_flush};
+    end
+  end
+
   // SLOT SCHEDULE
   input_slot_in_range: assert property (
     @(posedge clk) disable iff (!rst_n)
     pz_in_valid |-> int'(pz_in_slot) < SLOTS_PER_LANE
   );
 
-  // A slot's y1 is read two cycles after its input and taken from the output
-  // register when the slot came two cycles earlier, so entries of one slot
-  // must be at least two cycles apart.
-  slot_reentry_spacing: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    pz_in_valid |=> !(pz_in_valid && pz_in_slot == $past(pz_in_slot))
-  );
+  // A slot's x1 and y1 are written nine cycles after its entry, so an earlier
+  // entry of the same slot within that time must have been flushed
+  for (genvar distance = 1; distance <= STATE_DELAY; distance++) begin : g_spacing
+    slot_reentry_spacing: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      pz_in_valid && $past(pz_in_valid, distance) && pz_in_slot == $past(pz_in_slot, distance)
+        |-> |flush_seen[distance-1:0]
+    );
+  end
 
   // LATENCY
   output_follows_input: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pz_in_valid |-> ##PZ_LATENCY pz_out_valid && pz_out_slot == $past(pz_in_slot, PZ_LATENCY)
+    pz_in_valid && !pz_flush ##1 !pz_flush [*PZ_LATENCY-1] |=>
+      pz_out_valid && pz_out_slot == $past(pz_in_slot, PZ_LATENCY)
   );
 
   output_only_for_input: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pz_out_valid |-> $past(pz_in_valid, PZ_LATENCY)
+    pz_out_valid |-> $past(pz_in_valid, PZ_LATENCY) && flush_seen[PZ_LATENCY-1:0] == '0
   );
 
   output_known: assert property (

@@ -110,6 +110,7 @@ class Bench {
   void reset() {
     dut_->clk = 0;
     dut_->rst_n = 0;
+    dut_->pz_flush = 0;
     dut_->pz_in_valid = 0;
     dut_->eval();
     tick();
