@@ -40,6 +40,7 @@ void Model::timing_pass() {
   cal_gate_.assign(count + 300, 0);
   events.clear();
   accept_cycle_.clear();
+  accepted = rejected_mode = rejected_full = rejected_spacing = 0;
 
   int run_mode = MODE_OFF;
   bool commit_pending = false;
