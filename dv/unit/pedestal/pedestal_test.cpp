@@ -337,7 +337,10 @@ int64_t to_y(double counts) {
 }
 
 // Baseline with Gaussian noise and drift, gated stretches that carry pulses
-Scenario accuracy_scenario(int k, int crossings, unsigned seed) {
+// Fast drift: a 1.5-count swing over 40000 crossings (1 ms) and a 2e-5 count per crossing ramp.
+// Slow drift: a ramp of 2.5e-6 counts per crossing (1 count in 10 ms) and a 1.5-count swing
+// over 4e6 crossings.
+Scenario accuracy_scenario(int k, int crossings, unsigned seed, bool slow = false) {
   std::mt19937 rng(seed);
   std::normal_distribution<double> gauss(0.0, 1.0);
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
@@ -350,7 +353,8 @@ Scenario accuracy_scenario(int k, int crossings, unsigned seed) {
     int stretch_left = 0;
     double pulse = 0.0;
     for (int t = 0; t < crossings; ++t) {
-      const double truth = base + 1.5 * std::sin(phase + 6.28318 * t / 40000.0) + 2.0e-5 * t;
+      const double truth = slow ? base + 1.5 * std::sin(phase + 6.28318 * t / 4.0e6) + 2.5e-6 * t
+                                : base + 1.5 * std::sin(phase + 6.28318 * t / 40000.0) + 2.0e-5 * t;
       double value = truth + 1.2 * gauss(rng);
       if (stretch_left == 0 && uniform(rng) < 0.003) {
         stretch_left = 5 + static_cast<int>(uniform(rng) * 25);
@@ -456,6 +460,24 @@ int main(int argc, char** argv) {
                   "k %d, %.4f%% of reads within 1 count of the double-precision average", k,
                   100.0 * accuracy.within_lsb);
     report(accuracy.samples > 0 && accuracy.within_lsb >= 0.999, "accuracy_double", detail);
+  }
+
+  // ACCURACY UNDER SLOW DRIFT
+  for (const int k : {4, 8, 12}) {
+    if (part == "accuracy_k12") break;
+    const int crossings = k == 12 ? 90000 : 40000;
+    const Scenario scenario = accuracy_scenario(k, crossings, 200 + k, true);
+    bench.run(scenario);
+    std::snprintf(detail, sizeof detail, "k %d, %zu reads, %d mismatches", k,
+                  bench.reads.size(), bench.mismatches);
+    report(bench.mismatches == 0, "slow_drift_bit_exact", detail);
+    const Accuracy accuracy = measure(bench, scenario, 100 + (8 << k));
+    std::snprintf(detail, sizeof detail,
+                  "k %d, %ld reads, bias %+.3f rms %.3f counts (double %+.3f rms %.3f)", k,
+                  accuracy.samples, accuracy.bias, accuracy.rms, accuracy.bias_double,
+                  accuracy.rms_double);
+    report(accuracy.samples > 0 && std::fabs(accuracy.bias) < 0.2 && accuracy.rms <= 0.3,
+           "slow_drift_target", detail);
   }
 
   if (part == "accuracy_k12") {
