@@ -39,7 +39,11 @@ Stimulus
 --------
 
 Each channel has a baseline of 300 to 500 counts, Gaussian noise of 1.2 counts RMS and a
-sinusoidal drift of 1.5 counts over 20,000 crossings. A pulse rises over two samples (0.55
+sinusoidal drift of 1.5 counts over 20,000 crossings. That drift is much faster than a thermal
+drift, so it stresses the pedestal average: at k = 12 its time constant of 4096 crossings
+cannot follow it. The pedestal unit test also runs a slow drift, a ramp of 2.5e-6 counts per
+crossing (one count in 10 ms) with a 1.5-count swing over 4e6 crossings, and reports the
+accuracy target under both. A pulse rises over two samples (0.55
 and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the tail that the
 "short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
 give pile-up, and a fifth of them saturate.
