@@ -108,7 +108,10 @@ test:
 	[ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
 
 # COVERAGE
+# Bound checkers and the behavioural macro models are left out of the figures,
+# because they are testbench code, not part of the design.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_EXCLUDE := --exclude rtl/checkers/ --exclude rtl/wrappers/macros/
 
 $(COVERAGE_DIR)/sim_%/V$(TOP): FORCE
 	@mkdir -p $(@D)
@@ -117,14 +120,23 @@ $(COVERAGE_DIR)/sim_%/V$(TOP): FORCE
 
 coverage: $(addprefix $(COVERAGE_DIR)/sim_,$(addsuffix /V$(TOP),$(BUILDS)))
 	@rm -f $(COVERAGE_DIR)/*.dat
-	@for run in $(TOP_RUNS); do \
+	@missing=0; \
+	for run in $(TOP_RUNS); do \
 	  set -- $${run//\// }; \
+	  data=$(COVERAGE_DIR)/$$1_$$2_$$3.dat; log=$${data%.dat}.log; status=FAIL; \
 	  $(COVERAGE_DIR)/sim_$$1/V$(TOP) +test=$$2 +seed=$$3 $(RUN_FLAGS) \
-	    +verilator+coverage+file+$(COVERAGE_DIR)/$$1_$$2_$$3.dat > /dev/null 2>&1 || true; \
-	done
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
+	    +verilator+coverage+file+$$data > $$log 2>&1 \
+	    && grep -qw PASS $$log && ! grep -qw FAIL $$log && status=PASS; \
+	  echo "$$status $$2 seed $$3 build $$1 ($$log)"; \
+	  if [ ! -s $$data ]; then echo "no coverage data from $$2 seed $$3 build $$1"; missing=1; fi; \
+	done; \
+	[ $$missing -eq 0 ]
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*_*.dat
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat
+	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.info $(COVERAGE_EXCLUDE) \
+	  | tee $(COVERAGE_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

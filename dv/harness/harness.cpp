@@ -7,6 +7,9 @@
 
 #include "Vdky_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace dky {
 
@@ -169,6 +172,10 @@ Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
 
 Bench::~Bench() {
   top->final();
+#if VM_COVERAGE
+  // Written before the model is deleted, because the counters live in it
+  context_->coveragep()->write(context_->coverageFilename());
+#endif
   delete top;
 }
 
