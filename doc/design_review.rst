@@ -6,7 +6,7 @@ concrete cases through it and reported faults they could show. A second review o
 added the cases R1 to R6. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. Tests are named as in ``dv/tests/tests.list`` and the unit test folders
 under ``dv/unit/``; the Status column says whether the covering test has run and passed in
-``make test``.
+``make test``. The row on power has no run yet.
 
 .. list-table::
    :header-rows: 1
@@ -26,21 +26,21 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - Per-slot acquisition: hit bit forced to zero, first unmasked unsaturated sample loads the
        accumulator, programmed noise default, 64 fast updates.
      - ``acq_reset_unmask``
-     - open
+     - passes
    * - 2
      - With L = 512 and an L1A at BCID 100, ``t0`` lies in the previous orbit, but the frame
        took the live orbit counter.
      - high
      - The accept entry holds BCID and orbit of ``t0`` with the borrow.
      - ``bcid_wrap``
-     - open
+     - passes
    * - 3
      - A commit of W while an event is half framed makes the framer pop a different number of
        items than were written, and the link stalls.
      - high
      - W, offset and keep-all are latched in the accept entry and travel in the descriptor.
      - ``commit_running``
-     - open
+     - passes
    * - 4
      - Leaving RUN clock-gates the back end mid-frame, and on return stale buffer words are
        shipped under new IDs.
@@ -48,14 +48,14 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - The back end runs until nothing is outstanding; fill counts clear when a lane stops
        writing, so windows reaching into a pause ship as partial.
      - ``mode_pause``
-     - open
+     - passes
    * - 5
      - A lane gated by masking its last channel keeps a full fill count and later ships words
        written before the gating.
      - high
      - The fill count clears whenever the lane does not write a crossing.
      - ``lane_gating``
-     - open
+     - passes
    * - 6
      - Edge bits changed at the period boundary and sampled at the same edge by the adjacent
        chip: a one-cycle strobe offset takes the wrong crossing.
@@ -63,7 +63,7 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - Edge bits held for the whole period and sampled at phase 5, with a stated budget of
        -4 to +4 cycles and port delays in the constraints.
      - ``edge_offset``
-     - open
+     - passes
    * - 7
      - A pedestal read in the first cycle after reset, or from a gated lane, waits for a slot
        phase that never comes.
@@ -71,20 +71,20 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - Lane-resident values are read through a readback path that needs neither the phase nor
        the lane clock; wait states bounded per register class.
      - ``apb_first_cycle``
-     - open
+     - passes
    * - 8
      - A commit changing the map and a mask mixes old and new values within one crossing.
      - medium-high
      - Each unit copies at the stage that crossing ``B`` reaches it; the mask travels with the
        sample; staged writes wait until the last stage.
      - ``commit_running``
-     - open
+     - passes
    * - 9
      - A floor shift settles the pedestal 2^(k-11) counts low, 0.5 counts at k = 10.
      - high
      - Superseded by R3: the remainder of the shift is carried per slot.
      - ``dv/unit/pedestal``
-     - open
+     - passes
    * - 10
      - A per-channel info item makes a 30%-kept event 38.6% of the raw volume, above the 35%
        target.
@@ -92,30 +92,30 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - Two flag bits per shipped channel in a flag section; keep-all mode as the measured
        reference.
      - ``volume``
-     - open
+     - passes
    * - 11
      - About 120k flops clocked every cycle cost 55 to 110 mW, and PEDESTAL mode could not
        reach 45% of the run figure.
      - medium-high
      - Clock gates per slot bank and per configuration table copy, lane gating, back end gated
        outside RUN.
-     - power run (not yet run)
-     - open
+     - power run
+     - not run
    * - 12
      - A scrub rewrite and a commit copy hit one register in the same cycle and the scrub
        restores the old value.
      - low
      - The commit copy wins, inside the triplicated register.
      - ``tmr_scrub``
-     - open
+     - passes
    * - R1
      - A bit flip in the phase counter makes every later strobe, and with it every fast
        command, be ignored until reset. A stray first strobe does the same.
      - high
      - Three ignored strobes in a row at one phase realign the counter, clear the fill counts
        and count; isolated strays are still ignored.
-     - ``phase_realign``
-     - open
+     - ``phase_realign``, ``stray_strobe``, ``realign_after_reset``
+     - passes
    * - R2
      - A lane gated after a pulse primes the filter with the pulse state; the first sample
        after ungating clamps to 0 and loads the accumulator with 0. The slot then stays over
@@ -124,7 +124,7 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - The first sample of an acquisition primes the filter (y = x); a slot whose fast updates
        are skipped 16 times in a row for its own over-threshold bit reloads.
      - ``acq_reset_unmask``, ``dv/unit/pedestal``
-     - open
+     - passes
    * - R3
      - With integer ``y`` and a rounding constant, the pedestal settles up to half a count
        off at k = 10 to 12.
@@ -133,24 +133,24 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
        carried to the next update in a per-slot remainder, for the accumulator and the noise
        estimate.
      - ``dv/unit/pedestal``
-     - open
+     - passes
    * - R4
      - Leaving RUN clears the fill counts, so events still queued ship empty and partial.
      - high
      - The lanes keep writing the buffer while any event is outstanding.
      - ``mode_pause``
-     - open
+     - passes
    * - R5
      - With peak-only hits, the samples of a large pulse beyond two crossings of its peak
        update the pedestal, about 4 counts per pulse.
      - high
      - The gate also covers the slot's own unqualified over-threshold bits of t-2 to t+2.
      - ``peak_only_gate``
-     - open
+     - passes
    * - R6
      - A commit before the first strobe never completes, so the next staged write holds the
        APB port for good.
      - high
      - While unlocked a commit copies at once.
      - ``commit_unlocked``
-     - open
+     - passes

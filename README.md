@@ -1,0 +1,106 @@
+# Dunkery-ZS
+
+Dunkery-ZS is the zero-suppression and readout subsystem of a calorimeter front-end ASIC in
+ASAP7. It takes 14-bit samples of 128 physics channels and 4 shadow channels at 40 MHz,
+tracks each channel's pedestal, restores the baseline, finds hits, keeps every hit with its
+tower neighbours over plus or minus one crossing, holds 512 crossings of trigger latency and
+sends triggered events as CRC-protected frames on a 32-bit valid/ready link. Twelve lanes, each
+time-sharing 11 channel slots, run on one 440 MHz clock. Configuration arrives over APB4 and is
+triplicated with scrubbing.
+
+```
+ adc_sample ──► input capture ──► lane x12 ───────────────► latency buffer ──► event builder
+ adc_strobe      (slot mux,        (pole-zero filter,         (3 words per        │
+ fast commands    masks, flags)     pedestal, hit finder,      crossing, SECDED,   ▼
+      │                             history, packer)           2048x72 per lane) derandomizer
+      ▼                               │        ▲                                   │
+ phase lock ─► trigger and timing     ▼        │ keep, gate                        ▼
+               (BCID, accept queue) neighbour keep ◄─► edge_left/right_in/out   link framer
+                                      (spatial OR, S history)                 (CRC-32, skid)
+ APB4 ──► apb regs ──► cfg regs (staged, TMR, commit, counters) ──► lane banks    │
+                                                                                   ▼
+                                                                  link_data/valid/last/ready
+```
+
+## Features
+
+- 128 physics and 4 shadow channels of 14 bits, 12 lanes of 11 slots, one slot per cycle per
+  lane, never stalled.
+- Pole-zero tail cancellation with 16-bit coefficients and clamped guard bits; pedestal
+  tracking with weight 2^-k (k = 4 to 12), a carried remainder and a noise estimate;
+  acquisition after reset, unmask and ungating.
+- Thresholds in counts or noise units, local-peak and time-over-threshold qualification.
+- Neighbour keep through a programmable map of 4 or 8 entries per channel across lanes and
+  across the two adjacent chips, with fixed keep and gate delays.
+- 512 crossings of latency in SECDED-protected single-port macros, 16 outstanding triggers,
+  overlapping windows of 1 to 8 samples, truncation instead of stalls.
+- Frames with header, bitmap, flag section, packed samples, status and Ethernet CRC-32.
+- APB4 register file with staged registers committed at an orbit boundary, triplicated active
+  copies, scrubbing, SEU and trigger counters.
+
+The ports and registers are specified in `doc/interface.rst`; the unit boundaries and
+internal timing are in `doc/microarchitecture.rst`; the review of the plan is in
+`doc/design_review.rst` and the test plan in `doc/test_plan.rst`. The C register header is
+`sw/dky_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, `dky_rtl.f` (synthesis list), `dky_sim.f` (with memory models and checkers), `build_default.f` and `build_min.f` |
+| `rtl/wrappers/` | RAM, clock gate, reset synchroniser, TMR register, SECDED, CRC-32 step, FIFO |
+| `rtl/checkers/` | bound checker modules with concurrent assertions |
+| `dv/` | C++ harness, reference model, top-level tests, unit testbenches |
+| `doc/` | specification and design notes |
+| `sw/` | register header |
+| `tools/` | tool commands, versions and which tool runs each step |
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator `-Wall` and slang on the default build and the minimum build
+(32 channels, 4 neighbours, 128 crossings of latency). `make elab` runs the synthesis tool's
+lint on both builds and refuses latches outside the clock gate, loops, and undriven or multiply
+driven nets. `make test` runs the unit testbenches under `dv/unit/` and the top-level tests of
+`dv/tests/tests.list` in the simulator, with assertions on and a random initial state. It ends
+with a line `test: N passed, N failed`. The tools behind each step are listed in
+`tools/README.rst`.
+
+## Measured results
+
+Only what was measured is listed, with the target or test that measured it. The simulation
+figures come from `make test` (the test named in the last column); the synthesis figures from
+`make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout).
+
+| Figure | Result | Requirement | Measured by |
+|---|---|---|---|
+| Pedestal error, 1.2 counts RMS noise, slow drift, k = 4 / 8 / 12 | 0.222 / 0.054 / 0.016 counts RMS | at most 0.3 | `pedestal` unit test |
+| Pedestal error, 1.2 counts RMS noise, fast drift (1.5 counts over 20,000 crossings), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.94 counts RMS | at most 0.3 | `ped_accuracy` |
+| Pedestal bias at 20% occupancy | 0.068 counts | under 0.2 | `ped_accuracy` |
+| Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
+| Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
+| Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
+| Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
+| Cells, registers, area | 807,385 cells, 187,295 flops and latches, 213,532 um2 (36 macros) | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -247 ps (246 failing ends, nearly all in the pole-zero filter's `b * y1` stage); the synthesis estimate with layout effects meets 2272 ps by 2 ps | 0 | `make synth` |
+| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
+| Mutants killed, first run | 13 of 24 judged (6 rows could not be judged) | all but two, with reasons | `make mutants` |
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared; the self-test registers are plain registers and `ST_MISMATCH` reads zero. |
+| Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
+| Setup timing in the synthesized netlist | The pole-zero filter's pole multiply (`coef_b_s3` to `pole_s4`) misses 2272 ps by up to 247 ps in the netlist's timing check; it cannot be split further because a slot can return two cycles later after a realignment. |
+| Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
+| Coverage | `make coverage` exists but no figure has been measured: the coverage build's generated setup code takes too long to compile with optimisation. |
+| Mutants | 11 mutants survived the first run. Tests written for them since (`dropped_before`, `commit_channel`, `counters`, `reg_reset_values`, `realign_after_reset`) caught seven in a separate run of those rows, but the table's own run has not been repeated; two more (hit-finder reset values) look equivalent and are not proved so. `make mutants` and `make formal` are not in CI. |
+| Clock gating of configuration tables | The channel banks and global copies use explicit enables, not a clock gate per table copy. |
+| Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
+| Simulation speed | With every checker bound, the simulator runs about 1,000 cycles a second on the default build, so `make test` spends most of its time in the long traffic and target runs. |
