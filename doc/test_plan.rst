@@ -135,7 +135,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - every mapped address read; access held in reset; access in the first cycle after reset
    * - Reset in mid-traffic, and an access, strobe and L1A in the first cycle after it
      - ``reset_traffic``
-     - planned
+     - written
      - reset during a frame on the link, with events queued, with a commit pending
    * - APB access: RW, RO, WO, W1C, PSTRB, PSLVERR
      - ``apb_regs``
@@ -148,7 +148,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - global, channel, lane-resident, staged write while a commit is pending
    * - Lane-resident readback with no strobe and from a gated lane
      - ``apb_first_cycle``
-     - planned
+     - written
      - first cycle after reset; all channels of a lane masked
    * - Framing and CRC, the worked example
      - ``model_selftest``
@@ -194,51 +194,70 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - final pedestal and noise readback equal to the model, which skips gated updates
    * - Edge outputs per crossing, edge inputs at strobe offsets -4, 0, +4
      - ``edge_offset``
-     - planned
+     - written
      - hit on an edge channel whose neighbour lies on the adjacent chip; kept set and gate
    * - Saturated sample inside a gated pedestal interval
-     - ``pedestal_gating``
-     - planned
+     - ``pedestal`` unit test
+     - written
      - saturation, calibration gate, decimation, mask, each alone and together
    * - Acquisition from a large baseline, unmask while running
      - ``acq_reset_unmask``
-     - planned
+     - written
      - no neighbour frozen or kept while acquiring; reload after 16 over-threshold skips
    * - Coefficient, map, mask and threshold commit while running
      - ``commit_running``
-     - planned
+     - written
      - commit at crossing B applied to every stage; staged write waiting for the commit
    * - Run mode RUN, PEDESTAL, RUN with events in flight
      - ``mode_pause``
-     - planned
+     - written
      - L1A right after the return; partial windows; the pause ambiguity
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
-     - planned
+     - written
      - no stale buffer words shipped; partial flag
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
-     - planned
+     - written
      - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
      - ``ped_accuracy``
-     - planned
+     - written
      - k = 4, 8 and 12 with drift, with and without 20% occupancy
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
-     - planned
+     - written
      - 20% occupancy against keep-all mode and raw samples
    * - BCR, ECR, RESYNC, CAL and misplaced strobes
-     - ``phase_realign``, ``fast_commands``
-     - planned
+     - ``phase_realign``, ``stray_strobe``, ``realign_after_reset``, ``counters``
+     - written
      - L1A with RESYNC; BCR away from the preset; CAL replaced while pending; realignment
+   * - Peak-only hits leave the pulse tails out of the pedestal
+     - ``peak_only_gate``
+     - written
+     - large pulses with peak-only on; pedestal bias over many pulses
+   * - Commit before the first strobe
+     - ``commit_unlocked``
+     - written
+     - staged writes, commit and another staged write with no strobe, then strobes
+   * - 16 outstanding accepts and a 17th; 16 back-to-back accepts with the link stalled
+     - ``sixteen_outstanding``
+     - written
+     - REJECTED_FULL, dropped-before, truncation, every frame well formed
+   * - Reset values, counters, dropped-before, channel commits, resets with hits, stray strobes
+     - ``reg_reset_values``, ``counters``, ``dropped_before``, ``commit_channel``,
+       ``reset_hits``, ``reset_hit_options``, ``reset_hits_traffic``, ``stray_strobe``,
+       ``stray_after_reset``
+     - written
+     - every register's reset value; every counter after known events; mask and threshold
+       acting from crossing B; hits right after a reset; one stray strobe at each phase
    * - Shadow self-test
      - ``shadow``
      - planned
      - replay with and without a planted difference; physics frames unchanged
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
-     - planned
+     - written
      - single and double errors per memory; scrub rewrite; commit in the scrub's cycle
 
 Model readings
@@ -251,7 +270,8 @@ The model takes these readings where the specification is silent:
 - An APB write that completes in cycle ``w`` applies to captures after ``w``. A frame whose
   last word is taken in cycle ``w`` stops being outstanding for an L1A captured after ``w``.
 - During acquisition, "16 updates in a row skipped" counts skips for the slot's own
-  ``over`` bit. A masked or saturated sample neither counts nor breaks the run.
+  ``over`` bit; any other update, or a skip for a masked or saturated sample, starts the run
+  again, as the specification now says.
 - A CAL replaces an earlier one whose pulse period has not started, and the earlier one then
   gives neither pulse nor gate window.
 - Reads of global staged registers return the staged value, and undefined bits read as zero.
@@ -270,52 +290,6 @@ The model takes these readings where the specification is silent:
 Results
 -------
 
-The suite was run on a copy of the RTL taken during its integration, with the default build
-and, for ``e2e_basic``, the minimum build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Build
-     - Result
-     - Frames
-   * - ``model_selftest``
-     - default
-     - pass
-     - none
-   * - ``reset_smoke``
-     - default
-     - pass
-     - none
-   * - ``apb_regs``
-     - default
-     - pass
-     - none
-   * - ``e2e_basic``
-     - default and minimum
-     - fail, known issue
-     - none
-   * - ``windows``
-     - default
-     - fail, known issue
-     - none
-   * - ``latency_edges``
-     - default
-     - pass
-     - 227, equal to the model
-   * - ``overlap``
-     - default
-     - pass
-     - 43, equal to the model
-   * - ``bcid_wrap``
-     - default
-     - pass
-     - 34, equal to the model
-
-``e2e_basic`` and ``windows`` start triggering as soon as the run starts, so their first
-windows are not covered. Such an L1A makes the latency buffer read words that were never
-written, and the block's own read-after-write assertion stops the run. With the first L1A
-held back until the windows are covered, both tests matched the model on every frame
-(228 and 984 frames, 12 of them truncated) and on every pedestal, noise and hit counter. The
-planned tests have not been run.
+The results of the last full run of ``make test`` are in the README's measured results and
+known issues. Every test in ``dv/tests/tests.list`` is run on seed 1; the tests listed in
+``dv/tests/known_issues.list`` fail as described there.
