@@ -291,5 +291,5 @@ Results
 -------
 
 The results of the last full run of ``make test`` are in the README's measured results and
-known issues. Every test in ``dv/tests/tests.list`` is run on seed 1; the tests listed in
+known issues. Every test in ``dv/tests/tests.list`` runs on the seeds and builds listed there; the tests listed in
 ``dv/tests/known_issues.list`` fail as described there.
