@@ -38,10 +38,12 @@ triplicated with scrubbing.
 - APB4 register file with staged registers committed at an orbit boundary, triplicated active
   copies, scrubbing, SEU and trigger counters.
 
-The ports and registers are specified in `doc/interface.rst`; the unit boundaries and
-internal timing are in `doc/microarchitecture.rst`; the review of the plan is in
-`doc/design_review.rst` and the test plan in `doc/test_plan.rst`. The C register header is
-`sw/dky_regs.h`.
+The ports and registers are specified in the interface specification (`doc/interface.rst`),
+the unit boundaries and internal timing in the microarchitecture notes
+(`doc/microarchitecture.rst`), the review of the plan in the design review
+(`doc/design_review.rst`) and the tests in the test plan (`doc/test_plan.rst`). Formal proofs
+are described in `formal/README.rst` and the deliberate test faults in `dv/mutants/README.rst`.
+The C register header is `sw/dky_regs.h`.
 
 ## Layout
 
@@ -53,6 +55,8 @@ internal timing are in `doc/microarchitecture.rst`; the review of the plan is in
 | `dv/` | C++ harness, reference model, top-level tests, unit testbenches |
 | `doc/` | specification and design notes |
 | `sw/` | register header |
+| `syn/` | constraints and the layout flow configuration |
+| `formal/` | formal proof wrappers and their configurations |
 | `tools/` | tool commands, versions and which tool runs each step |
 
 ## Building and testing
