@@ -23,11 +23,13 @@ module dky_pz_filter
   localparam int V8_W = V_W - 8;  // signed, units 2^-8
   localparam int V8_LOW_W = 12;
   localparam int PART_W = COEF_W + V8_LOW_W;  // each partial product of g * v8
+  localparam int Y1_LOW_W = Y_W / 2;
+  localparam int POLE_PART_W = COEF_W + Y1_LOW_W;  // each partial product of b * y1
   localparam int P_W = COEF_W + V8_W + 1;  // signed, units 2^-18
   localparam int R_W = COEF_W + Y_W + 1;  // unsigned, units 2^-24, rounding included
   localparam int S_W = P_W + 7;  // signed, units 2^-24
   localparam int Y_WIDE_W = S_W - 16;
-  localparam logic [R_W-1:0] Y_ROUND = R_W'(1) << 15;
+  localparam logic [POLE_PART_W-1:0] Y_ROUND = POLE_PART_W'(1) << 15;
   localparam logic [7:0] V_ROUND = 8'h80;
   localparam logic [Y_W-1:0] Y_MAX = '1;
   localparam int STATE_STAGES = 4;  // output to slot state write
@@ -82,7 +84,7 @@ module dky_pz_filter
     end
   end
 
-  // STAGE 2: ZERO
+  // STAGE 2: ZERO AND Y1 READ
   // The rounding constant sits in the zero low bits of x << 16, so the
   // subtraction is one more row of the a * x1 multiply.
   /* verilator lint_off UNUSEDSIGNAL */  // rounded away
@@ -95,6 +97,7 @@ module dky_pz_filter
   logic [COEF_W-1:0]      coef_b_s2;
   logic [COEF_W-1:0]      coef_g_s2;
   logic signed [V8_W-1:0] v8_s2;
+  logic [Y_W-1:0]         y1_s2;
 
   assign v_s1 = $signed({1'b0, sample_s1, 8'h00, V_ROUND})
               - $signed({1'b0, ZERO_PRODUCT_W'(coef_a_s1 * x1_s1)});
@@ -115,6 +118,7 @@ module dky_pz_filter
       coef_b_s2 <= '0;
       coef_g_s2 <= '0;
       v8_s2 <= '0;
+      y1_s2 <= '0;
     end else if (valid_s1) begin
       slot_s2 <= slot_s1;
       sample_s2 <= sample_s1;
@@ -122,20 +126,22 @@ module dky_pz_filter
       coef_b_s2 <= coef_b_s1;
       coef_g_s2 <= coef_g_s1;
       v8_s2 <= v_s1[V_W-1:8];
+      y1_s2 <= y1_q[slot_s1];
     end
   end
 
-  // STAGE 3: GAIN PARTIAL PRODUCTS AND Y1 READ
+  // STAGE 3: PARTIAL PRODUCTS
   // g * v8 is 16 x 23 bits, so it is split at bit 12 of v8 into two 16x12
-  // products that the next stage adds.
+  // products, and b * y1 is split at bit 11 of y1 in the same way. The next
+  // stage adds each pair.
   logic                     valid_s3;
   logic [SLOT_W-1:0]        slot_s3;
   logic [SAMPLE_W-1:0]      sample_s3;
   logic                     prime_s3;
-  logic [COEF_W-1:0]        coef_b_s3;
   logic [PART_W-1:0]        gain_low_s3;
   logic signed [PART_W-1:0] gain_high_s3;
-  logic [Y_W-1:0]           y1_s3;
+  logic [POLE_PART_W-1:0]   pole_low_s3;  // rounding included
+  logic [POLE_PART_W-1:0]   pole_high_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,25 +156,24 @@ module dky_pz_filter
       slot_s3 <= '0;
       sample_s3 <= '0;
       prime_s3 <= 1'b0;
-      coef_b_s3 <= '0;
       gain_low_s3 <= '0;
       gain_high_s3 <= '0;
-      y1_s3 <= '0;
+      pole_low_s3 <= '0;
+      pole_high_s3 <= '0;
     end else if (valid_s2) begin
       slot_s3 <= slot_s2;
       sample_s3 <= sample_s2;
       prime_s3 <= prime_s2;
-      coef_b_s3 <= coef_b_s2;
       gain_low_s3 <= coef_g_s2 * v8_s2[V8_LOW_W-1:0];
       gain_high_s3 <= $signed({1'b0, coef_g_s2}) * $signed(v8_s2[V8_W-1:V8_LOW_W]);
-      y1_s3 <= y1_q[slot_s2];
+      pole_low_s3 <= coef_b_s2 * y1_s2[Y1_LOW_W-1:0] + Y_ROUND;
+      pole_high_s3 <= coef_b_s2 * y1_s2[Y_W-1:Y1_LOW_W];
     end
   end
 
-  // STAGE 4: GAIN SUM AND POLE PRODUCT
-  // Booth-recoded b gives the nine partial-product rows of a 16x16 multiply
-  // with a 38-bit final adder, and the rounding constant is one more row.
+  // STAGE 4: GAIN AND POLE SUMS
   logic signed [P_W-1:0] gain_s3;
+  logic [R_W-1:0]        pole_s3;
   logic                  valid_s4;
   logic [SLOT_W-1:0]     slot_s4;
   logic [SAMPLE_W-1:0]   sample_s4;
@@ -178,6 +183,7 @@ module dky_pz_filter
 
   assign gain_s3 = $signed({gain_high_s3, {V8_LOW_W{1'b0}}})
                  + $signed({{(P_W - PART_W) {1'b0}}, gain_low_s3});
+  assign pole_s3 = R_W'({pole_high_s3, {Y1_LOW_W{1'b0}}}) + R_W'(pole_low_s3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +205,7 @@ module dky_pz_filter
       sample_s4 <= sample_s3;
       prime_s4 <= prime_s3;
       gain_s4 <= gain_s3;
-      pole_s4 <= coef_b_s3 * y1_s3 + Y_ROUND;
+      pole_s4 <= pole_s3;
     end
   end
 
