@@ -81,6 +81,9 @@ module dky_trigger_timing
   logic [ORBIT_W-1:0]  orbit_natural;
   logic [BCID_W-1:0]   bcid_capture;
   logic [ORBIT_W-1:0]  orbit_capture;
+  logic [ORBIT_W-1:0]  orbit_natural_next;
+  logic [ORBIT_W-1:0]  orbit_bcr_next;
+  logic [ORBIT_W-1:0]  orbit_plus_capture;
   logic [LB_XING_W-1:0] xing_addr_capture;
   logic                bcr_misaligned;
   logic [OUTSTANDING_W-1:0] outstanding_q;
@@ -102,6 +105,20 @@ module dky_trigger_timing
     end
   end
 
+  // The orbit increments are taken ahead of the command select, so the late
+  // strobe only drives a multiplexer into orbit_plus_q.
+  assign orbit_natural_next = orbit_natural + 1'b1;
+  assign orbit_bcr_next = orbit_plus_q + 1'b1;
+
+  always_comb begin
+    orbit_plus_capture = orbit_natural_next;
+    if (cmd_resync) begin
+      orbit_plus_capture = ORBIT_W'(1);
+    end else if (cmd_bcr) begin
+      orbit_plus_capture = orbit_bcr_next;
+    end
+  end
+
   assign xing_addr_capture = (first_q || xing_q.xing_addr == XING_LAST)
       ? '0
       : xing_q.xing_addr + 1'b1;
@@ -120,7 +137,7 @@ module dky_trigger_timing
       orbit_plus_q <= ORBIT_W'(1);
     end else if (pl_tt_capture) begin
       bcid_plus_q <= bcid_capture + 1'b1;
-      orbit_plus_q <= orbit_capture + 1'b1;
+      orbit_plus_q <= orbit_plus_capture;
     end
   end
 
