@@ -28,7 +28,8 @@ module dky_hit_finder
 
   // WIDTHS AND CONSTANTS
   localparam int SIGMA_W = NOISE_W + 1;
-  localparam int NOISE_PRODUCT_W = THR_MULT_W + SIGMA_W;  // THR_MULT * sigma, units 2^-14
+  localparam int MULT_LOW_W = 4;  // fraction bits of THR_MULT
+  localparam int NOISE_PART_W = MULT_LOW_W + SIGMA_W;  // each row of THR_MULT * sigma
   localparam int THR_W = THR_COUNTS_W + 10;
   localparam logic [TOT_W-1:0] TOT_MAX = '1;
   localparam logic [HIT_COUNT_W-1:0] HIT_COUNT_MAX = '1;
@@ -53,12 +54,20 @@ module dky_hit_finder
     assign hit_count_q[slot] = '0;
   end
 
-  // STAGE 0: NOISE THRESHOLD PRODUCT AND NEIGHBOUR COMPARES
-  logic [NOISE_PRODUCT_W-1:0] noise_product_h0;
-  logic                       falling_h0;
-  logic                       rising_h0;
+  // STAGE 0: NOISE THRESHOLD ROWS AND NEIGHBOUR COMPARES
+  // THR_MULT * sigma is taken as two rows split at the binary point of THR_MULT,
+  // and the next stage adds them, so the multiply does not limit this stage.
+  // Only the low row has fraction bits, so dropping them there rounds the sum
+  // down as the shift of the whole product did.
+  logic [NOISE_PART_W-1:0] noise_high_h0;
+  /* verilator lint_off UNUSEDSIGNAL */  // below the threshold's units
+  logic [NOISE_PART_W-1:0] noise_low_h0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    falling_h0;
+  logic                    rising_h0;
 
-  assign noise_product_h0 = hf_in_thr_mult * hf_in_sigma;
+  assign noise_high_h0 = hf_in_thr_mult[THR_MULT_W-1:MULT_LOW_W] * hf_in_sigma;
+  assign noise_low_h0 = hf_in_thr_mult[MULT_LOW_W-1:0] * hf_in_sigma;
   assign falling_h0 = diff_prev_q[hf_in_slot] > hf_in_diff;
   assign rising_h0 = hf_in_diff >= diff_prev_q[hf_in_slot];
 
@@ -69,7 +78,8 @@ module dky_hit_finder
   logic                       masked_h1;
   logic                       noise_mode_h1;
   logic [THR_COUNTS_W-1:0]    thr_counts_h1;
-  logic [NOISE_PRODUCT_W-1:0] noise_product_h1;
+  logic [NOISE_PART_W-1:0]    noise_high_h1;
+  logic [SIGMA_W-1:0]         noise_low_h1;
   logic                       peak_only_h1;
   logic [MIN_TOT_W-1:0]       min_tot_h1;
   logic                       falling_h1;
@@ -95,7 +105,8 @@ module dky_hit_finder
       masked_h1 <= 1'b0;
       noise_mode_h1 <= 1'b0;
       thr_counts_h1 <= '0;
-      noise_product_h1 <= '0;
+      noise_high_h1 <= '0;
+      noise_low_h1 <= '0;
       peak_only_h1 <= 1'b0;
       min_tot_h1 <= '0;
       falling_h1 <= 1'b0;
@@ -111,7 +122,8 @@ module dky_hit_finder
       masked_h1 <= hf_in_masked;
       noise_mode_h1 <= hf_in_noise_mode;
       thr_counts_h1 <= hf_in_thr_counts;
-      noise_product_h1 <= noise_product_h0;
+      noise_high_h1 <= noise_high_h0;
+      noise_low_h1 <= noise_low_h0[NOISE_PART_W-1:MULT_LOW_W];
       peak_only_h1 <= hf_in_peak_only;
       min_tot_h1 <= hf_in_min_tot;
       falling_h1 <= falling_h0;
@@ -124,6 +136,7 @@ module dky_hit_finder
   end
 
   // STAGE 1: OVER, PEAK AND HIT
+  logic [THR_W-1:0]   noise_threshold_h1;
   logic [THR_W-1:0]   threshold_h1;
   logic               over_h1;
   logic [TOT_W-1:0]   tot_h1;
@@ -132,8 +145,8 @@ module dky_hit_finder
   logic               tot_ok_h1;
   logic               hit_prev_h1;
 
-  assign threshold_h1 = noise_mode_h1 ? THR_W'(noise_product_h1 >> 4)
-                                      : {thr_counts_h1, 10'b0};
+  assign noise_threshold_h1 = THR_W'(noise_high_h1) + THR_W'(noise_low_h1);
+  assign threshold_h1 = noise_mode_h1 ? noise_threshold_h1 : {thr_counts_h1, 10'b0};
   assign over_h1 = !masked_h1 && (diff_h1 > $signed({{(DIFF_W - THR_W) {1'b0}}, threshold_h1}));
   assign tot_h1 = !over_h1 ? '0 : (tot_prev_h1 == TOT_MAX) ? TOT_MAX : tot_prev_h1 + 1'b1;
   assign tot_prev_next_h1 = {1'b0, tot_prev_h1} + 1'b1;
