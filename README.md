@@ -90,10 +90,10 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| Cells, registers, area | 807,385 cells, 187,295 flops and latches, 213,532 um2 (36 macros) | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -247 ps (246 failing ends, nearly all in the pole-zero filter's `b * y1` stage); the synthesis estimate with layout effects meets 2272 ps by 2 ps | 0 | `make synth` |
+| Cells, registers, area | 809,818 cells, 187,883 flops and latches, 213,907 um2 (36 macros) | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -209 ps (277 failing ends: the pole-zero filter's multiply stages, the link framer's channel walker, the hit counter enable); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
-| Mutants killed, first run | 13 of 24 judged (6 rows could not be judged) | all but two, with reasons | `make mutants` |
+| Deliberate one-line faults (mutants) killed | 25 of 29 (one row left the table when its line stopped being unique) | all but two, each waived with a reason | `make mutants` |
 
 ## Known issues
 
@@ -101,10 +101,10 @@ figures come from `make test` (the test named in the last column); the synthesis
 |---|---|
 | Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared; the self-test registers are plain registers and `ST_MISMATCH` reads zero. |
 | Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Setup timing in the synthesized netlist | The pole-zero filter's pole multiply (`coef_b_s3` to `pole_s4`) misses 2272 ps by up to 247 ps in the netlist's timing check; it cannot be split further because a slot can return two cycles later after a realignment. |
+| Setup timing in the synthesized netlist | After three rounds of RTL fixes (-386, -247, -209 ps) the netlist's timing check still misses 2272 ps by 209 ps: the filter's partial-product stages, the link framer's channel walker and the hit counter's strobe-driven enable. Synthesis sizes the multipliers against its own layout estimate, which it reports as met by 3 ps. |
 | Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
-| Coverage | `make coverage` exists but no figure has been measured: the coverage build's generated setup code takes too long to compile with optimisation. |
-| Mutants | 11 mutants survived the first run. Tests written for them since (`dropped_before`, `commit_channel`, `counters`, `reg_reset_values`, `realign_after_reset`) caught seven in a separate run of those rows, but the table's own run has not been repeated; two more (hit-finder reset values) look equivalent and are not proved so. `make mutants` and `make formal` are not in CI. |
+| Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
+| Mutants | Four survive: m08 (framer chunk push in the idle state), m15 and m25 (hit-finder reset values that an acquisition always overwrites) and m16 (a clamp compare whose two branches agree when the values are equal). They look equivalent but none is proved with an equivalence tool, and none is waived yet. `make mutants`, `make formal` and `make coverage` are not in CI. |
 | Clock gating of configuration tables | The channel banks and global copies use explicit enables, not a clock gate per table copy. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Simulation speed | With every checker bound, the simulator runs about 1,000 cycles a second on the default build, so `make test` spends most of its time in the long traffic and target runs. |
