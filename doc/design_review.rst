@@ -113,7 +113,8 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
        command, be ignored until reset. A stray first strobe does the same.
      - high
      - Three ignored strobes in a row at one phase realign the counter, clear the fill counts
-       and count; isolated strays are still ignored.
+       and count; isolated strays are still ignored. The lanes drop the slots in flight at the
+       cut rather than attribute them to the wrong crossing.
      - ``phase_realign``, ``stray_strobe``, ``realign_after_reset``
      - passes
    * - R2
