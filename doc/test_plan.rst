@@ -162,6 +162,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``e2e_basic``
      - written
      - every frame equal to the model; counters; pedestal, noise and hit counter readback
+   * - End to end with random backpressure on the link
+     - ``e2e_backpressure``
+     - written
+     - ready on with a fixed probability each cycle; every frame equal to the model
    * - Readout windows W = 1 to 8 with every offset
      - ``windows``
      - written

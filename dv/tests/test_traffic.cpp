@@ -63,6 +63,23 @@ DKY_TEST(e2e_basic) {
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
 
+// RANDOM BACKPRESSURE
+DKY_TEST(e2e_backpressure) {
+  bench.budget = 300000;
+  RunSetup setup;
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  bench.edge_probability = 0.03;
+  bench.ready_pattern = dky::READY_RANDOM;
+  start_run(bench, setup);
+  bench.l1a_rate = 1.0 / 20;
+  bench.run_crossings(bench.params.latency_depth + 5000);
+  finish_run(bench, bench.params.latency_depth);
+  std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
+}
+
 // READOUT WINDOWS
 DKY_TEST(windows) {
   bench.budget = 600000;
