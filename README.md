@@ -72,7 +72,10 @@ make lint elab test
 lint on both builds and refuses latches outside the clock gate, loops, and undriven or multiply
 driven nets. `make test` runs the unit testbenches under `dv/unit/` and the top-level tests of
 `dv/tests/tests.list` in the simulator, with assertions on and a random initial state. It ends
-with a line `test: N passed, N failed`. The tools behind each step are listed in
+with a line `test: N passed, N failed`; the tests that fail for a listed reason are counted
+apart and named in `dv/tests/known_issues.list`. Outside CI, `make formal` runs the proofs,
+`make synth` synthesizes the default build, `make mutants` runs the deliberate test faults and
+`make coverage` builds the coverage model. The tools behind each step are listed in
 `tools/README.rst`.
 
 ## Measured results
