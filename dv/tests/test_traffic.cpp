@@ -32,6 +32,15 @@ void finish_run(Bench& bench, int latency) {
   dky::check_lane_values(bench);
 }
 
+// Clusters at 20% occupancy with adjacent-chip edge bits
+void cluster_stimulus(Bench& bench) {
+  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_low = 10;
+  bench.adc.seed_high = 60;
+  bench.adc.share = 0.05;
+  bench.edge_probability = 0.03;
+}
+
 int64_t crossing_now(Bench& bench) { return bench.captured() + 2; }
 
 void schedule_l1a(Bench& bench, int64_t crossing) { bench.scripted[crossing].l1a = true; }
@@ -47,12 +56,8 @@ void commit_register(Bench& bench, uint32_t address, uint32_t value) {
 DKY_TEST(e2e_basic) {
   bench.budget = 400000;
   RunSetup setup;
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
-  bench.adc.seed_low = 10;
-  bench.adc.seed_high = 60;
-  bench.adc.share = 0.05;
+  cluster_stimulus(bench);
   bench.adc.pileup_probability = 0.0005;
-  bench.edge_probability = 0.03;
   bench.left_offset = -2;
   bench.right_offset = 3;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
@@ -67,11 +72,7 @@ DKY_TEST(e2e_basic) {
 DKY_TEST(e2e_backpressure) {
   bench.budget = 300000;
   RunSetup setup;
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
-  bench.adc.seed_low = 10;
-  bench.adc.seed_high = 60;
-  bench.adc.share = 0.05;
-  bench.edge_probability = 0.03;
+  cluster_stimulus(bench);
   bench.ready_pattern = dky::READY_RANDOM;
   start_run(bench, setup);
   bench.l1a_rate = 1.0 / 20;
