@@ -635,8 +635,8 @@ a word is taken in a cycle where both ``link_valid`` and ``link_ready`` are high
 
 The flag section and the payload are each a continuous bit stream packed MSB-first: the first
 bit goes to bit 31 of the first word, and the last word is padded with zeros. With ``n = 0``
-both sections are empty. Status bit 4 is the sticky ``SELFTEST`` bit at the time the trailer is
-formed. Status bit 5 is set when a latency-buffer word or derandomizer item of the event was
+both sections are empty. Status bit 4 is the sticky ``SELFTEST`` bit in the cycle in which the
+link takes the frame's H0 word. Status bit 5 is set when a latency-buffer word or derandomizer item of the event was
 corrected.
 
 CRC-32 is the Ethernet CRC (polynomial 0x04C11DB7, reflected input and output, initial value
@@ -826,7 +826,8 @@ effect when written; a staged register's column gives which crossing the new val
      - ``COUNTER_CLEAR``
      - WO
      - imm
-     - any write clears every counter at 0x0100 to 0x0130 and ``DR_HIGH_WATER``
+     - any write clears every counter at 0x0100 to 0x0130, ``DR_HIGH_WATER``, ``ST_COUNT`` and
+       ``ST_MISMATCH_0`` to ``ST_MISMATCH_3``
    * - 0x0040
      - ``ORBIT_LEN``
      - RW
@@ -1069,17 +1070,105 @@ Shadow self-test
 ----------------
 
 The four shadow slots run through the same capture, filter, pedestal, hit and keep logic as
-physics slots. Outside a replay their sample is ``SHADOW_BASELINE``. A replay starts at the
-crossing whose BCID is ``ST_CTRL.START_BCID`` in every orbit whose number is a multiple of
-``ST_CTRL.PERIOD + 1``, when ``ST_CTRL.ENABLE`` is set. During the 16 crossings ``i = 0..15`` of
-a replay, shadow channel ``j`` takes ``min(SHADOW_BASELINE + SHAPE[sel_j][i], 16383)``, where
-``sel_j`` is ``ST_CTRL.SHAPE_j`` and ``SHAPE`` is a table of 4 shapes of 16 samples.
+physics slots. Outside a replay their sample is ``SHADOW_BASELINE``. During a replay each
+shadow slot plays a stored pulse shape for 16 crossings, and its hit bits, keep bits and
+pedestal are compared with stored expected values. Shadow slots never reach a physics result
+(see Spatial OR), so the test is transparent to the physics data.
 
-For each shadow channel, the hit bits ``H`` and keep bits of the 16 replayed crossings are
-compared with ``ST_EXPECT_j`` (``[15:0]`` hit, ``[31:16]`` keep, bit ``i`` for crossing ``i``),
-and at the end of the replay its accumulator must lie in ``ST_PED_LOW`` to ``ST_PED_HIGH``. A
-replay with any difference counts in ``ST_MISMATCH_j`` (16 bits, saturating) and sets the sticky
-``SELFTEST`` bit, which raises ``alarm``.
+Replay schedule
+~~~~~~~~~~~~~~~
+
+A crossing is a replay *opportunity* when ``ST_CTRL.ENABLE`` is set for it, its run mode is not
+OFF and its BCID equals ``ST_CTRL.START_BCID``. An 8-bit countdown, 0 after reset, is cleared
+by a RESYNC (for the crossing that carries it and later) and by every commit (for crossing
+``B`` and later). At each opportunity that is not skipped:
+
+- when the countdown is 0, a replay starts at that crossing and the countdown loads
+  ``ST_CTRL.PERIOD``;
+- otherwise the countdown decrements.
+
+An opportunity is skipped, and leaves the countdown unchanged, while an earlier replay is in
+progress, that is from its first crossing ``t_0`` up to and including crossing ``t_0 + 23``.
+With ``PERIOD = p`` and no commit or RESYNC, replays therefore start at ``START_BCID`` of every
+``(p + 1)``-th orbit, beginning with the first opportunity after the enabling commit. A replay
+that runs over the end of an orbit simply goes on: crossings are counted, not BCIDs.
+
+Replay stimulus
+~~~~~~~~~~~~~~~
+
+During crossings ``t_i = t_0 + i`` (``i = 0..15``) shadow channel ``j`` takes
+
+::
+
+    x(j, t_i) = min(SHADOW_BASELINE + SHAPE[sel_j][i], 16383)
+
+where ``sel_j`` is ``ST_CTRL.SHAPE_j`` and ``SHAPE`` is the table of 4 shapes of 16 samples at
+``ST_SHAPE``. Every value in the formula is the one active for crossing ``t_i``. The stimulus is
+played whether or not the replay is later checked.
+
+Check and verdict
+~~~~~~~~~~~~~~~~~
+
+For each shadow channel ``j`` (slot ``q_j``) a replay is compared with three expected results:
+
+- the hit bits ``H(q_j, t_i)`` with ``ST_EXPECT_j[i]``;
+- the keep bits ``keep(q_j, t_i)`` with ``ST_EXPECT_j[16 + i]``;
+- the accumulator ``A`` of ``q_j`` after the update of crossing ``t_15`` (applied or skipped),
+  which must lie in ``ST_PED_LOW`` to ``ST_PED_HIGH``, both included.
+
+The verdict is formed in ``P(t_15 + 8)``. Every value compared is the one active for crossing
+``t_15`` (the expected words and the band). ``ST_MISMATCH_j``, ``ST_COUNT`` and the sticky
+``SELFTEST`` bit change at the rising edge that ends phase 1 of ``P(t_15 + 8)``, and ``alarm``
+follows in the same cycle.
+
+The check of shadow ``j`` is *suppressed*, and counts in ``ST_COUNT.SUPPRESSED`` instead of
+``ST_COUNT.CHECKED``, when any of these holds:
+
+1. slot ``q_j`` is acquiring for any crossing ``t_0`` to ``t_15`` (see Acquisition), so that its
+   hit bits are forced to zero and its pedestal is not settled;
+2. slot ``q_j`` is masked for any crossing ``t_0`` to ``t_15``;
+3. the run mode of any crossing ``t_0`` to ``t_15 + 1`` is OFF;
+4. a commit takes effect (its crossing ``B``) at any crossing ``t_0 + 1`` to ``t_15 + 8``;
+5. a realignment happens between the capture cycle of ``t_0`` and the verdict.
+
+Rule 1 is the answer to acquisition after reset: a shadow slot acquires like any slot after
+reset, after leaving OFF and after an unmask, and its replays are not judged until the
+acquisition has ended. A checked replay with any difference counts one in ``ST_MISMATCH_j``
+(16 bits, saturating) and sets ``SELFTEST``. A checked replay without a difference only counts
+in ``CHECKED``. ``ST_COUNT`` and ``ST_MISMATCH_0..3`` saturate and are cleared by
+``COUNTER_CLEAR``.
+
+Status bit 4 of a frame is the sticky ``SELFTEST`` bit as it is in the cycle in which the link
+takes the frame's H0 word. Shadow samples, hit bits and flags never appear in a frame.
+
+Events that meet a replay
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event during a replay
+     - Outcome
+   * - orbit wrap
+     - the replay goes on; its crossings are counted, not matched by BCID
+   * - BCR
+     - the replay goes on; only later opportunities see the new BCIDs
+   * - RESYNC
+     - the replay goes on and is checked; the countdown is cleared
+   * - realignment
+     - the stimulus goes on by crossing count; every shadow check of the replay is suppressed
+   * - commit (any staged register)
+     - values apply from ``B`` as everywhere else; suppressed when ``B`` is ``t_0 + 1`` to
+       ``t_15 + 8``
+   * - run mode to OFF
+     - suppressed (rule 3); the stimulus of the OFF crossings is not processed
+   * - run mode between PEDESTAL and RUN
+     - no effect; hit, keep and pedestal are formed the same in both modes
+   * - reset
+     - the replay is abandoned with everything else
+
+Registers
+~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1105,21 +1194,31 @@ replay with any difference counts in ``ST_MISMATCH_j`` (16 bits, saturating) and
      - RW
      - staged
      - ``[23:0]`` (0xFFFFFF)
+   * - 0x008C
+     - ``ST_COUNT``
+     - RO
+     -
+     - ``[15:0]`` CHECKED, ``[31:16]`` SUPPRESSED: shadow checks made and suppressed, four per
+       replay (0)
    * - 0x0090 to 0x009C
      - ``ST_EXPECT_0`` to ``ST_EXPECT_3``
      - RW
      - staged
-     - ``[15:0]`` hit, ``[31:16]`` keep (0)
+     - ``[15:0]`` hit, ``[31:16]`` keep, bit ``i`` for crossing ``t_i`` (0)
    * - 0x00A0 to 0x00AC
      - ``ST_MISMATCH_0`` to ``ST_MISMATCH_3``
      - RO
      -
-     - ``[15:0]`` replays with a difference
+     - ``[15:0]`` checked replays with a difference (0)
    * - 0x0400 to 0x04FC
      - ``ST_SHAPE``
      - RW
      - staged
      - sample ``i`` of shape ``s`` at ``0x0400 + 4 * (16 s + i)``, ``[13:0]`` (0)
+
+The active copies of ``ST_CTRL``, ``ST_PED_LOW``, ``ST_PED_HIGH``, ``ST_EXPECT_0..3`` and the
+shape table are triplicated and scrubbed like every other staged register, and their scrub
+rewrites count in ``TMR_CORRECTED``.
 
 Error cases
 -----------
