@@ -333,4 +333,31 @@ package dky_pkg;
     logic [4:0] lb_uncorrectable;
   } builder_events_t;
 
+  // SHADOW SELF-TEST
+  localparam int ST_SHAPES = 4;
+  localparam int ST_SHAPE_LEN = 16;
+  localparam int ST_PERIOD_W = 8;
+  localparam int ST_COUNT_W = 16;
+  localparam int ST_SPAN = 24;  // crossings t0 .. t0 + 23 of one replay
+
+  // Active self-test settings, each field valid for the crossing that uses it
+  typedef struct packed {
+    logic                                        enable;
+    logic [BCID_W-1:0]                           start_bcid;
+    logic [ST_PERIOD_W-1:0]                      period;
+    logic [NUM_SHADOW-1:0][1:0]                  shape_sel;
+    logic [ACC_W-1:0]                            ped_low;
+    logic [ACC_W-1:0]                            ped_high;
+    logic [NUM_SHADOW-1:0][2*ST_SHAPE_LEN-1:0]   expected;  // {keep, hit} per shadow
+  } st_cfg_t;
+
+  typedef logic [ST_SHAPES-1:0][ST_SHAPE_LEN-1:0][SAMPLE_W-1:0] st_shape_table_t;
+
+  // One-cycle pulses at the verdict, per shadow channel
+  typedef struct packed {
+    logic [NUM_SHADOW-1:0] checked;
+    logic [NUM_SHADOW-1:0] suppressed;
+    logic [NUM_SHADOW-1:0] mismatch;
+  } st_events_t;
+
 endpackage
