@@ -38,7 +38,10 @@ module dky_cfg_regs
   output trig_cfg_t                    cfg_tt_trig,
   output logic                         cfg_dr_high_water_clear,
   output logic                         cfg_lf_selftest_alarm,
-  output logic                         alarm
+  output logic                         alarm,
+  output st_cfg_t                      cfg_st_cfg,
+  output st_shape_table_t              cfg_st_shapes,
+  input  st_events_t                   st_cfg_events
 );
 
   localparam int WORD_W = APB_DATA_W;
@@ -49,8 +52,6 @@ module dky_cfg_regs
   localparam int ALARM_LOW = 2;
   localparam int ALARM_HIGH = 4;
   localparam int CHAN_INDEX_COUNT = 256;
-  localparam int NUM_SHAPE_WORDS = 64;
-  localparam int SHAPE_INDEX_W = 6;
 
   // ADDRESS MAP
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
@@ -73,6 +74,7 @@ module dky_cfg_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_STAGED_LAST = 16'h007C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_CTRL = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_PED_HIGH = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ST_COUNT = 16'h008C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_EXPECT_FIRST = 16'h0090;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_EXPECT_LAST = 16'h009C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHAPE_FIRST = 16'h0400;
@@ -83,16 +85,12 @@ module dky_cfg_regs
 
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h444B_5A01;
   localparam logic [WORD_W-1:0] BUILD_VALUE = {
-    6'd0,
-    10'(LATENCY_DEPTH),
-    4'(NUM_LANES),
-    4'(NUM_NEIGHBORS),
-    8'(NUM_CHANNELS)
+    6'd0, 10'(LATENCY_DEPTH), 4'(NUM_LANES), 4'(NUM_NEIGHBORS), 8'(NUM_CHANNELS)
   };
 
   // STAGED REGISTER INDEX
-  localparam int NUM_STAGED = 23;
-  localparam int STAGED_INDEX_W = 5;
+  localparam int NUM_STAGED = 16;
+  localparam int STAGED_INDEX_W = 4;
   localparam int STAGED_ORBIT_LEN = 0;
   localparam int STAGED_BCID_PRESET = 1;
   localparam int STAGED_LATENCY = 2;
@@ -109,8 +107,6 @@ module dky_cfg_regs
   localparam int STAGED_EDGE_LEFT_1 = 13;
   localparam int STAGED_EDGE_RIGHT_0 = 14;
   localparam int STAGED_EDGE_RIGHT_1 = 15;
-  localparam int STAGED_ST_CTRL = 16;
-  localparam int STAGED_ST_EXPECT_0 = 19;
 
   typedef logic [NUM_STAGED-1:0][WORD_W-1:0] staged_words_t;
 
@@ -132,12 +128,6 @@ module dky_cfg_regs
     mask[STAGED_EDGE_LEFT_1] = 32'hFFFF_FFFF;
     mask[STAGED_EDGE_RIGHT_0] = 32'hFFFF_FFFF;
     mask[STAGED_EDGE_RIGHT_1] = 32'hFFFF_FFFF;
-    mask[STAGED_ST_CTRL] = 32'hFFFF_FFF1;
-    mask[STAGED_ST_CTRL + 1] = 32'h00FF_FFFF;
-    mask[STAGED_ST_CTRL + 2] = 32'h00FF_FFFF;
-    for (int expect_index = 0; expect_index < NUM_SHADOW; expect_index++) begin
-      mask[STAGED_ST_EXPECT_0 + expect_index] = 32'hFFFF_FFFF;
-    end
     return mask;
   endfunction
 
@@ -153,7 +143,6 @@ module dky_cfg_regs
     value[STAGED_PEDESTAL] = 32'd8;
     value[STAGED_NOISE_DEFAULT] = 32'd1024;
     value[STAGED_SHADOW_BASELINE] = 32'd400;
-    value[STAGED_ST_CTRL + 2] = 32'h00FF_FFFF;
     return value;
   endfunction
 
@@ -242,16 +231,16 @@ module dky_cfg_regs
   localparam int GROUP_KEEP = 4;
   localparam int GROUP_PED = 5;
   localparam int GROUP_MODE = 6;
-  localparam int GROUP_WIDTH [NUM_GROUPS] = '{
-    $bits(trig_cfg_t),
-    $bits(front_cfg_t),
-    $bits(hit_cfg_t),
-    $bits(edge_cfg_t),
-    1,
-    $bits(ped_cfg_t),
-    $bits(run_mode_e)
+  localparam int GROUP_WIDTH[NUM_GROUPS] = '{
+      $bits(trig_cfg_t),
+      $bits(front_cfg_t),
+      $bits(hit_cfg_t),
+      $bits(edge_cfg_t),
+      1,
+      $bits(ped_cfg_t),
+      $bits(run_mode_e)
   };
-  localparam int GROUP_STAGE [NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0};
+  localparam int GROUP_STAGE[NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0};
 
   typedef logic [NUM_GROUPS-1:0][GROUP_VECTOR_W-1:0] group_vectors_t;
 
@@ -309,8 +298,10 @@ module dky_cfg_regs
   logic                 dec_counter_clear;
   logic                 dec_staged;
   logic [STAGED_INDEX_W-1:0] dec_staged_index;
+  logic                 dec_st_word;
+  logic [ST_WORD_INDEX_W-1:0] dec_st_word_index;
   logic                 dec_shape;
-  logic [SHAPE_INDEX_W-1:0]  dec_shape_index;
+  logic [ST_SHAPE_INDEX_W-1:0] dec_shape_index;
   logic                 dec_channel;
   logic                 dec_channel_ok;
   logic                 dec_channel_waits;
@@ -320,9 +311,12 @@ module dky_cfg_regs
   logic                 dec_run_mode_refused;
 
   staged_words_t                                staged_q;
-  logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0]    shape_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0]       monitor_counter;
   logic [STICKY_W-1:0]                          monitor_sticky;
+  logic [COUNTER_W-1:0]                         monitor_st_count;
+  logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0]        monitor_st_mismatch;
+  logic [WORD_W-1:0]                            selftest_word_value;
+  logic [WORD_W-1:0]                            selftest_shape_value;
   logic                                         commit_pending;
 
   assign request = apb_cfg_req;
@@ -338,7 +332,12 @@ module dky_cfg_regs
     assign request_byte_mask[8*byte_index+:8] = {8{request.wstrb[byte_index]}};
   end
 
-  assign dec_shape_index = request.addr[SHAPE_INDEX_W+1:2];
+  assign dec_shape_index = request.addr[ST_SHAPE_INDEX_W+1:2];
+
+  // ST_CTRL to ST_PED_HIGH are words 0 to 2, ST_EXPECT_0 to 3 are words 3 to 6
+  assign dec_st_word_index = request.addr[4]
+      ? ST_WORD_INDEX_W'(3) + ST_WORD_INDEX_W'(request.addr[3:2])
+      : ST_WORD_INDEX_W'(request.addr[3:2]);
 
   always_comb begin
     dec_global = 1'b1;
@@ -352,6 +351,7 @@ module dky_cfg_regs
     dec_counter_clear = 1'b0;
     dec_staged = 1'b0;
     dec_staged_index = '0;
+    dec_st_word = 1'b0;
     dec_shape = 1'b0;
     unique case (request.addr)
       ADDR_ID: begin
@@ -416,36 +416,39 @@ module dky_cfg_regs
         dec_read_ok = 1'b1;
         dec_read_value = WORD_W'(tt_cfg_outstanding);
       end
+      ADDR_ST_COUNT: begin
+        dec_read_ok = 1'b1;
+        dec_read_value = monitor_st_count;
+      end
       default: begin
-        if (request.addr inside {[ADDR_COUNTER_FIRST:ADDR_COUNTER_LAST]}) begin
+        if (request.addr inside {[ADDR_COUNTER_FIRST : ADDR_COUNTER_LAST]}) begin
           dec_read_ok = 1'b1;
           dec_read_value = counter_words[request.addr[5:2]];
-        end else if (request.addr inside {[ADDR_ST_MISMATCH_FIRST:ADDR_ST_MISMATCH_LAST]}) begin
+        end else if (request.addr inside {[ADDR_ST_MISMATCH_FIRST : ADDR_ST_MISMATCH_LAST]}) begin
           dec_read_ok = 1'b1;
+          dec_read_value = WORD_W'(monitor_st_mismatch[request.addr[3:2]]);
         end else if (request.addr inside {[ADDR_GLOBAL_STAGED_FIRST:ADDR_GLOBAL_STAGED_LAST]}) begin
           dec_staged = 1'b1;
           dec_staged_index = STAGED_INDEX_W'(request.addr[5:2]);
-        end else if (request.addr inside {[ADDR_ST_CTRL:ADDR_ST_PED_HIGH]}) begin
-          dec_staged = 1'b1;
-          dec_staged_index = STAGED_INDEX_W'(STAGED_ST_CTRL) + STAGED_INDEX_W'(request.addr[3:2]);
-        end else if (request.addr inside {[ADDR_ST_EXPECT_FIRST:ADDR_ST_EXPECT_LAST]}) begin
-          dec_staged = 1'b1;
-          dec_staged_index = STAGED_INDEX_W'(STAGED_ST_EXPECT_0)
-              + STAGED_INDEX_W'(request.addr[3:2]);
-        end else if (request.addr inside {[ADDR_SHAPE_FIRST:ADDR_SHAPE_LAST]}) begin
+        end else if (request.addr inside {[ADDR_ST_CTRL : ADDR_ST_PED_HIGH]}) begin
+          dec_st_word = 1'b1;
+          dec_read_value = selftest_word_value;
+        end else if (request.addr inside {[ADDR_ST_EXPECT_FIRST : ADDR_ST_EXPECT_LAST]}) begin
+          dec_st_word = 1'b1;
+          dec_read_value = selftest_word_value;
+        end else if (request.addr inside {[ADDR_SHAPE_FIRST : ADDR_SHAPE_LAST]}) begin
           dec_shape = 1'b1;
-          dec_read_ok = 1'b1;
-          dec_write_ok = 1'b1;
-          dec_write_waits = 1'b1;
-          dec_read_value = WORD_W'(shape_q[dec_shape_index]);
+          dec_read_value = selftest_shape_value;
         end else begin
           dec_global = 1'b0;
         end
         if (dec_staged) begin
+          dec_read_value = staged_q[dec_staged_index];
+        end
+        if (dec_staged || dec_st_word || dec_shape) begin
           dec_read_ok = 1'b1;
           dec_write_ok = 1'b1;
           dec_write_waits = 1'b1;
-          dec_read_value = staged_q[dec_staged_index];
         end
       end
     endcase
@@ -564,20 +567,26 @@ module dky_cfg_regs
     end
   end
 
-  for (genvar index = 0; index < NUM_SHAPE_WORDS; index++) begin : g_shape
-    logic shape_write;
+  // SELF-TEST TABLES
+  logic selftest_corrected;
 
-    assign shape_write = write_local && dec_shape && (dec_shape_index == SHAPE_INDEX_W'(index));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        shape_q[index] <= '0;
-      end else if (shape_write) begin
-        shape_q[index] <= (shape_q[index] & ~request_byte_mask[SAMPLE_W-1:0])
-            | (request.wdata[SAMPLE_W-1:0] & request_byte_mask[SAMPLE_W-1:0]);
-      end
-    end
-  end
+  dky_cfg_selftest u_selftest (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_stc_word_write    (write_local && dec_st_word),
+    .cfg_stc_word_index    (dec_st_word_index),
+    .cfg_stc_shape_write   (write_local && dec_shape),
+    .cfg_stc_shape_index   (dec_shape_index),
+    .cfg_stc_wdata         (request.wdata),
+    .cfg_stc_byte_mask     (request_byte_mask),
+    .cfg_stc_commit_load   (cfg_all_commit_stage[0]),
+    .cfg_stc_commit_done   (commit_done),
+    .stc_cfg_word_value    (selftest_word_value),
+    .stc_cfg_shape_value   (selftest_shape_value),
+    .stc_cfg_tmr_corrected (selftest_corrected),
+    .cfg_st_cfg            (cfg_st_cfg),
+    .cfg_st_shapes         (cfg_st_shapes)
+  );
 
   // COMMIT
   dky_commit_ctrl u_commit_ctrl (
@@ -765,7 +774,7 @@ module dky_cfg_regs
 
   // MONITOR
   dky_monitor #(
-    .NUM_LANES (NUM_LANES)
+    .NUM_LANES(NUM_LANES)
   ) u_monitor (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -774,14 +783,16 @@ module dky_cfg_regs
     .dr_mon_corrected       (dr_cfg_corrected),
     .dr_mon_uncorrectable   (dr_cfg_uncorrectable),
     .lane_mon_tmr_corrected (lane_cfg_tmr_corrected),
-    .cfg_mon_tmr_corrected  (scrub_corrected),
+    .cfg_mon_tmr_corrected  ({selftest_corrected, scrub_corrected}),
     .pl_mon_phase_error     (pl_cfg_phase_error),
     .pl_mon_realign         (pl_cfg_realign),
-    .st_mon_mismatch        (1'b0),  // shadow replays are not checked
+    .st_mon_events          (st_cfg_events),
     .cfg_mon_counter_clear  (counter_clear_q),
     .cfg_mon_sticky_clear   (sticky_clear_q),
     .mon_cfg_counter        (monitor_counter),
-    .mon_cfg_sticky         (monitor_sticky)
+    .mon_cfg_sticky         (monitor_sticky),
+    .mon_cfg_st_count       (monitor_st_count),
+    .mon_cfg_st_mismatch    (monitor_st_mismatch)
   );
 
   assign alarm = |monitor_sticky[ALARM_HIGH:ALARM_LOW];

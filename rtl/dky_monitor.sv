@@ -15,14 +15,16 @@ module dky_monitor
   input  logic [4:0]                   dr_mon_corrected,
   input  logic [4:0]                   dr_mon_uncorrectable,
   input  logic [NUM_LANES-1:0]         lane_mon_tmr_corrected,
-  input  logic                         cfg_mon_tmr_corrected,
+  input  logic [1:0]                   cfg_mon_tmr_corrected,
   input  logic                         pl_mon_phase_error,
   input  logic                         pl_mon_realign,
-  input  logic                         st_mon_mismatch,
+  input  st_events_t                   st_mon_events,
   input  logic                         cfg_mon_counter_clear,
   input  logic [STICKY_W-1:0]          cfg_mon_sticky_clear,
   output logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] mon_cfg_counter,
-  output logic [STICKY_W-1:0]          mon_cfg_sticky
+  output logic [STICKY_W-1:0]          mon_cfg_sticky,
+  output logic [COUNTER_W-1:0]         mon_cfg_st_count,
+  output logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0] mon_cfg_st_mismatch
 );
 
   localparam int STEP_W = 5;  // largest increment per cycle is 31
@@ -60,7 +62,7 @@ module dky_monitor
   logic [STEP_W-1:0]                   tmr_corrections;
 
   always_comb begin
-    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected);
+    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected[0]) + STEP_W'(cfg_mon_tmr_corrected[1]);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       tmr_corrections = tmr_corrections + STEP_W'(lane_mon_tmr_corrected[lane]);
     end
@@ -123,7 +125,7 @@ module dky_monitor
     sticky_set[STICKY_REALIGN] = step_q[COUNT_REALIGN] != '0;
     sticky_set[STICKY_LB_UNCORRECTABLE] = step_q[COUNT_LB_UNCORRECTABLE] != '0;
     sticky_set[STICKY_DR_UNCORRECTABLE] = step_q[COUNT_DR_UNCORRECTABLE] != '0;
-    sticky_set[STICKY_SELFTEST] = st_mon_mismatch;
+    sticky_set[STICKY_SELFTEST] = st_mon_events.mismatch != '0;
     sticky_set[STICKY_TMR_CORRECTED] = step_q[COUNT_TMR_CORRECTED] != '0;
     sticky_set[STICKY_BCR_MISALIGNED] = step_q[COUNT_BCR_MISALIGNED] != '0;
     sticky_set[STICKY_TRUNCATED] = step_q[COUNT_TRUNCATED] != '0;
@@ -142,5 +144,63 @@ module dky_monitor
   end
 
   assign mon_cfg_sticky = sticky_q;
+
+  // SELF-TEST COUNTERS
+  // They count in the cycle of the verdict pulse, with no increment stage,
+  // because the specification fixes the edge at which they change.
+  localparam int ST_STEP_W = $clog2(NUM_SHADOW + 1);
+  localparam int ST_CHECKED = 0;
+  localparam int ST_SUPPRESSED = 1;
+  localparam logic [ST_COUNT_W-1:0] ST_FULL = '1;
+
+  logic [NUM_SHADOW-1:0] st_checked;
+  logic [1:0][ST_STEP_W-1:0] st_step;
+  logic [1:0][ST_COUNT_W-1:0] st_count_q;
+
+  // A mismatch is a checked replay whether or not its checked bit is set
+  assign st_checked = st_mon_events.checked | st_mon_events.mismatch;
+
+  always_comb begin
+    st_step = '0;
+    for (int shadow = 0; shadow < NUM_SHADOW; shadow++) begin
+      st_step[ST_CHECKED] = st_step[ST_CHECKED] + ST_STEP_W'(st_checked[shadow]);
+      st_step[ST_SUPPRESSED] = st_step[ST_SUPPRESSED]
+          + ST_STEP_W'(st_mon_events.suppressed[shadow]);
+    end
+  end
+
+  for (genvar index = 0; index < 2; index++) begin : g_st_count
+    logic [ST_COUNT_W:0] sum;
+
+    assign sum = {1'b0, st_count_q[index]} + (ST_COUNT_W + 1)'(st_step[index]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        st_count_q[index] <= '0;
+      end else if (cfg_mon_counter_clear) begin
+        st_count_q[index] <= '0;
+      end else if (st_step[index] != '0) begin
+        st_count_q[index] <= sum[ST_COUNT_W] ? ST_FULL : sum[ST_COUNT_W-1:0];
+      end
+    end
+  end
+
+  assign mon_cfg_st_count = {st_count_q[ST_SUPPRESSED], st_count_q[ST_CHECKED]};
+
+  for (genvar shadow = 0; shadow < NUM_SHADOW; shadow++) begin : g_st_mismatch
+    logic [ST_COUNT_W-1:0] mismatch_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mismatch_q <= '0;
+      end else if (cfg_mon_counter_clear) begin
+        mismatch_q <= '0;
+      end else if (st_mon_events.mismatch[shadow] && mismatch_q != ST_FULL) begin
+        mismatch_q <= mismatch_q + 1'b1;
+      end
+    end
+
+    assign mon_cfg_st_mismatch[shadow] = mismatch_q;
+  end
 
 endmodule

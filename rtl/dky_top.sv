@@ -85,6 +85,16 @@ module dky_top
   logic                                    cfg_lf_selftest_alarm;
   logic                                    cfg_dr_high_water_clear;
 
+  // SELF-TEST SETTINGS AND VERDICTS
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the self-test unit once it is connected
+  st_cfg_t                                 cfg_st_cfg;
+  st_shape_table_t                         cfg_st_shapes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  st_events_t                              st_cfg_events;
+
+  // No self-test unit is connected yet, so no replay is ever judged.
+  assign st_cfg_events = '0;
+
   // TIMING SIGNALS
   xing_info_t                              tt_all_xing;
   logic                                    tt_lane_ped_cal_gate;
@@ -184,7 +194,10 @@ module dky_top
     .cfg_tt_trig             (cfg_tt_trig),
     .cfg_dr_high_water_clear (cfg_dr_high_water_clear),
     .cfg_lf_selftest_alarm   (cfg_lf_selftest_alarm),
-    .alarm                   (alarm)
+    .alarm                   (alarm),
+    .cfg_st_cfg              (cfg_st_cfg),
+    .cfg_st_shapes           (cfg_st_shapes),
+    .st_cfg_events           (st_cfg_events)
   );
 
   // TRIGGER AND TIMING

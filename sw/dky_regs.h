@@ -32,6 +32,7 @@
 #define DKY_ST_CTRL                 0x0080u
 #define DKY_ST_PED_LOW              0x0084u
 #define DKY_ST_PED_HIGH             0x0088u
+#define DKY_ST_COUNT                0x008Cu
 #define DKY_ST_EXPECT(j)            (0x0090u + 4u * (uint32_t)(j))
 #define DKY_ST_MISMATCH(j)          (0x00A0u + 4u * (uint32_t)(j))
 #define DKY_ST_SHAPE(s, i)          (0x0400u + 4u * (16u * (uint32_t)(s) + (uint32_t)(i)))
@@ -198,6 +199,10 @@
 #define DKY_ST_EXPECT_HIT_MASK              0x0000FFFFu
 #define DKY_ST_EXPECT_KEEP_SHIFT            16
 #define DKY_ST_EXPECT_KEEP_MASK             0xFFFF0000u
+#define DKY_ST_COUNT_CHECKED_SHIFT          0
+#define DKY_ST_COUNT_CHECKED_MASK           0x0000FFFFu
+#define DKY_ST_COUNT_SUPPRESSED_SHIFT       16
+#define DKY_ST_COUNT_SUPPRESSED_MASK        0xFFFF0000u
 #define DKY_ST_MISMATCH_MASK                0x0000FFFFu
 #define DKY_ST_SHAPE_MASK                   0x00003FFFu
 
