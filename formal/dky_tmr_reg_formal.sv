@@ -19,18 +19,21 @@ module dky_tmr_reg_formal #(
 
   logic [WIDTH-1:0] tmr_voted;
   logic             tmr_mismatch;
+  logic [2:0]       tmr_copy_write;
 
   dky_tmr_reg #(
     .WIDTH       (WIDTH),
     .RESET_VALUE (RESET_VALUE)
   ) u_tmr (
     .clk            (clk),
+    .tmr_copy_clk   ({3{clk}}),
     .rst_n          (rst_n),
     .tmr_load       (tmr_load),
     .tmr_load_value (tmr_load_value),
     .tmr_scrub      (tmr_scrub),
     .tmr_voted      (tmr_voted),
-    .tmr_mismatch   (tmr_mismatch)
+    .tmr_mismatch   (tmr_mismatch),
+    .tmr_copy_write (tmr_copy_write)
   );
 
   // SINGLE UPSET
@@ -98,6 +101,23 @@ module dky_tmr_reg_formal #(
 
   first_vote_is_loaded: assert property (
     @(posedge clk) started_q || tmr_voted == upset_value
+  );
+
+  // COPY CLOCKS
+  // With one upset, a scrub opens the clock of the upset copy alone
+  logic single_copy_write;
+
+  assign single_copy_write = (tmr_copy_write != '0)
+      && ((tmr_copy_write & (tmr_copy_write - 1'b1)) == '0);
+
+  scrub_writes_upset_copy: assert property (
+    @(posedge clk) !started_q || !rst_n || tmr_load || !tmr_scrub || !tmr_mismatch
+        || single_copy_write
+  );
+
+  idle_copies_closed: assert property (
+    @(posedge clk) !started_q || !rst_n || tmr_load || (tmr_scrub && tmr_mismatch)
+        || tmr_copy_write == '0
   );
 
   // SCRUB AND LOAD

@@ -9,9 +9,7 @@ module dky_cfg_regs
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */  // the copies use flop enables, no clock gate
   input  logic                         test_mode,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  reg_req_t                     apb_cfg_req,
   output reg_rsp_t                     cfg_apb_rsp,
   input  logic [PHASE_W-1:0]           pl_cfg_phase,
@@ -88,175 +86,6 @@ module dky_cfg_regs
     6'd0, 10'(LATENCY_DEPTH), 4'(NUM_LANES), 4'(NUM_NEIGHBORS), 8'(NUM_CHANNELS)
   };
 
-  // STAGED REGISTER INDEX
-  localparam int NUM_STAGED = 16;
-  localparam int STAGED_INDEX_W = 4;
-  localparam int STAGED_ORBIT_LEN = 0;
-  localparam int STAGED_BCID_PRESET = 1;
-  localparam int STAGED_LATENCY = 2;
-  localparam int STAGED_WINDOW = 3;
-  localparam int STAGED_TRIGGER = 4;
-  localparam int STAGED_CAL = 5;
-  localparam int STAGED_SAT_LEVEL = 6;
-  localparam int STAGED_PILEUP = 7;
-  localparam int STAGED_HIT_OPTIONS = 8;
-  localparam int STAGED_PEDESTAL = 9;
-  localparam int STAGED_NOISE_DEFAULT = 10;
-  localparam int STAGED_SHADOW_BASELINE = 11;
-  localparam int STAGED_EDGE_LEFT_0 = 12;
-  localparam int STAGED_EDGE_LEFT_1 = 13;
-  localparam int STAGED_EDGE_RIGHT_0 = 14;
-  localparam int STAGED_EDGE_RIGHT_1 = 15;
-
-  typedef logic [NUM_STAGED-1:0][WORD_W-1:0] staged_words_t;
-
-  function automatic staged_words_t staged_field_mask();
-    staged_words_t mask = '0;
-    mask[STAGED_ORBIT_LEN] = 32'h0000_0FFF;
-    mask[STAGED_BCID_PRESET] = 32'h0000_0FFF;
-    mask[STAGED_LATENCY] = 32'h0000_03FF;
-    mask[STAGED_WINDOW] = 32'h0000_0177;
-    mask[STAGED_TRIGGER] = 32'h0000_00FF;
-    mask[STAGED_CAL] = 32'h0000_0FFF;
-    mask[STAGED_SAT_LEVEL] = 32'h0000_3FFF;
-    mask[STAGED_PILEUP] = 32'h000F_3FFF;
-    mask[STAGED_HIT_OPTIONS] = 32'h0000_0031;
-    mask[STAGED_PEDESTAL] = 32'h0000_007F;
-    mask[STAGED_NOISE_DEFAULT] = 32'h0000_FFFF;
-    mask[STAGED_SHADOW_BASELINE] = 32'h0000_3FFF;
-    mask[STAGED_EDGE_LEFT_0] = 32'hFFFF_FFFF;
-    mask[STAGED_EDGE_LEFT_1] = 32'hFFFF_FFFF;
-    mask[STAGED_EDGE_RIGHT_0] = 32'hFFFF_FFFF;
-    mask[STAGED_EDGE_RIGHT_1] = 32'hFFFF_FFFF;
-    return mask;
-  endfunction
-
-  function automatic staged_words_t staged_reset_value();
-    staged_words_t value = '0;
-    value[STAGED_ORBIT_LEN] = 32'(ORBIT_LEN_RESET);
-    value[STAGED_LATENCY] = 32'(LATENCY_DEPTH);
-    value[STAGED_WINDOW] = 32'h0000_0024;  // W_MINUS_1 4, OFFSET 2
-    value[STAGED_TRIGGER] = 32'd1;
-    value[STAGED_CAL] = 32'h0000_0400;  // GATE 4
-    value[STAGED_SAT_LEVEL] = 32'd16383;
-    value[STAGED_PILEUP] = 32'd1000;
-    value[STAGED_PEDESTAL] = 32'd8;
-    value[STAGED_NOISE_DEFAULT] = 32'd1024;
-    value[STAGED_SHADOW_BASELINE] = 32'd400;
-    return value;
-  endfunction
-
-  localparam staged_words_t STAGED_MASK = staged_field_mask();
-  localparam staged_words_t STAGED_RESET = staged_reset_value();
-
-  // ACTIVE GROUPS
-  typedef struct packed {
-    logic [SAMPLE_W-1:0]        sat_level;
-    logic [SAMPLE_W-1:0]        pileup_step;
-    logic [PILEUP_WINDOW_W-1:0] pileup_window;
-    logic [SAMPLE_W-1:0]        shadow_baseline;
-  } front_cfg_t;
-
-  typedef struct packed {
-    logic                 peak_only;
-    logic [MIN_TOT_W-1:0] min_tot;
-  } hit_cfg_t;
-
-  typedef struct packed {
-    logic [EDGE_W-1:0][EDGE_SEL_W-1:0] left_sel;
-    logic [EDGE_W-1:0][EDGE_SEL_W-1:0] right_sel;
-  } edge_cfg_t;
-
-  typedef struct packed {
-    logic [K_W-1:0]     ped_k;
-    logic [DECIM_W-1:0] ped_decim;
-    logic [NOISE_W-1:0] noise_default;
-  } ped_cfg_t;
-
-  // Each group takes its own fields out of the whole staged set.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic trig_cfg_t trig_from_words(input staged_words_t words);
-    trig_cfg_t trig;
-    trig.orbit_len = words[STAGED_ORBIT_LEN][BCID_W-1:0];
-    trig.bcid_preset = words[STAGED_BCID_PRESET][BCID_W-1:0];
-    trig.latency = words[STAGED_LATENCY][LATENCY_W-1:0];
-    trig.window_m1 = words[STAGED_WINDOW][2:0];
-    trig.offset_mag = words[STAGED_WINDOW][6:4];
-    trig.keep_all = words[STAGED_WINDOW][8];
-    trig.min_spacing = words[STAGED_TRIGGER][SPACING_W-1:0];
-    trig.cal_delay = words[STAGED_CAL][7:0];
-    trig.cal_gate_len = words[STAGED_CAL][11:8];
-    return trig;
-  endfunction
-
-  function automatic front_cfg_t front_from_words(input staged_words_t words);
-    front_cfg_t front;
-    front.sat_level = words[STAGED_SAT_LEVEL][SAMPLE_W-1:0];
-    front.pileup_step = words[STAGED_PILEUP][SAMPLE_W-1:0];
-    front.pileup_window = words[STAGED_PILEUP][19:16];
-    front.shadow_baseline = words[STAGED_SHADOW_BASELINE][SAMPLE_W-1:0];
-    return front;
-  endfunction
-
-  function automatic hit_cfg_t hit_from_words(input staged_words_t words);
-    hit_cfg_t hit;
-    hit.peak_only = words[STAGED_HIT_OPTIONS][0];
-    hit.min_tot = words[STAGED_HIT_OPTIONS][5:4];
-    return hit;
-  endfunction
-
-  function automatic edge_cfg_t edge_from_words(input staged_words_t words);
-    edge_cfg_t edge_cfg;
-    edge_cfg.left_sel = {words[STAGED_EDGE_LEFT_1], words[STAGED_EDGE_LEFT_0]};
-    edge_cfg.right_sel = {words[STAGED_EDGE_RIGHT_1], words[STAGED_EDGE_RIGHT_0]};
-    return edge_cfg;
-  endfunction
-
-  function automatic ped_cfg_t ped_from_words(input staged_words_t words);
-    ped_cfg_t ped;
-    ped.ped_k = words[STAGED_PEDESTAL][3:0];
-    ped.ped_decim = words[STAGED_PEDESTAL][6:4];
-    ped.noise_default = words[STAGED_NOISE_DEFAULT][NOISE_W-1:0];
-    return ped;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  localparam int NUM_GROUPS = 7;
-  localparam int GROUP_VECTOR_W = 128;
-  localparam int GROUP_INDEX_W = 3;
-  localparam int GROUP_TRIG = 0;
-  localparam int GROUP_FRONT = 1;
-  localparam int GROUP_HIT = 2;
-  localparam int GROUP_EDGE = 3;
-  localparam int GROUP_KEEP = 4;
-  localparam int GROUP_PED = 5;
-  localparam int GROUP_MODE = 6;
-  localparam int GROUP_WIDTH[NUM_GROUPS] = '{
-      $bits(trig_cfg_t),
-      $bits(front_cfg_t),
-      $bits(hit_cfg_t),
-      $bits(edge_cfg_t),
-      1,
-      $bits(ped_cfg_t),
-      $bits(run_mode_e)
-  };
-  localparam int GROUP_STAGE[NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0};
-
-  typedef logic [NUM_GROUPS-1:0][GROUP_VECTOR_W-1:0] group_vectors_t;
-
-  function automatic group_vectors_t groups_from_words(input staged_words_t words);
-    group_vectors_t vectors = '0;
-    vectors[GROUP_TRIG] = GROUP_VECTOR_W'(trig_from_words(words));
-    vectors[GROUP_FRONT] = GROUP_VECTOR_W'(front_from_words(words));
-    vectors[GROUP_HIT] = GROUP_VECTOR_W'(hit_from_words(words));
-    vectors[GROUP_EDGE] = GROUP_VECTOR_W'(edge_from_words(words));
-    vectors[GROUP_KEEP] = GROUP_VECTOR_W'(words[STAGED_WINDOW][8]);
-    vectors[GROUP_PED] = GROUP_VECTOR_W'(ped_from_words(words));
-    return vectors;
-  endfunction
-
-  localparam group_vectors_t GROUP_RESET = groups_from_words(STAGED_RESET);
-
   // CHANNEL ROUTES
   typedef struct packed {
     logic              present;
@@ -297,7 +126,7 @@ module dky_cfg_regs
   logic                 dec_sticky;
   logic                 dec_counter_clear;
   logic                 dec_staged;
-  logic [STAGED_INDEX_W-1:0] dec_staged_index;
+  logic [GLOBAL_INDEX_W-1:0] dec_staged_index;
   logic                 dec_st_word;
   logic [ST_WORD_INDEX_W-1:0] dec_st_word_index;
   logic                 dec_shape;
@@ -310,7 +139,7 @@ module dky_cfg_regs
   cfg_field_e           dec_field;
   logic                 dec_run_mode_refused;
 
-  staged_words_t                                staged_q;
+  logic [WORD_W-1:0]                            global_staged_value;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0]       monitor_counter;
   logic [STICKY_W-1:0]                          monitor_sticky;
   logic [COUNTER_W-1:0]                         monitor_st_count;
@@ -332,6 +161,7 @@ module dky_cfg_regs
     assign request_byte_mask[8*byte_index+:8] = {8{request.wstrb[byte_index]}};
   end
 
+  assign dec_staged_index = request.addr[GLOBAL_INDEX_W+1:2];
   assign dec_shape_index = request.addr[ST_SHAPE_INDEX_W+1:2];
 
   // ST_CTRL to ST_PED_HIGH are words 0 to 2, ST_EXPECT_0 to 3 are words 3 to 6
@@ -350,7 +180,6 @@ module dky_cfg_regs
     dec_sticky = 1'b0;
     dec_counter_clear = 1'b0;
     dec_staged = 1'b0;
-    dec_staged_index = '0;
     dec_st_word = 1'b0;
     dec_shape = 1'b0;
     unique case (request.addr)
@@ -429,7 +258,6 @@ module dky_cfg_regs
           dec_read_value = WORD_W'(monitor_st_mismatch[request.addr[3:2]]);
         end else if (request.addr inside {[ADDR_GLOBAL_STAGED_FIRST:ADDR_GLOBAL_STAGED_LAST]}) begin
           dec_staged = 1'b1;
-          dec_staged_index = STAGED_INDEX_W'(request.addr[5:2]);
         end else if (request.addr inside {[ADDR_ST_CTRL : ADDR_ST_PED_HIGH]}) begin
           dec_st_word = 1'b1;
           dec_read_value = selftest_word_value;
@@ -443,7 +271,7 @@ module dky_cfg_regs
           dec_global = 1'b0;
         end
         if (dec_staged) begin
-          dec_read_value = staged_q[dec_staged_index];
+          dec_read_value = global_staged_value;
         end
         if (dec_staged || dec_st_word || dec_shape) begin
           dec_read_ok = 1'b1;
@@ -538,34 +366,30 @@ module dky_cfg_regs
 
   assign cfg_dr_high_water_clear = counter_clear_q;
 
-  // STAGED COPIES
-  logic [NUM_STAGED-1:0] dirty_q;
-  logic                  commit_done;
+  // GLOBAL REGISTER SET
+  logic commit_done;
+  logic global_corrected;
 
-  for (genvar index = 0; index < NUM_STAGED; index++) begin : g_staged
-    logic staged_write;
-
-    assign staged_write = write_local && dec_staged && (dec_staged_index == STAGED_INDEX_W'(index));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        staged_q[index] <= STAGED_RESET[index];
-      end else if (staged_write) begin
-        staged_q[index] <= (staged_q[index] & ~(request_byte_mask & STAGED_MASK[index]))
-            | (request.wdata & request_byte_mask & STAGED_MASK[index]);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dirty_q[index] <= 1'b0;
-      end else if (staged_write) begin
-        dirty_q[index] <= 1'b1;
-      end else if (commit_done) begin
-        dirty_q[index] <= 1'b0;
-      end
-    end
-  end
+  dky_cfg_global #(
+    .LATENCY_DEPTH(LATENCY_DEPTH)
+  ) u_global (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .test_mode             (test_mode),
+    .cfg_glb_write         (write_local && dec_staged),
+    .cfg_glb_index         (dec_staged_index),
+    .cfg_glb_wdata         (request.wdata),
+    .cfg_glb_byte_mask     (request_byte_mask),
+    .cfg_glb_mode_write    (mode_write),
+    .cfg_glb_mode_value    (mode_write_value),
+    .cfg_glb_commit_stage  (cfg_all_commit_stage),
+    .cfg_glb_commit_done   (commit_done),
+    .glb_cfg_staged_value  (global_staged_value),
+    .glb_cfg_tmr_corrected (global_corrected),
+    .cfg_all_mode          (cfg_all_mode),
+    .cfg_all_global        (cfg_all_global),
+    .cfg_tt_trig           (cfg_tt_trig)
+  );
 
   // SELF-TEST TABLES
   logic selftest_corrected;
@@ -573,6 +397,7 @@ module dky_cfg_regs
   dky_cfg_selftest u_selftest (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .test_mode             (test_mode),
     .cfg_stc_word_write    (write_local && dec_st_word),
     .cfg_stc_word_index    (dec_st_word_index),
     .cfg_stc_shape_write   (write_local && dec_shape),
@@ -601,102 +426,6 @@ module dky_cfg_regs
     .commit_cfg_done    (commit_done),
     .commit_all_stage   (cfg_all_commit_stage)
   );
-
-  // TRIPLICATED ACTIVE COPIES
-  staged_words_t        dirty_words;
-  /* verilator lint_off UNUSEDSIGNAL */  // padded to the widest group
-  group_vectors_t       group_staged;
-  group_vectors_t       group_dirty;
-  group_vectors_t       group_voted;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_GROUPS-1:0] group_load;
-  logic [NUM_GROUPS-1:0] group_scrub;
-  logic [NUM_GROUPS-1:0] group_mismatch;
-  logic [GROUP_INDEX_W-1:0] scrub_index_q;
-  logic                 scrub_corrected;
-
-  for (genvar index = 0; index < NUM_STAGED; index++) begin : g_dirty_words
-    assign dirty_words[index] = {WORD_W{dirty_q[index]}};
-  end
-
-  always_comb begin
-    group_staged = groups_from_words(staged_q);
-    group_dirty = groups_from_words(dirty_words);
-    group_staged[GROUP_MODE] = GROUP_VECTOR_W'(mode_write_value);
-    group_dirty[GROUP_MODE] = '1;
-  end
-
-  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
-    localparam int WIDTH = GROUP_WIDTH[group];
-    logic [WIDTH-1:0] load_value;
-    logic [WIDTH-1:0] voted;
-
-    if (group == GROUP_MODE) begin : g_immediate
-      assign group_load[group] = mode_write;
-    end else begin : g_staged_load
-      assign group_load[group] = cfg_all_commit_stage[GROUP_STAGE[group]]
-          && (group_dirty[group] != '0);
-    end
-
-    assign load_value = (group_staged[group][WIDTH-1:0] & group_dirty[group][WIDTH-1:0])
-        | (voted & ~group_dirty[group][WIDTH-1:0]);
-    assign group_scrub[group] = (scrub_index_q == GROUP_INDEX_W'(group));
-    assign group_voted[group] = GROUP_VECTOR_W'(voted);
-
-    dky_tmr_reg #(
-      .WIDTH       (WIDTH),
-      .RESET_VALUE (GROUP_RESET[group][WIDTH-1:0])
-    ) u_tmr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tmr_load       (group_load[group]),
-      .tmr_load_value (load_value),
-      .tmr_scrub      (group_scrub[group]),
-      .tmr_voted      (voted),
-      .tmr_mismatch   (group_mismatch[group])
-    );
-  end
-
-  // SCRUBBER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_index_q <= '0;
-    end else begin
-      scrub_index_q <= (scrub_index_q == GROUP_INDEX_W'(NUM_GROUPS - 1))
-          ? '0
-          : scrub_index_q + 1'b1;
-    end
-  end
-
-  assign scrub_corrected = |(group_scrub & group_mismatch & ~group_load);
-
-  // ACTIVE OUTPUTS
-  front_cfg_t front_active;
-  hit_cfg_t   hit_active;
-  edge_cfg_t  edge_active;
-  ped_cfg_t   ped_active;
-
-  assign cfg_tt_trig = trig_cfg_t'(group_voted[GROUP_TRIG][$bits(trig_cfg_t)-1:0]);
-  assign front_active = front_cfg_t'(group_voted[GROUP_FRONT][$bits(front_cfg_t)-1:0]);
-  assign hit_active = hit_cfg_t'(group_voted[GROUP_HIT][$bits(hit_cfg_t)-1:0]);
-  assign edge_active = edge_cfg_t'(group_voted[GROUP_EDGE][$bits(edge_cfg_t)-1:0]);
-  assign ped_active = ped_cfg_t'(group_voted[GROUP_PED][$bits(ped_cfg_t)-1:0]);
-  assign cfg_all_mode = run_mode_e'(group_voted[GROUP_MODE][$bits(run_mode_e)-1:0]);
-
-  always_comb begin
-    cfg_all_global.sat_level = front_active.sat_level;
-    cfg_all_global.pileup_step = front_active.pileup_step;
-    cfg_all_global.pileup_window = front_active.pileup_window;
-    cfg_all_global.shadow_baseline = front_active.shadow_baseline;
-    cfg_all_global.peak_only = hit_active.peak_only;
-    cfg_all_global.min_tot = hit_active.min_tot;
-    cfg_all_global.ped_k = ped_active.ped_k;
-    cfg_all_global.ped_decim = ped_active.ped_decim;
-    cfg_all_global.noise_default = ped_active.noise_default;
-    cfg_all_global.keep_all = group_voted[GROUP_KEEP][0];
-    cfg_all_global.edge_left_sel = edge_active.left_sel;
-    cfg_all_global.edge_right_sel = edge_active.right_sel;
-  end
 
   // CHANNEL BUS
   cfg_bus_req_t                bus_request_q;
@@ -783,7 +512,7 @@ module dky_cfg_regs
     .dr_mon_corrected       (dr_cfg_corrected),
     .dr_mon_uncorrectable   (dr_cfg_uncorrectable),
     .lane_mon_tmr_corrected (lane_cfg_tmr_corrected),
-    .cfg_mon_tmr_corrected  ({selftest_corrected, scrub_corrected}),
+    .cfg_mon_tmr_corrected  ({selftest_corrected, global_corrected}),
     .pl_mon_phase_error     (pl_cfg_phase_error),
     .pl_mon_realign         (pl_cfg_realign),
     .st_mon_events          (st_cfg_events),

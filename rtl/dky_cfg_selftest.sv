@@ -4,6 +4,7 @@ module dky_cfg_selftest
 (
   input  logic                                     clk,
   input  logic                                     rst_n,
+  input  logic                                     test_mode,
   input  logic                                     cfg_stc_word_write,
   input  logic [ST_WORD_INDEX_W-1:0]               cfg_stc_word_index,
   input  logic                                     cfg_stc_shape_write,
@@ -68,14 +69,30 @@ module dky_cfg_selftest
   logic [ST_WORDS-1:0][WORD_W-1:0]                 staged_words;
   logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0]        staged_shapes;
   logic [ST_WORDS-1:0]                             word_dirty;
-  logic [NUM_SHAPE_WORDS-1:0]                      shape_dirty;
+  logic [NUM_SHAPE_WORDS-1:0]               shape_dirty;
+  logic                                     staged_clk;
+  logic                                     dirty_clk;
+
+  dky_clock_gate u_staged_gate (
+    .clk       (clk),
+    .cg_enable (cfg_stc_word_write || cfg_stc_shape_write),
+    .test_mode (test_mode),
+    .gated_clk (staged_clk)
+  );
+
+  dky_clock_gate u_dirty_gate (
+    .clk       (clk),
+    .cg_enable (cfg_stc_word_write || cfg_stc_shape_write || cfg_stc_commit_done),
+    .test_mode (test_mode),
+    .gated_clk (dirty_clk)
+  );
 
   for (genvar index = 0; index < ST_WORDS; index++) begin : g_word
     logic word_write;
 
     assign word_write = cfg_stc_word_write && (cfg_stc_word_index == ST_WORD_INDEX_W'(index));
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge staged_clk or negedge rst_n) begin
       if (!rst_n) begin
         staged_words[index] <= WORD_RESET[index];
       end else if (word_write) begin
@@ -84,7 +101,7 @@ module dky_cfg_selftest
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge dirty_clk or negedge rst_n) begin
       if (!rst_n) begin
         word_dirty[index] <= 1'b0;
       end else if (word_write) begin
@@ -100,7 +117,7 @@ module dky_cfg_selftest
 
     assign shape_write = cfg_stc_shape_write && (cfg_stc_shape_index == ST_SHAPE_INDEX_W'(index));
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge staged_clk or negedge rst_n) begin
       if (!rst_n) begin
         staged_shapes[index] <= '0;
       end else if (shape_write) begin
@@ -109,7 +126,7 @@ module dky_cfg_selftest
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge dirty_clk or negedge rst_n) begin
       if (!rst_n) begin
         shape_dirty[index] <= 1'b0;
       end else if (shape_write) begin
@@ -132,6 +149,9 @@ module dky_cfg_selftest
   logic [NUM_GROUPS-1:0]      group_scrub;
   logic [NUM_GROUPS-1:0]      group_mismatch;
   logic [GROUP_INDEX_W-1:0]   scrub_index_q;
+  logic [NUM_GROUPS-1:0][2:0] group_copy_write;
+  logic [2:0] copy_enable;
+  logic [2:0] copy_clk;
   logic [ST_WORDS-1:0][WORD_W-1:0] active_words;
   logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0] active_shapes;
 
@@ -140,6 +160,23 @@ module dky_cfg_selftest
   end
 
   assign group_load = {shape_dirty, word_dirty} & {NUM_GROUPS{cfg_stc_commit_load}};
+
+  // One clock per copy, open for a load or for a scrub that rewrites that copy
+  always_comb begin
+    copy_enable = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      copy_enable |= group_copy_write[group];
+    end
+  end
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (copy_enable[copy]),
+      .test_mode (test_mode),
+      .gated_clk (copy_clk[copy])
+    );
+  end
 
   for (genvar index = 0; index < ST_WORDS; index++) begin : g_word_tmr
     localparam int WIDTH = (index == WORD_CTRL)
@@ -163,12 +200,14 @@ module dky_cfg_selftest
           : WORD_RESET[index][WIDTH-1:0])
     ) u_tmr (
       .clk            (clk),
+      .tmr_copy_clk   (copy_clk),
       .rst_n          (rst_n),
       .tmr_load       (group_load[index]),
       .tmr_load_value (load_value),
       .tmr_scrub      (group_scrub[index]),
       .tmr_voted      (voted),
-      .tmr_mismatch   (group_mismatch[index])
+      .tmr_mismatch   (group_mismatch[index]),
+      .tmr_copy_write (group_copy_write[index])
     );
   end
 
@@ -178,12 +217,14 @@ module dky_cfg_selftest
       .RESET_VALUE ('0)
     ) u_tmr (
       .clk            (clk),
+      .tmr_copy_clk   (copy_clk),
       .rst_n          (rst_n),
       .tmr_load       (group_load[ST_WORDS + index]),
       .tmr_load_value (staged_shapes[index]),
       .tmr_scrub      (group_scrub[ST_WORDS + index]),
       .tmr_voted      (active_shapes[index]),
-      .tmr_mismatch   (group_mismatch[ST_WORDS + index])
+      .tmr_mismatch   (group_mismatch[ST_WORDS + index]),
+      .tmr_copy_write (group_copy_write[ST_WORDS + index])
     );
   end
 

@@ -8,6 +8,7 @@ module dky_channel_bank
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
+  input  logic                                test_mode,
   input  logic [PHASE_W-1:0]                  pl_bank_phase,
   input  logic [COMMIT_STAGES-1:0]            cfg_bank_commit_stage,
   input  cfg_bus_req_t                        cfg_bank_req,
@@ -34,22 +35,22 @@ module dky_channel_bank
   localparam int MAP_LOAD_PHASE = PHASE_LAST - 1;
 
   localparam chan_cfg_t CFG_RESET = '{
-    mask:           1'b0,
-    thr_noise_mode: 1'b0,
-    thr_counts:     THR_COUNTS_W'(20),
-    thr_mult:       THR_MULT_W'(8'h50),
-    coef_a:         '0,
-    coef_b:         '0,
-    coef_g:         COEF_W'(16'h0400)
+      mask: 1'b0,
+      thr_noise_mode: 1'b0,
+      thr_counts: THR_COUNTS_W'(20),
+      thr_mult: THR_MULT_W'(8'h50),
+      coef_a: '0,
+      coef_b: '0,
+      coef_g: COEF_W'(16'h0400)
   };
   localparam chan_cfg_t CFG_UNUSED = '{
-    mask:           1'b1,
-    thr_noise_mode: 1'b0,
-    thr_counts:     THR_COUNTS_W'(20),
-    thr_mult:       THR_MULT_W'(8'h50),
-    coef_a:         '0,
-    coef_b:         '0,
-    coef_g:         COEF_W'(16'h0400)
+      mask: 1'b1,
+      thr_noise_mode: 1'b0,
+      thr_counts: THR_COUNTS_W'(20),
+      thr_mult: THR_MULT_W'(8'h50),
+      coef_a: '0,
+      coef_b: '0,
+      coef_g: COEF_W'(16'h0400)
   };
   localparam logic [MAP_BITS-1:0] MAP_RESET = {NUM_NEIGHBORS{MAP_NONE}};
 
@@ -114,6 +115,9 @@ module dky_channel_bank
   logic [SLOTS_PER_LANE-1:0]                       cfg_load;
   logic [SLOTS_PER_LANE-1:0]                       map_load;
   logic [GROUPS-1:0]                               scrub_select;
+  logic [SLOTS_PER_LANE-1:0]                       slot_staged_write;
+  logic [SLOTS_PER_LANE-1:0][2:0]                  cfg_copy_write;
+  logic [SLOTS_PER_LANE-1:0][2:0]                  map_copy_write;
 
   // Read image of the addressed staged field
   logic [APB_DATA_W-1:0] staged_image;
@@ -213,7 +217,7 @@ module dky_channel_bank
     scrub_rewrite = 1'b0;
     for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
       scrub_rewrite |= scrub_select[slot] && cfg_mismatch[slot] && !cfg_load[slot];
-      scrub_rewrite |= scrub_select[SLOTS_PER_LANE + slot] && map_mismatch[slot] && !map_load[slot];
+      scrub_rewrite |= scrub_select[SLOTS_PER_LANE+slot] && map_mismatch[slot] && !map_load[slot];
     end
   end
 
@@ -226,6 +230,49 @@ module dky_channel_bank
   end
 
   assign bank_cfg_tmr_corrected = scrub_rewrite_s1;
+
+  // CLOCK GATES
+  // The staged copy opens for a write, each active copy for a load or for a
+  // scrub that rewrites it, and the dirty bits for a write or a commit stage.
+  logic       staged_enable;
+  logic       dirty_enable;
+  logic [2:0] copy_enable;
+  logic       staged_clk;
+  logic       dirty_clk;
+  logic [2:0] copy_clk;
+
+  assign staged_enable = |slot_staged_write;
+  assign dirty_enable = staged_enable || cfg_commit || map_commit;
+
+  always_comb begin
+    copy_enable = '0;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      copy_enable |= cfg_copy_write[slot] | map_copy_write[slot];
+    end
+  end
+
+  dky_clock_gate u_staged_gate (
+    .clk       (clk),
+    .cg_enable (staged_enable),
+    .test_mode (test_mode),
+    .gated_clk (staged_clk)
+  );
+
+  dky_clock_gate u_dirty_gate (
+    .clk       (clk),
+    .cg_enable (dirty_enable),
+    .test_mode (test_mode),
+    .gated_clk (dirty_clk)
+  );
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (copy_enable[copy]),
+      .test_mode (test_mode),
+      .gated_clk (copy_clk[copy])
+    );
+  end
 
   // PER SLOT
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
@@ -251,8 +298,10 @@ module dky_channel_bank
           && (NUM_NEIGHBORS > 4);
       end
 
+      assign slot_staged_write[slot] = |field_write;
+
       // Staged copy
-      always_ff @(posedge clk or negedge rst_n) begin
+      always_ff @(posedge staged_clk or negedge rst_n) begin
         if (!rst_n) begin
           staged_cfg[slot] <= CFG_RESET;
         end else if (|field_write[DIRTY_COEF_G:DIRTY_CTRL]) begin
@@ -296,7 +345,7 @@ module dky_channel_bank
       assign unused_map_words = ^staged_map_next;
       // verilator lint_on UNUSEDSIGNAL
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      always_ff @(posedge staged_clk or negedge rst_n) begin
         if (!rst_n) begin
           staged_map[slot] <= MAP_RESET;
         end else if (field_write[DIRTY_NEIGHBOR_0] || field_write[DIRTY_NEIGHBOR_1]) begin
@@ -316,7 +365,7 @@ module dky_channel_bank
         dirty_next |= field_write;
       end
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      always_ff @(posedge dirty_clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_dirty <= '0;
         end else if (|field_write || cfg_commit || map_commit) begin
@@ -361,12 +410,14 @@ module dky_channel_bank
         .RESET_VALUE (CFG_RESET)
       ) u_cfg_tmr (
         .clk            (clk),
+        .tmr_copy_clk   (copy_clk),
         .rst_n          (rst_n),
         .tmr_load       (cfg_load[slot]),
         .tmr_load_value (cfg_load_value),
         .tmr_scrub      (scrub_select[slot]),
         .tmr_voted      (active_cfg[slot]),
-        .tmr_mismatch   (cfg_mismatch[slot])
+        .tmr_mismatch   (cfg_mismatch[slot]),
+        .tmr_copy_write (cfg_copy_write[slot])
       );
 
       dky_tmr_reg #(
@@ -374,12 +425,14 @@ module dky_channel_bank
         .RESET_VALUE (MAP_RESET)
       ) u_map_tmr (
         .clk            (clk),
+        .tmr_copy_clk   (copy_clk),
         .rst_n          (rst_n),
         .tmr_load       (map_load[slot]),
         .tmr_load_value (map_load_value),
         .tmr_scrub      (scrub_select[SLOTS_PER_LANE + slot]),
         .tmr_voted      (active_map[slot]),
-        .tmr_mismatch   (map_mismatch[slot])
+        .tmr_mismatch   (map_mismatch[slot]),
+        .tmr_copy_write (map_copy_write[slot])
       );
     end else begin : g_unused
       assign staged_cfg[slot] = CFG_UNUSED;
@@ -390,6 +443,9 @@ module dky_channel_bank
       assign map_mismatch[slot] = 1'b0;
       assign cfg_load[slot] = 1'b0;
       assign map_load[slot] = 1'b0;
+      assign slot_staged_write[slot] = 1'b0;
+      assign cfg_copy_write[slot] = '0;
+      assign map_copy_write[slot] = '0;
     end
 
     assign bank_lane_cfg[slot] = active_cfg[slot];

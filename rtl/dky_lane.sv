@@ -80,6 +80,7 @@ module dky_lane
   ) u_channel_bank (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .test_mode              (test_mode),
     .pl_bank_phase          (pl_lane_phase),
     .cfg_bank_commit_stage  (cfg_lane_commit_stage),
     .cfg_bank_req           (cfg_lane_req),

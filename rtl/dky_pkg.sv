@@ -360,7 +360,9 @@ package dky_pkg;
     logic [NUM_SHADOW-1:0] mismatch;
   } st_events_t;
 
-  // SELF-TEST REGISTER TABLES
+  // STAGED REGISTER TABLES
+  localparam int GLOBAL_STAGED = 16;  // ORBIT_LEN to EDGE_RIGHT_1
+  localparam int GLOBAL_INDEX_W = 4;
   localparam int ST_WORDS = 7;  // ST_CTRL, ST_PED_LOW, ST_PED_HIGH, ST_EXPECT_0 to 3
   localparam int ST_WORD_INDEX_W = 3;
   localparam int ST_SHAPE_INDEX_W = 6;

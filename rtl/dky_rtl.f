@@ -36,6 +36,7 @@ rtl/dky_link_framer.sv
 rtl/dky_apb_regs.sv
 rtl/dky_commit_ctrl.sv
 rtl/dky_monitor.sv
+rtl/dky_cfg_global.sv
 rtl/dky_cfg_selftest.sv
 rtl/dky_cfg_regs.sv
 rtl/dky_top.sv

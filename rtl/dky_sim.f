@@ -21,6 +21,8 @@ rtl/checkers/dky_phase_lock_checker.sv
 rtl/checkers/dky_trigger_timing_checker.sv
 rtl/checkers/dky_apb_regs_checker.sv
 rtl/checkers/dky_cfg_regs_checker.sv
+rtl/checkers/dky_cfg_global_checker.sv
+rtl/checkers/dky_cfg_selftest_checker.sv
 rtl/checkers/dky_input_capture_checker.sv
 rtl/checkers/dky_lane_checker.sv
 rtl/checkers/dky_lane_history_checker.sv

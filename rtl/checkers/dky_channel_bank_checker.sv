@@ -4,7 +4,8 @@
 module dky_channel_bank_checker
   import dky_pkg::*;
 #(
-  parameter int LANE_INDEX = 0
+  parameter int LANE_INDEX = 0,
+  parameter int MAP_BITS   = 64
 ) (
   input logic                     clk,
   input logic                     rst_n,
@@ -12,7 +13,13 @@ module dky_channel_bank_checker
   input cfg_bus_req_t             cfg_bank_req,
   input cfg_bus_rsp_t             bank_cfg_rsp,
   input logic                     map_commit,
-  input logic [PHASE_W-1:0]       pl_bank_phase
+  input logic [PHASE_W-1:0]       pl_bank_phase,
+  input logic                     staged_enable,
+  input logic [2:0]               copy_enable,
+  input chan_cfg_t [SLOTS_PER_LANE-1:0]            staged_cfg,
+  input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   staged_map,
+  input chan_cfg_t [SLOTS_PER_LANE-1:0]            active_cfg,
+  input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   active_map
 );
 
   logic request_here;
@@ -37,10 +44,24 @@ module dky_channel_bank_checker
       && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
   );
 
+  // GATED STATE
+  staged_still_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !staged_enable |=> ($stable(staged_cfg) && $stable(staged_map))
+  );
+
+  // The copies themselves can be upset by a testbench, so the vote is what
+  // is checked. A load opens all three clocks, and a scrub writes the vote.
+  active_still_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (copy_enable != '1) |=> ($stable(active_cfg) && $stable(active_map))
+  );
+
 endmodule
 
 bind dky_channel_bank dky_channel_bank_checker #(
-  .LANE_INDEX (LANE_INDEX)
+  .LANE_INDEX (LANE_INDEX),
+  .MAP_BITS   (MAP_BITS)
 ) u_checker (
   .clk                   (clk),
   .rst_n                 (rst_n),
@@ -48,5 +69,11 @@ bind dky_channel_bank dky_channel_bank_checker #(
   .cfg_bank_req          (cfg_bank_req),
   .bank_cfg_rsp          (bank_cfg_rsp),
   .map_commit            (map_commit),
-  .pl_bank_phase         (pl_bank_phase)
+  .pl_bank_phase         (pl_bank_phase),
+  .staged_enable         (staged_enable),
+  .copy_enable           (copy_enable),
+  .staged_cfg            (staged_cfg),
+  .staged_map            (staged_map),
+  .active_cfg            (active_cfg),
+  .active_map            (active_map)
 );

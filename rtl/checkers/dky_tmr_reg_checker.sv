@@ -8,7 +8,8 @@ module dky_tmr_reg_checker #(
   input logic [WIDTH-1:0] tmr_load_value,
   input logic             tmr_scrub,
   input logic [WIDTH-1:0] tmr_voted,
-  input logic             tmr_mismatch
+  input logic             tmr_mismatch,
+  input logic [2:0]       tmr_copy_write
 );
 
   // A single upset between edges leaves the vote unchanged, so these hold
@@ -21,6 +22,18 @@ module dky_tmr_reg_checker #(
   scrub_keeps_vote: assert property (
     @(posedge clk) disable iff (!rst_n)
     !tmr_load |=> tmr_voted == $past(tmr_voted)
+  );
+
+  // COPY CLOCKS
+  // A load opens every copy, and a scrub of agreeing copies opens none
+  load_writes_every_copy: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tmr_load |-> tmr_copy_write == '1
+  );
+
+  agreeing_copies_idle: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (!tmr_load && !tmr_mismatch) |-> tmr_copy_write == '0
   );
 
   control_known: assert property (
@@ -47,5 +60,6 @@ bind dky_tmr_reg dky_tmr_reg_checker #(
   .tmr_load_value (tmr_load_value),
   .tmr_scrub      (tmr_scrub),
   .tmr_voted      (tmr_voted),
-  .tmr_mismatch   (tmr_mismatch)
+  .tmr_mismatch   (tmr_mismatch),
+  .tmr_copy_write (tmr_copy_write)
 );

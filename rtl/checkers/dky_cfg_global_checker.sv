@@ -1,0 +1,53 @@
+// Assertions for dky_cfg_global.
+module dky_cfg_global_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_STAGED = 16
+) (
+  input logic                                   clk,
+  input logic                                   rst_n,
+  input logic                                   cfg_glb_write,
+  input logic                                   cfg_glb_commit_done,
+  input logic [NUM_STAGED-1:0][APB_DATA_W-1:0]  staged_q,
+  input logic [NUM_STAGED-1:0]                  dirty_q,
+  input logic [2:0]                             copy_enable,
+  input run_mode_e                              cfg_all_mode,
+  input lane_global_cfg_t                       cfg_all_global,
+  input trig_cfg_t                              cfg_tt_trig
+);
+
+  // GATED STATE
+  staged_still_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !cfg_glb_write |=> $stable(staged_q)
+  );
+
+  dirty_still_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !(cfg_glb_write || cfg_glb_commit_done) |=> $stable(dirty_q)
+  );
+
+  // The copies themselves can be upset by a testbench, so the vote is what
+  // is checked. A load opens all three clocks, and a scrub writes the vote.
+  active_still_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (copy_enable != '1) |=> ($stable(cfg_all_mode) && $stable(cfg_all_global)
+        && $stable(cfg_tt_trig))
+  );
+
+endmodule
+
+bind dky_cfg_global dky_cfg_global_checker #(
+  .NUM_STAGED (NUM_STAGED)
+) u_checker (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .cfg_glb_write       (cfg_glb_write),
+  .cfg_glb_commit_done (cfg_glb_commit_done),
+  .staged_q            (staged_q),
+  .dirty_q             (dirty_q),
+  .copy_enable         (copy_enable),
+  .cfg_all_mode        (cfg_all_mode),
+  .cfg_all_global      (cfg_all_global),
+  .cfg_tt_trig         (cfg_tt_trig)
+);
