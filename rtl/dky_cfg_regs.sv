@@ -507,6 +507,7 @@ module dky_cfg_regs
   ) u_monitor (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .test_mode              (test_mode),
     .tt_mon_events          (tt_cfg_events),
     .eb_mon_events          (eb_cfg_events),
     .dr_mon_corrected       (dr_cfg_corrected),

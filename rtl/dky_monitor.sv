@@ -8,6 +8,7 @@ module dky_monitor
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
+  input  logic                         test_mode,
   /* verilator lint_off UNUSEDSIGNAL */  // phase events are taken from the phase lock
   input  trig_events_t                 tt_mon_events,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -85,10 +86,23 @@ module dky_monitor
     step[COUNT_BCR_MISALIGNED] = STEP_W'(tt_mon_events.bcr_misaligned);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The stage clocks only while an increment enters or leaves it
+  logic step_enable;
+  logic step_clk;
+
+  assign step_enable = (step != '0) || (step_q != '0);
+
+  dky_clock_gate u_step_gate (
+    .clk       (clk),
+    .cg_enable (step_enable),
+    .test_mode (test_mode),
+    .gated_clk (step_clk)
+  );
+
+  always_ff @(posedge step_clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= '0;
-    end else begin
+    end else if (step_enable) begin
       step_q <= step;
     end
   end
@@ -96,21 +110,34 @@ module dky_monitor
   // COUNTERS
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W:0]   counter_sum;
+  logic [NUM_COUNTERS-1:0]                counter_enable;
 
+  // Each counter clocks only on its own events and on a clear
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
-    assign counter_sum[index] = {1'b0, counter_q[index]} + (COUNTER_W + 1)'(step_q[index]);
+    logic                 counter_clk;
+    logic [COUNTER_W-1:0] value_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    assign counter_sum[index] = {1'b0, counter_q[index]} + (COUNTER_W + 1)'(step_q[index]);
+    assign counter_enable[index] = cfg_mon_counter_clear || (step_q[index] != '0);
+
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (counter_enable[index]),
+      .test_mode (test_mode),
+      .gated_clk (counter_clk)
+    );
+
+    always_ff @(posedge counter_clk or negedge rst_n) begin
       if (!rst_n) begin
-        counter_q[index] <= '0;
+        value_q <= '0;
       end else if (cfg_mon_counter_clear) begin
-        counter_q[index] <= '0;
+        value_q <= '0;
       end else if (step_q[index] != '0) begin
-        counter_q[index] <= counter_sum[index][COUNTER_W]
-            ? COUNTER_FULL
-            : counter_sum[index][COUNTER_W-1:0];
+        value_q <= counter_sum[index][COUNTER_W] ? COUNTER_FULL : counter_sum[index][COUNTER_W-1:0];
       end
     end
+
+    assign counter_q[index] = value_q;
   end
 
   assign mon_cfg_counter = counter_q;
@@ -134,11 +161,23 @@ module dky_monitor
         || (step_q[COUNT_REJECTED_SPACING] != '0);
   end
 
+  logic sticky_enable;
+  logic sticky_clk;
+
+  assign sticky_enable = (sticky_set != '0) || (cfg_mon_sticky_clear != '0);
+
+  dky_clock_gate u_sticky_gate (
+    .clk       (clk),
+    .cg_enable (sticky_enable),
+    .test_mode (test_mode),
+    .gated_clk (sticky_clk)
+  );
+
   // A new event in the clearing cycle stays set.
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge sticky_clk or negedge rst_n) begin
     if (!rst_n) begin
       sticky_q <= '0;
-    end else if ((sticky_set != '0) || (cfg_mon_sticky_clear != '0)) begin
+    end else if (sticky_enable) begin
       sticky_q <= (sticky_q & ~cfg_mon_sticky_clear) | sticky_set;
     end
   end
@@ -156,6 +195,8 @@ module dky_monitor
   logic [NUM_SHADOW-1:0] st_checked;
   logic [1:0][ST_STEP_W-1:0] st_step;
   logic [1:0][ST_COUNT_W-1:0] st_count_q;
+  logic [1:0] st_count_enable;
+  logic [NUM_SHADOW-1:0] st_mismatch_enable;
 
   // A mismatch is a checked replay whether or not its checked bit is set
   assign st_checked = st_mon_events.checked | st_mon_events.mismatch;
@@ -172,25 +213,48 @@ module dky_monitor
   for (genvar index = 0; index < 2; index++) begin : g_st_count
     logic [ST_COUNT_W:0] sum;
 
-    assign sum = {1'b0, st_count_q[index]} + (ST_COUNT_W + 1)'(st_step[index]);
+    logic                  count_clk;
+    logic [ST_COUNT_W-1:0] value_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    assign sum = {1'b0, st_count_q[index]} + (ST_COUNT_W + 1)'(st_step[index]);
+    assign st_count_enable[index] = cfg_mon_counter_clear || (st_step[index] != '0);
+
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (st_count_enable[index]),
+      .test_mode (test_mode),
+      .gated_clk (count_clk)
+    );
+
+    always_ff @(posedge count_clk or negedge rst_n) begin
       if (!rst_n) begin
-        st_count_q[index] <= '0;
+        value_q <= '0;
       end else if (cfg_mon_counter_clear) begin
-        st_count_q[index] <= '0;
+        value_q <= '0;
       end else if (st_step[index] != '0) begin
-        st_count_q[index] <= sum[ST_COUNT_W] ? ST_FULL : sum[ST_COUNT_W-1:0];
+        value_q <= sum[ST_COUNT_W] ? ST_FULL : sum[ST_COUNT_W-1:0];
       end
     end
+
+    assign st_count_q[index] = value_q;
   end
 
   assign mon_cfg_st_count = {st_count_q[ST_SUPPRESSED], st_count_q[ST_CHECKED]};
 
   for (genvar shadow = 0; shadow < NUM_SHADOW; shadow++) begin : g_st_mismatch
     logic [ST_COUNT_W-1:0] mismatch_q;
+    logic                  mismatch_clk;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    assign st_mismatch_enable[shadow] = cfg_mon_counter_clear || st_mon_events.mismatch[shadow];
+
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (st_mismatch_enable[shadow]),
+      .test_mode (test_mode),
+      .gated_clk (mismatch_clk)
+    );
+
+    always_ff @(posedge mismatch_clk or negedge rst_n) begin
       if (!rst_n) begin
         mismatch_q <= '0;
       end else if (cfg_mon_counter_clear) begin
