@@ -37,7 +37,15 @@ Units
    * - ``dky_apb_regs``
      - APB4 protocol
    * - ``dky_cfg_regs``
-     - global registers, commit stages, scrubber, counters, configuration bus to the lanes
+     - register decode, configuration bus to the lanes, APB responses; holds the units below
+   * - ``dky_commit_ctrl``
+     - crossing ``B`` and the eight commit stage pulses
+   * - ``dky_cfg_global``
+     - staged global registers, their triplicated active copies and scrubber, ``RUN_MODE``
+   * - ``dky_cfg_selftest``
+     - staged self-test registers and shape table, their triplicated active copies and scrubber
+   * - ``dky_monitor``
+     - event counters, sticky bits, ``ST_COUNT`` and ``ST_MISMATCH_0..3``
 
 Crossing signals
 ----------------
@@ -203,6 +211,30 @@ Readout
   ``DR_UNCORRECTABLE`` count items as they are read from the memory.
 - The builder reads word 2 of ``t0`` first, then the rest of the window, ``3W`` reads per event,
   and pushes the descriptor two cycles after the last lane has committed.
+
+Configuration clocks
+--------------------
+
+Every table of configuration copies runs on clocks of its own, so that an idle table does not
+clock. In each channel bank, in ``dky_cfg_global`` and in ``dky_cfg_selftest`` there are five
+gates:
+
+- the staged copy, open in the cycle of a staged write;
+- the dirty bits, open for a staged write and for the commit stage or completion that clears
+  them;
+- one gate for each of the three active copies, open when any group of the table loads or when
+  the scrubber rewrites that copy.
+
+A scrub rewrites only the copies that differ from the vote, so a single upset costs one copy's
+clock for one cycle. A commit load opens all three copies, and it wins over a scrub in the same
+cycle. Each counter of ``dky_monitor`` and its increment stage clock only on their events and on
+``COUNTER_CLEAR``. The checkers check that the gated values hold while their gate is closed. The
+active copies are checked through their vote, because a testbench may upset one copy.
+
+The self-test counters change at the edge that ends the cycle of the verdict pulse on
+``st_cfg_events``, with no increment stage, and ``SELFTEST`` is set at the same edge. The
+self-test unit therefore pulses in phase 1 of ``P(t_15 + 8)``. A pulse in ``mismatch`` counts in
+``CHECKED`` as well, whether ``checked`` is set with it or not.
 
 Configuration bus
 -----------------
