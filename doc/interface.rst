@@ -1103,8 +1103,9 @@ During crossings ``t_i = t_0 + i`` (``i = 0..15``) shadow channel ``j`` takes
     x(j, t_i) = min(SHADOW_BASELINE + SHAPE[sel_j][i], 16383)
 
 where ``sel_j`` is ``ST_CTRL.SHAPE_j`` and ``SHAPE`` is the table of 4 shapes of 16 samples at
-``ST_SHAPE``. Every value in the formula is the one active for crossing ``t_i``. The stimulus is
-played whether or not the replay is later checked.
+``ST_SHAPE``. Every value in the formula is the one active for crossing ``t_i``. A replay, once
+started, plays all 16 crossings, even when a commit clears ``ENABLE`` during it, and the stimulus
+is played whether or not the replay is later checked.
 
 Check and verdict
 ~~~~~~~~~~~~~~~~~
