@@ -372,10 +372,11 @@ and ``RN`` keep their values) when any of these holds:
 Acquisition
 ~~~~~~~~~~~
 
-A slot starts an acquisition at crossing ``c`` when the run mode of ``c`` is not OFF and the
-mode of ``c - 1`` was OFF (this includes the first crossing after lock, since the mode before it
-counts as OFF), or when the slot is unmasked for ``c`` and was masked for ``c - 1``. Ungating a
-lane always comes with such an unmask.
+A slot starts an acquisition at crossing ``c`` when the run mode of ``c`` is not OFF, the mode
+of ``c - 1`` was OFF (this includes the first crossing after lock, since the mode before it
+counts as OFF) and the slot's lane is not gated for ``c``, or when the slot is unmasked for ``c``
+and was masked for ``c - 1``. The slots of a gated lane keep their state, and ungating the lane
+always comes with an unmask, which starts an acquisition.
 
 1. From ``c`` on, the first crossing ``t_p`` whose sample is unmasked and not saturated primes
    the filter.
@@ -417,7 +418,7 @@ Then, with ``D`` from the previous section:
 
 ``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing; their reset
 values are zero. When crossing ``t + 1`` is not processed (its run mode is OFF), ``hit(q, t)``
-is 0. The hit counter of the channel (16 bits, saturating) counts one for every
+and ``peak(q, t)`` are 0, because the look-ahead sample does not exist. The hit counter of the channel (16 bits, saturating) counts one for every
 ``peak(q, t)`` while the slot is not acquiring.
 
 Neighbour keep
@@ -692,7 +693,8 @@ Leaving RUN rejects L1As from the next crossing on. Events already accepted are 
 framed: the lanes keep writing the buffer while any event is outstanding, so their windows stay
 covered. Whether a pause stops the writes depends on when the last outstanding frame leaves, so
 the testbench accepts either outcome for a window that overlaps a pause during which an event
-was outstanding. Leaving OFF starts an acquisition in every slot.
+was outstanding. Leaving OFF starts an acquisition in every slot of
+every lane that is not gated.
 
 Lanes whose used slots are all masked, and unused slots, are clock-gated and do nothing.
 
