@@ -66,9 +66,9 @@ module dky_cfg_selftest
   endfunction
 
   // STAGED COPIES
-  logic [ST_WORDS-1:0][WORD_W-1:0]                 staged_words;
-  logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0]        staged_shapes;
-  logic [ST_WORDS-1:0]                             word_dirty;
+  logic [ST_WORDS-1:0][WORD_W-1:0]          staged_words;
+  logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0] staged_shapes;
+  logic [ST_WORDS-1:0]                      word_dirty;
   logic [NUM_SHAPE_WORDS-1:0]               shape_dirty;
   logic                                     staged_clk;
   logic                                     dirty_clk;
@@ -145,14 +145,14 @@ module dky_cfg_selftest
   assign stc_cfg_shape_value = WORD_W'(staged_shapes[cfg_stc_shape_index]);
 
   // TRIPLICATED ACTIVE COPIES
-  logic [NUM_GROUPS-1:0]      group_load;
-  logic [NUM_GROUPS-1:0]      group_scrub;
-  logic [NUM_GROUPS-1:0]      group_mismatch;
-  logic [GROUP_INDEX_W-1:0]   scrub_index_q;
-  logic [NUM_GROUPS-1:0][2:0] group_copy_write;
-  logic [2:0] copy_enable;
-  logic [2:0] copy_clk;
-  logic [ST_WORDS-1:0][WORD_W-1:0] active_words;
+  logic [NUM_GROUPS-1:0]                    group_load;
+  logic [NUM_GROUPS-1:0]                    group_scrub;
+  logic [NUM_GROUPS-1:0]                    group_mismatch;
+  logic [GROUP_INDEX_W-1:0]                 scrub_index_q;
+  logic [NUM_GROUPS-1:0][2:0]               group_copy_write;
+  logic [2:0]                               copy_enable;
+  logic [2:0]                               copy_clk;
+  logic [ST_WORDS-1:0][WORD_W-1:0]          active_words;
   logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0] active_shapes;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
