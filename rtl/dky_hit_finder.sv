@@ -7,7 +7,8 @@ module dky_hit_finder
   input  logic                    hf_flush,
   input  logic                    hf_in_valid,
   input  logic [SLOT_W-1:0]       hf_in_slot,
-  input  logic signed [DIFF_W-1:0] hf_in_diff,
+  input  logic [Y_W-1:0]          hf_in_y,
+  input  logic [ACC_W-1:0]        hf_in_acc,
   input  logic [NOISE_W:0]        hf_in_sigma,  // N + (N >> 2)
   input  logic                    hf_in_acquiring,
   input  logic                    hf_in_masked,
@@ -54,22 +55,20 @@ module dky_hit_finder
     assign hit_count_q[slot] = '0;
   end
 
-  // STAGE 0: NOISE THRESHOLD ROWS AND NEIGHBOUR COMPARES
+  // STAGE 0: DIFFERENCE AND NOISE THRESHOLD ROWS
   // THR_MULT * sigma is taken as two rows split at the binary point of THR_MULT,
   // and the next stage adds them, so the multiply does not limit this stage.
   // Only the low row has fraction bits, so dropping them there rounds the sum
   // down as the shift of the whole product did.
-  logic [NOISE_PART_W-1:0] noise_high_h0;
+  logic signed [DIFF_W-1:0] diff_h0;
+  logic [NOISE_PART_W-1:0]  noise_high_h0;
   /* verilator lint_off UNUSEDSIGNAL */  // below the threshold's units
-  logic [NOISE_PART_W-1:0] noise_low_h0;
+  logic [NOISE_PART_W-1:0]  noise_low_h0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    falling_h0;
-  logic                    rising_h0;
 
+  assign diff_h0 = $signed({2'b00, hf_in_y, 2'b00}) - $signed({2'b00, hf_in_acc});
   assign noise_high_h0 = hf_in_thr_mult[THR_MULT_W-1:MULT_LOW_W] * hf_in_sigma;
   assign noise_low_h0 = hf_in_thr_mult[MULT_LOW_W-1:0] * hf_in_sigma;
-  assign falling_h0 = diff_prev_q[hf_in_slot] > hf_in_diff;
-  assign rising_h0 = hf_in_diff >= diff_prev_q[hf_in_slot];
 
   logic                       valid_h1;
   logic [SLOT_W-1:0]          slot_h1;
@@ -82,8 +81,6 @@ module dky_hit_finder
   logic [SIGMA_W-1:0]         noise_low_h1;
   logic                       peak_only_h1;
   logic [MIN_TOT_W-1:0]       min_tot_h1;
-  logic                       falling_h1;
-  logic                       rising_h1;
   logic                       rising_prev_h1;
   logic                       over_prev_h1;
   logic [TOT_W-1:0]           tot_prev_h1;
@@ -109,15 +106,13 @@ module dky_hit_finder
       noise_low_h1 <= '0;
       peak_only_h1 <= 1'b0;
       min_tot_h1 <= '0;
-      falling_h1 <= 1'b0;
-      rising_h1 <= 1'b0;
       rising_prev_h1 <= 1'b0;
       over_prev_h1 <= 1'b0;
       tot_prev_h1 <= '0;
       acquiring_prev_h1 <= 1'b0;
     end else if (hf_in_valid) begin
       slot_h1 <= hf_in_slot;
-      diff_h1 <= hf_in_diff;
+      diff_h1 <= diff_h0;
       acquiring_h1 <= hf_in_acquiring;
       masked_h1 <= hf_in_masked;
       noise_mode_h1 <= hf_in_noise_mode;
@@ -126,8 +121,6 @@ module dky_hit_finder
       noise_low_h1 <= noise_low_h0[NOISE_PART_W-1:MULT_LOW_W];
       peak_only_h1 <= hf_in_peak_only;
       min_tot_h1 <= hf_in_min_tot;
-      falling_h1 <= falling_h0;
-      rising_h1 <= rising_h0;
       rising_prev_h1 <= rising_prev_q[hf_in_slot];
       over_prev_h1 <= over_prev_q[hf_in_slot];
       tot_prev_h1 <= tot_prev_q[hf_in_slot];
@@ -136,6 +129,8 @@ module dky_hit_finder
   end
 
   // STAGE 1: OVER, PEAK AND HIT
+  logic               falling_h1;
+  logic               rising_h1;
   logic [THR_W-1:0]   noise_threshold_h1;
   logic [THR_W-1:0]   threshold_h1;
   logic               over_h1;
@@ -145,6 +140,8 @@ module dky_hit_finder
   logic               tot_ok_h1;
   logic               hit_prev_h1;
 
+  assign falling_h1 = diff_prev_q[slot_h1] > diff_h1;
+  assign rising_h1 = diff_h1 >= diff_prev_q[slot_h1];
   assign noise_threshold_h1 = THR_W'(noise_high_h1) + THR_W'(noise_low_h1);
   assign threshold_h1 = noise_mode_h1 ? noise_threshold_h1 : {thr_counts_h1, 10'b0};
   assign over_h1 = !masked_h1 && (diff_h1 > $signed({{(DIFF_W - THR_W) {1'b0}}, threshold_h1}));
@@ -157,13 +154,36 @@ module dky_hit_finder
                   || (over_h1 && tot_prev_next_h1 >= (TOT_W + 1)'(min_tot_h1));
   assign hit_prev_h1 = over_prev_h1 && (!peak_only_h1 || peak_prev_h1) && tot_ok_h1;
 
+  // HIT COUNT REQUEST
+  // The count lands a cycle after its decision, so that the flush, which comes
+  // late in the cycle from the strobe, meets only this register and not the
+  // counter enables.
+  logic              count_valid_h2;
+  logic [SLOT_W-1:0] count_slot_h2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_h2 <= 1'b0;
+    end else begin
+      count_valid_h2 <= valid_h1 && !hf_flush && peak_prev_h1 && !acquiring_prev_h1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_slot_h2 <= '0;
+    end else if (valid_h1) begin
+      count_slot_h2 <= slot_h1;
+    end
+  end
+
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_state
     logic write_here;
     logic count_here;
     logic clear_here;
 
     assign write_here = valid_h1 && !hf_flush && slot_h1 == SLOT_W'(slot);
-    assign count_here = write_here && peak_prev_h1 && !acquiring_prev_h1
+    assign count_here = count_valid_h2 && count_slot_h2 == SLOT_W'(slot)
                      && hit_count_q[slot] != HIT_COUNT_MAX;
     assign clear_here = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
 

@@ -33,7 +33,7 @@ module dky_lane
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int XING_W = 4;
-  localparam int CARRY_STAGES = PZ_LATENCY + PT_READ_LATENCY + 1;  // L0 to hit-finder input
+  localparam int CARRY_STAGES = PZ_LATENCY;  // L0 to hit-finder input
   localparam int OVER_WINDOW = 2;
   localparam int WORK_HISTORY = D_GATE + 1 + OVER_WINDOW;
   localparam int BCID_LOW_W = 7;
@@ -200,6 +200,8 @@ module dky_lane
     l0_settings.min_tot = cfg_lane_global.min_tot;
   end
 
+  logic                pz_read_valid;
+  logic [SLOT_W-1:0]   pz_read_slot;
   logic                pz_out_valid;
   logic [SLOT_W-1:0]   pz_out_slot;
   logic [Y_W-1:0]      pz_out_y;
@@ -215,6 +217,8 @@ module dky_lane
     .pz_in_coef_a (l0_cfg.coef_a),
     .pz_in_coef_b (l0_cfg.coef_b),
     .pz_in_coef_g (l0_cfg.coef_g),
+    .pz_read_valid (pz_read_valid),
+    .pz_read_slot  (pz_read_slot),
     .pz_out_valid (pz_out_valid),
     .pz_out_slot  (pz_out_slot),
     .pz_out_y     (pz_out_y)
@@ -257,8 +261,8 @@ module dky_lane
     .rst_n                (rst_n),
     .pt_start_valid       (l0_start),
     .pt_start_slot        (ic_lane_sample.slot),
-    .pt_rd_valid          (pz_out_valid),
-    .pt_rd_slot           (pz_out_slot),
+    .pt_rd_valid          (pz_read_valid),
+    .pt_rd_slot           (pz_read_slot),
     .pt_rd_acc            (pt_rd_acc),
     .pt_rd_noise          (pt_rd_noise),
     .pt_rd_acquiring      (pt_rd_acquiring),
@@ -279,50 +283,31 @@ module dky_lane
     .pt_rb_acquiring      (pt_bank_acquiring)
   );
 
-  // DIFFERENCE
-  // A realigning capture flushes every slot still in flight in the lane, because
-  // it would leave its stages at phases that no longer match its slot.
-  logic                      diff_valid_s1;
-  logic [SLOT_W-1:0]         diff_slot_s1;
-  logic [Y_W-1:0]            diff_y_s1;
-  logic                      diff_valid_s2;
-  logic [SLOT_W-1:0]         diff_slot_s2;
-  logic signed [DIFF_W-1:0]  diff_value_s2;
-  logic [NOISE_W:0]          diff_sigma_s2;
-  logic                      diff_acquiring_s2;
-  logic signed [DIFF_W-1:0]  diff_value;
+  // TRACKER VALUES
+  // The tracker is read with the pedestal update, two cycles before y leaves the
+  // filter, so its values wait a cycle here and meet y at the hit finder input.
+  logic                     read_valid_s6;
+  logic [ACC_W-1:0]         read_acc_s7;
+  logic [NOISE_W:0]         read_sigma_s7;
+  logic                     read_acquiring_s7;
 
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_valid_s1 <= 1'b0;
-      diff_slot_s1 <= '0;
-      diff_y_s1 <= '0;
+      read_valid_s6 <= 1'b0;
     end else begin
-      diff_valid_s1 <= pz_out_valid && !pl_lane_realign;
-      if (pz_out_valid) begin
-        diff_slot_s1 <= pz_out_slot;
-        diff_y_s1 <= pz_out_y;
-      end
+      read_valid_s6 <= pz_read_valid;
     end
   end
 
-  assign diff_value = $signed({2'b00, diff_y_s1, 2'b00}) - $signed({2'b00, pt_rd_acc});
-
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_valid_s2 <= 1'b0;
-      diff_slot_s2 <= '0;
-      diff_value_s2 <= '0;
-      diff_sigma_s2 <= '0;
-      diff_acquiring_s2 <= 1'b0;
-    end else begin
-      diff_valid_s2 <= diff_valid_s1 && !pl_lane_realign;
-      if (diff_valid_s1) begin
-        diff_slot_s2 <= diff_slot_s1;
-        diff_value_s2 <= diff_value;
-        diff_sigma_s2 <= {1'b0, pt_rd_noise} + {3'b000, pt_rd_noise[NOISE_W-1:2]};
-        diff_acquiring_s2 <= pt_rd_acquiring;
-      end
+      read_acc_s7 <= '0;
+      read_sigma_s7 <= '0;
+      read_acquiring_s7 <= 1'b0;
+    end else if (read_valid_s6) begin
+      read_acc_s7 <= pt_rd_acc;
+      read_sigma_s7 <= {1'b0, pt_rd_noise} + {3'b000, pt_rd_noise[NOISE_W-1:2]};
+      read_acquiring_s7 <= pt_rd_acquiring;
     end
   end
 
@@ -339,11 +324,12 @@ module dky_lane
     .clk              (lane_clk),
     .rst_n            (rst_n),
     .hf_flush         (pl_lane_realign),
-    .hf_in_valid      (diff_valid_s2),
-    .hf_in_slot       (diff_slot_s2),
-    .hf_in_diff       (diff_value_s2),
-    .hf_in_sigma      (diff_sigma_s2),
-    .hf_in_acquiring  (diff_acquiring_s2),
+    .hf_in_valid      (pz_out_valid),
+    .hf_in_slot       (pz_out_slot),
+    .hf_in_y          (pz_out_y),
+    .hf_in_acc        (read_acc_s7),
+    .hf_in_sigma      (read_sigma_s7),
+    .hf_in_acquiring  (read_acquiring_s7),
     .hf_in_masked     (hf_settings.masked),
     .hf_in_noise_mode (hf_settings.noise_mode),
     .hf_in_thr_counts (hf_settings.thr_counts),

@@ -53,7 +53,8 @@ package dky_pkg;
   localparam int MIN_TOT_W = 2;
   localparam int HIT_COUNT_W = 16;
   localparam int PILEUP_WINDOW_W = 4;
-  localparam int PZ_LATENCY = 5;  // filter input to y
+  localparam int PZ_LATENCY = 7;  // filter input to y
+  localparam int PZ_READ_DELAY = 5;  // filter input to the tracker read of the same slot
   localparam int PT_READ_LATENCY = 1;  // tracker read slot to accumulator out
   localparam int HF_LATENCY = 2;  // hit finder input to over and hit out
 

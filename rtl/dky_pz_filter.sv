@@ -12,27 +12,41 @@ module dky_pz_filter
   input  logic [COEF_W-1:0]   pz_in_coef_a,
   input  logic [COEF_W-1:0]   pz_in_coef_b,
   input  logic [COEF_W-1:0]   pz_in_coef_g,
+  output logic                pz_read_valid,  // slot due for its tracker read
+  output logic [SLOT_W-1:0]   pz_read_slot,
   output logic                pz_out_valid,
   output logic [SLOT_W-1:0]   pz_out_slot,
   output logic [Y_W-1:0]      pz_out_y
 );
 
   // WIDTHS
-  localparam int ZERO_PRODUCT_W = COEF_W + SAMPLE_W;  // a * x1
-  localparam int V_W = SAMPLE_W + 17;  // signed, units 2^-16
-  localparam int V8_W = V_W - 8;  // signed, units 2^-8
-  localparam int V8_LOW_W = 12;
-  localparam int PART_W = COEF_W + V8_LOW_W;  // each partial product of g * v8
-  localparam int Y1_LOW_W = Y_W / 2;
-  localparam int POLE_PART_W = COEF_W + Y1_LOW_W;  // each partial product of b * y1
-  localparam int P_W = COEF_W + V8_W + 1;  // signed, units 2^-18
-  localparam int R_W = COEF_W + Y_W + 1;  // unsigned, units 2^-24, rounding included
-  localparam int S_W = P_W + 7;  // signed, units 2^-24
-  localparam int Y_WIDE_W = S_W - 16;
-  localparam logic [POLE_PART_W-1:0] Y_ROUND = POLE_PART_W'(1) << 15;
-  localparam logic [7:0] V_ROUND = 8'h80;
+  // Every product is split into rows of at most eight multiplier bits, and every
+  // sum wider than about 24 bits is split at a registered carry, because the
+  // slot state allows the latency and short carry chains keep each stage well
+  // inside the clock.
+  localparam int X1_SPLIT = 7;
+  localparam int ZERO_ROW_W = COEF_W + X1_SPLIT;  // a * 7 bits of x1
+  localparam int ZERO_LOW_W = 15;  // bits of a * x1 summed in the first half
+  localparam int ZERO_HIGH_W = ZERO_ROW_W + X1_SPLIT - ZERO_LOW_W + 1;  // (a * x1 + 127) >> 15
+  localparam int ROW_BITS = 8;
+  localparam int ROW_W = COEF_W + ROW_BITS;  // 16 x 8 row
+  localparam int Y1_TOP_W = Y_W - 2 * ROW_BITS;
+  localparam int POLE_TOP_W = COEF_W + Y1_TOP_W;
+  localparam int POLE_MID_W = COEF_W + 2 * ROW_BITS;  // b * y1[15:0]
+  localparam int POLE_W = COEF_W + Y_W;  // b * y1 + 2^15
+  localparam int V8_W = SAMPLE_W + 9;  // signed, units 2^-8
+  localparam int V8_TOP_W = V8_W - 2 * ROW_BITS;
+  localparam int GAIN_TOP_W = COEF_W + V8_TOP_W + 1;  // signed
+  localparam int SUM_SPLIT = 22;  // bit of s where the low half ends
+  localparam int LOW_SUM_W = SUM_SPLIT + 2;  // three operands, two carry bits
+  localparam int Y_LOW_W = SUM_SPLIT - 16;  // bits of y_wide from the low half
+  localparam int HIGH_PART_W = 18;  // unsigned high parts of gain rows 0, 1 and the pole
+  localparam int HIGH_W = GAIN_TOP_W + 1;  // signed
+  localparam int Y_WIDE_W = HIGH_W + Y_LOW_W;
+  localparam logic [ZERO_LOW_W:0] V_ROUND = (ZERO_LOW_W + 1)'(127);  // floor((v + 128) / 256)
+  localparam logic [POLE_W-1:0] Y_ROUND = POLE_W'(1) << 15;
   localparam logic [Y_W-1:0] Y_MAX = '1;
-  localparam int STATE_STAGES = 4;  // output to slot state write
+  localparam int STATE_STAGES = 2;  // output to slot state write
 
   // SLOT STATE
   // Entries past the last slot read as zero, so any slot index reads a known value
@@ -55,6 +69,7 @@ module dky_pz_filter
   logic [COEF_W-1:0]   coef_b_s1;
   logic [COEF_W-1:0]   coef_g_s1;
   logic [SAMPLE_W-1:0] x1_s1;
+  logic [Y_W-1:0]      y1_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,6 +88,7 @@ module dky_pz_filter
       coef_b_s1 <= '0;
       coef_g_s1 <= '0;
       x1_s1 <= '0;
+      y1_s1 <= '0;
     end else if (pz_in_valid) begin
       slot_s1 <= pz_in_slot;
       sample_s1 <= pz_in_sample;
@@ -81,26 +97,21 @@ module dky_pz_filter
       coef_b_s1 <= pz_in_coef_b;
       coef_g_s1 <= pz_in_coef_g;
       x1_s1 <= x1_q[pz_in_slot];
+      y1_s1 <= y1_q[pz_in_slot];
     end
   end
 
-  // STAGE 2: ZERO AND Y1 READ
-  // The rounding constant sits in the zero low bits of x << 16, so the
-  // subtraction is one more row of the a * x1 multiply.
-  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
-  logic signed [V_W-1:0]  v_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                   valid_s2;
-  logic [SLOT_W-1:0]      slot_s2;
-  logic [SAMPLE_W-1:0]    sample_s2;
-  logic                   prime_s2;
-  logic [COEF_W-1:0]      coef_b_s2;
-  logic [COEF_W-1:0]      coef_g_s2;
-  logic signed [V8_W-1:0] v8_s2;
-  logic [Y_W-1:0]         y1_s2;
-
-  assign v_s1 = $signed({1'b0, sample_s1, 8'h00, V_ROUND})
-              - $signed({1'b0, ZERO_PRODUCT_W'(coef_a_s1 * x1_s1)});
+  // STAGE 2: ZERO AND POLE ROWS
+  logic                  valid_s2;
+  logic [SLOT_W-1:0]     slot_s2;
+  logic [SAMPLE_W-1:0]   sample_s2;
+  logic                  prime_s2;
+  logic [COEF_W-1:0]     coef_g_s2;
+  logic [ZERO_ROW_W-1:0] zero_low_row_s2;
+  logic [ZERO_ROW_W-1:0] zero_high_row_s2;
+  logic [ROW_W-1:0]      pole_row0_s2;
+  logic [ROW_W-1:0]      pole_row1_s2;
+  logic [POLE_TOP_W-1:0] pole_row2_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,33 +126,45 @@ module dky_pz_filter
       slot_s2 <= '0;
       sample_s2 <= '0;
       prime_s2 <= 1'b0;
-      coef_b_s2 <= '0;
       coef_g_s2 <= '0;
-      v8_s2 <= '0;
-      y1_s2 <= '0;
+      zero_low_row_s2 <= '0;
+      zero_high_row_s2 <= '0;
+      pole_row0_s2 <= '0;
+      pole_row1_s2 <= '0;
+      pole_row2_s2 <= '0;
     end else if (valid_s1) begin
       slot_s2 <= slot_s1;
       sample_s2 <= sample_s1;
       prime_s2 <= prime_s1;
-      coef_b_s2 <= coef_b_s1;
       coef_g_s2 <= coef_g_s1;
-      v8_s2 <= v_s1[V_W-1:8];
-      y1_s2 <= y1_q[slot_s1];
+      zero_low_row_s2 <= coef_a_s1 * x1_s1[X1_SPLIT-1:0];
+      zero_high_row_s2 <= coef_a_s1 * x1_s1[SAMPLE_W-1:X1_SPLIT];
+      pole_row0_s2 <= coef_b_s1 * y1_s1[ROW_BITS-1:0];
+      pole_row1_s2 <= coef_b_s1 * y1_s1[2*ROW_BITS-1:ROW_BITS];
+      pole_row2_s2 <= coef_b_s1 * y1_s1[Y_W-1:2*ROW_BITS];
     end
   end
 
-  // STAGE 3: PARTIAL PRODUCTS
-  // g * v8 is 16 x 23 bits, so it is split at bit 12 of v8 into two 16x12
-  // products, and b * y1 is split at bit 11 of y1 in the same way. The next
-  // stage adds each pair.
-  logic                     valid_s3;
-  logic [SLOT_W-1:0]        slot_s3;
-  logic [SAMPLE_W-1:0]      sample_s3;
-  logic                     prime_s3;
-  logic [PART_W-1:0]        gain_low_s3;
-  logic signed [PART_W-1:0] gain_high_s3;
-  logic [POLE_PART_W-1:0]   pole_low_s3;  // rounding included
-  logic [POLE_PART_W-1:0]   pole_high_s3;
+  // STAGE 3: LOW HALF OF A * X1, POLE ROWS 0 AND 1
+  // (x << 16) + 128 - a * x1, shifted down by 8, is (x << 8) - ((a * x1 + 127) >> 8),
+  // so only the carry and the bits 8 to 14 of the low half go on.
+  /* verilator lint_off UNUSEDSIGNAL */  // below the units of v8
+  logic [ZERO_LOW_W:0]    zero_low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   valid_s3;
+  logic [SLOT_W-1:0]      slot_s3;
+  logic [SAMPLE_W-1:0]    sample_s3;
+  logic                   prime_s3;
+  logic [COEF_W-1:0]      coef_g_s3;
+  logic [ZERO_LOW_W-8:0]  zero_low_s3;  // bits 8 to 15 of the low half
+  logic [ZERO_HIGH_W-2:0] zero_low_top_s3;
+  logic [ZERO_HIGH_W-2:0] zero_high_top_s3;
+  logic [POLE_MID_W-1:0]  pole_mid_s3;
+  logic [POLE_TOP_W-1:0]  pole_row2_s3;
+
+  assign zero_low_sum = (ZERO_LOW_W + 1)'(zero_low_row_s2[ZERO_LOW_W-1:0])
+                      + (ZERO_LOW_W + 1)'({zero_high_row_s2[ZERO_LOW_W-X1_SPLIT-1:0], X1_SPLIT'(0)})
+                      + V_ROUND;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,34 +179,40 @@ module dky_pz_filter
       slot_s3 <= '0;
       sample_s3 <= '0;
       prime_s3 <= 1'b0;
-      gain_low_s3 <= '0;
-      gain_high_s3 <= '0;
-      pole_low_s3 <= '0;
-      pole_high_s3 <= '0;
+      coef_g_s3 <= '0;
+      zero_low_s3 <= '0;
+      zero_low_top_s3 <= '0;
+      zero_high_top_s3 <= '0;
+      pole_mid_s3 <= '0;
+      pole_row2_s3 <= '0;
     end else if (valid_s2) begin
       slot_s3 <= slot_s2;
       sample_s3 <= sample_s2;
       prime_s3 <= prime_s2;
-      gain_low_s3 <= coef_g_s2 * v8_s2[V8_LOW_W-1:0];
-      gain_high_s3 <= $signed({1'b0, coef_g_s2}) * $signed(v8_s2[V8_W-1:V8_LOW_W]);
-      pole_low_s3 <= coef_b_s2 * y1_s2[Y1_LOW_W-1:0] + Y_ROUND;
-      pole_high_s3 <= coef_b_s2 * y1_s2[Y_W-1:Y1_LOW_W];
+      coef_g_s3 <= coef_g_s2;
+      zero_low_s3 <= zero_low_sum[ZERO_LOW_W:8];
+      zero_low_top_s3 <= (ZERO_HIGH_W - 1)'(zero_low_row_s2[ZERO_ROW_W-1:ZERO_LOW_W]);
+      zero_high_top_s3 <= zero_high_row_s2[ZERO_ROW_W-1:ZERO_LOW_W-X1_SPLIT];
+      pole_mid_s3 <= POLE_MID_W'(pole_row0_s2) + POLE_MID_W'({pole_row1_s2, ROW_BITS'(0)});
+      pole_row2_s3 <= pole_row2_s2;
     end
   end
 
-  // STAGE 4: GAIN AND POLE SUMS
-  logic signed [P_W-1:0] gain_s3;
-  logic [R_W-1:0]        pole_s3;
-  logic                  valid_s4;
-  logic [SLOT_W-1:0]     slot_s4;
-  logic [SAMPLE_W-1:0]   sample_s4;
-  logic                  prime_s4;
-  logic signed [P_W-1:0] gain_s4;
-  logic [R_W-1:0]        pole_s4;
+  // STAGE 4: V8 AND POLE
+  logic [ZERO_HIGH_W-1:0] zero_top;
+  logic signed [V8_W-1:0] v8_s3;
+  logic                   valid_s4;
+  logic [SLOT_W-1:0]      slot_s4;
+  logic [SAMPLE_W-1:0]    sample_s4;
+  logic                   prime_s4;
+  logic [COEF_W-1:0]      coef_g_s4;
+  logic signed [V8_W-1:0] v8_s4;
+  logic [POLE_W-1:0]      pole_s4;  // rounding included
 
-  assign gain_s3 = $signed({gain_high_s3, {V8_LOW_W{1'b0}}})
-                 + $signed({{(P_W - PART_W) {1'b0}}, gain_low_s3});
-  assign pole_s3 = R_W'({pole_high_s3, {Y1_LOW_W{1'b0}}}) + R_W'(pole_low_s3);
+  assign zero_top = ZERO_HIGH_W'(zero_low_top_s3) + ZERO_HIGH_W'(zero_high_top_s3)
+                  + ZERO_HIGH_W'(zero_low_s3[ZERO_LOW_W-8]);
+  assign v8_s3 = $signed({1'b0, sample_s3, 8'h00})
+               - $signed(V8_W'({zero_top, zero_low_s3[ZERO_LOW_W-9:0]}));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,48 +227,135 @@ module dky_pz_filter
       slot_s4 <= '0;
       sample_s4 <= '0;
       prime_s4 <= 1'b0;
-      gain_s4 <= '0;
+      coef_g_s4 <= '0;
+      v8_s4 <= '0;
       pole_s4 <= '0;
     end else if (valid_s3) begin
       slot_s4 <= slot_s3;
       sample_s4 <= sample_s3;
       prime_s4 <= prime_s3;
-      gain_s4 <= gain_s3;
-      pole_s4 <= pole_s3;
+      coef_g_s4 <= coef_g_s3;
+      v8_s4 <= v8_s3;
+      pole_s4 <= POLE_W'(pole_mid_s3) + POLE_W'({pole_row2_s3, (2 * ROW_BITS)'(0)}) + Y_ROUND;
     end
   end
 
-  // STAGE 5: SUM AND CLAMP
-  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
-  logic signed [S_W-1:0]      sum_s4;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [Y_WIDE_W-1:0] y_wide_s4;
-  logic [Y_W-1:0]             y_s4;
+  // STAGE 5: GAIN ROWS
+  logic                         valid_s5;
+  logic [SLOT_W-1:0]            slot_s5;
+  logic [SAMPLE_W-1:0]          sample_s5;
+  logic                         prime_s5;
+  logic [ROW_W-1:0]             gain_row0_s5;
+  logic [ROW_W-1:0]             gain_row1_s5;
+  logic signed [GAIN_TOP_W-1:0] gain_row2_s5;
+  logic [POLE_W-1:0]            pole_s5;
 
-  assign sum_s4 = $signed({gain_s4[P_W-1], gain_s4, 6'b0})
-                + $signed({{(S_W - R_W) {1'b0}}, pole_s4});
-  assign y_wide_s4 = sum_s4[S_W-1:16];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4 && !pz_flush;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s5 <= '0;
+      sample_s5 <= '0;
+      prime_s5 <= 1'b0;
+      gain_row0_s5 <= '0;
+      gain_row1_s5 <= '0;
+      gain_row2_s5 <= '0;
+      pole_s5 <= '0;
+    end else if (valid_s4) begin
+      slot_s5 <= slot_s4;
+      sample_s5 <= sample_s4;
+      prime_s5 <= prime_s4;
+      gain_row0_s5 <= coef_g_s4 * v8_s4[ROW_BITS-1:0];
+      gain_row1_s5 <= coef_g_s4 * v8_s4[2*ROW_BITS-1:ROW_BITS];
+      gain_row2_s5 <= $signed({1'b0, coef_g_s4}) * $signed(v8_s4[V8_W-1:2*ROW_BITS]);
+      pole_s5 <= pole_s4;
+    end
+  end
+
+  assign pz_read_valid = valid_s5;
+  assign pz_read_slot = slot_s5;
+
+  // STAGE 6: LOW HALF OF S AND UNSIGNED HIGH PARTS
+  // s = (g * v8 << 6) + b * y1 + 2^15, with the gain rows at bits 6, 14 and 22
+  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
+  logic [LOW_SUM_W-1:0]         low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         valid_s6;
+  logic [SLOT_W-1:0]            slot_s6;
+  logic [SAMPLE_W-1:0]          sample_s6;
+  logic                         prime_s6;
+  logic [LOW_SUM_W-17:0]        low_s6;  // bits 16 up of the low half, carries included
+  logic [HIGH_PART_W-1:0]       high_part_s6;
+  logic signed [GAIN_TOP_W-1:0] gain_row2_s6;
+
+  assign low_sum = LOW_SUM_W'({gain_row0_s5[SUM_SPLIT-7:0], 6'b0})
+                 + LOW_SUM_W'({gain_row1_s5[SUM_SPLIT-15:0], 14'b0})
+                 + LOW_SUM_W'(pole_s5[SUM_SPLIT-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5 && !pz_flush;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s6 <= '0;
+      sample_s6 <= '0;
+      prime_s6 <= 1'b0;
+      low_s6 <= '0;
+      high_part_s6 <= '0;
+      gain_row2_s6 <= '0;
+    end else if (valid_s5) begin
+      slot_s6 <= slot_s5;
+      sample_s6 <= sample_s5;
+      prime_s6 <= prime_s5;
+      low_s6 <= low_sum[LOW_SUM_W-1:16];
+      high_part_s6 <= HIGH_PART_W'(gain_row0_s5[ROW_W-1:SUM_SPLIT-6])
+                    + HIGH_PART_W'(gain_row1_s5[ROW_W-1:SUM_SPLIT-14])
+                    + HIGH_PART_W'(pole_s5[POLE_W-1:SUM_SPLIT]);
+      gain_row2_s6 <= gain_row2_s5;
+    end
+  end
+
+  // STAGE 7: HIGH HALF AND CLAMP
+  logic signed [HIGH_W-1:0]   high_s6;
+  logic signed [Y_WIDE_W-1:0] y_wide_s6;
+  logic [Y_W-1:0]             y_s6;
+
+  assign high_s6 = HIGH_W'(gain_row2_s6)
+                 + $signed(HIGH_W'(high_part_s6))
+                 + $signed(HIGH_W'(low_s6[LOW_SUM_W-17:Y_LOW_W]));
+  assign y_wide_s6 = {high_s6, low_s6[Y_LOW_W-1:0]};
 
   always_comb begin
-    if (prime_s4) begin
-      y_s4 = {sample_s4, {Y_FRAC{1'b0}}};
-    end else if (y_wide_s4[Y_WIDE_W-1]) begin
-      y_s4 = '0;
-    end else if (|y_wide_s4[Y_WIDE_W-2:Y_W]) begin
-      y_s4 = Y_MAX;
+    if (prime_s6) begin
+      y_s6 = {sample_s6, {Y_FRAC{1'b0}}};
+    end else if (y_wide_s6[Y_WIDE_W-1]) begin
+      y_s6 = '0;
+    end else if (|y_wide_s6[Y_WIDE_W-2:Y_W]) begin
+      y_s6 = Y_MAX;
     end else begin
-      y_s4 = y_wide_s4[Y_W-1:0];
+      y_s6 = y_wide_s6[Y_W-1:0];
     end
   end
 
   // OUTPUT
-  logic [SAMPLE_W-1:0] sample_s5;
+  logic [SAMPLE_W-1:0] sample_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pz_out_valid <= 1'b0;
     end else begin
-      pz_out_valid <= valid_s4 && !pz_flush;
+      pz_out_valid <= valid_s6 && !pz_flush;
     end
   end
 
@@ -247,11 +363,11 @@ module dky_pz_filter
     if (!rst_n) begin
       pz_out_slot <= '0;
       pz_out_y <= '0;
-      sample_s5 <= '0;
-    end else if (valid_s4) begin
-      pz_out_slot <= slot_s4;
-      pz_out_y <= y_s4;
-      sample_s5 <= sample_s4;
+      sample_s7 <= '0;
+    end else if (valid_s6) begin
+      pz_out_slot <= slot_s6;
+      pz_out_y <= y_s6;
+      sample_s7 <= sample_s6;
     end
   end
 
@@ -270,7 +386,7 @@ module dky_pz_filter
 
   assign valid_c_next = {valid_c[STATE_STAGES-2:0], pz_out_valid};
   assign slot_c_next = {slot_c[STATE_STAGES-2:0], pz_out_slot};
-  assign sample_c_next = {sample_c[STATE_STAGES-2:0], sample_s5};
+  assign sample_c_next = {sample_c[STATE_STAGES-2:0], sample_s7};
   assign y_c_next = {y_c[STATE_STAGES-2:0], pz_out_y};
 
   for (genvar stage = 0; stage < STATE_STAGES; stage++) begin : g_commit

@@ -11,8 +11,8 @@ module dky_lane_checker
   input logic                      ic_lane_enable,
   input logic                      pz_out_valid,
   input logic [SLOT_W-1:0]         pz_out_slot,
-  input logic                      diff_valid_s2,
-  input logic [SLOT_W-1:0]         diff_slot_s2,
+  input logic                      pz_read_valid,
+  input logic [SLOT_W-1:0]         pz_read_slot,
   input logic                      hf_out_valid,
   input logic [SLOT_W-1:0]         hf_out_slot,
   input logic                      upd_valid,
@@ -23,7 +23,7 @@ module dky_lane_checker
 );
 
   // SLOT ORDER
-  // Slot s enters at phase s + 1, leaves the filter 5 cycles and the hit finder 9 cycles later
+  // Slot s enters at phase s + 1, leaves the filter 7 cycles and the hit finder 9 cycles later
   function automatic logic [SLOT_W-1:0] slot_at(input logic [PHASE_W-1:0] phase, input int delay);
     return SLOT_W'((int'(phase) + 2 * SLOTS_PER_LANE - 1 - delay) % SLOTS_PER_LANE);
   endfunction
@@ -40,7 +40,7 @@ module dky_lane_checker
 
   finder_slot_order: assert property (
     @(posedge clk) disable iff (!rst_n)
-    hf_out_valid |-> hf_out_slot == slot_at(pl_lane_phase, PZ_LATENCY + PT_READ_LATENCY + 1 + HF_LATENCY)
+    hf_out_valid |-> hf_out_slot == slot_at(pl_lane_phase, PZ_LATENCY + HF_LATENCY)
   );
 
   // NO STALL
@@ -54,20 +54,27 @@ module dky_lane_checker
 
   finder_never_stalls: assert property (
     @(posedge clk) disable iff (!rst_n)
-    diff_valid_s2 && ic_lane_enable [*HF_LATENCY + 1] |->
-      hf_out_valid && hf_out_slot == $past(diff_slot_s2, HF_LATENCY)
+    pz_out_valid && ic_lane_enable [*HF_LATENCY + 1] |->
+      hf_out_valid && hf_out_slot == $past(pz_out_slot, HF_LATENCY)
   );
 
   // PEDESTAL UPDATE
   // The update of a slot shares its cycle with the tracker read of the same slot
   update_with_read: assert property (
     @(posedge clk) disable iff (!rst_n)
-    upd_valid && pz_out_valid |-> upd_slot == pz_out_slot
+    upd_valid && pz_read_valid |-> upd_slot == pz_read_slot
+  );
+
+  // The tracker values come out a cycle after the read and wait one more for y
+  read_meets_output: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pz_out_valid |-> $past(pz_read_valid, PT_READ_LATENCY + 1)
+      && pz_out_slot == $past(pz_read_slot, PT_READ_LATENCY + 1)
   );
 
   update_slot_order: assert property (
     @(posedge clk) disable iff (!rst_n)
-    upd_valid |-> upd_slot == slot_at(pl_lane_phase, PZ_LATENCY)
+    upd_valid |-> upd_slot == slot_at(pl_lane_phase, PZ_READ_DELAY)
   );
 
   // The gate vector and the stage-7 settings are used directly only from
@@ -108,8 +115,8 @@ bind dky_lane dky_lane_checker u_checker (
   .ic_lane_enable     (ic_lane_enable),
   .pz_out_valid       (pz_out_valid),
   .pz_out_slot        (pz_out_slot),
-  .diff_valid_s2      (diff_valid_s2),
-  .diff_slot_s2       (diff_slot_s2),
+  .pz_read_valid      (pz_read_valid),
+  .pz_read_slot       (pz_read_slot),
   .hf_out_valid       (hf_out_valid),
   .hf_out_slot        (hf_out_slot),
   .upd_valid          (upd_s0.valid),

@@ -20,7 +20,7 @@ module dky_lane_history_checker
 
   y_at_slot_phase: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pz_hist_valid |-> int'(pl_hist_phase) == (int'(pz_hist_slot) + 6) % SLOTS_PER_LANE
+    pz_hist_valid |-> int'(pl_hist_phase) == (int'(pz_hist_slot) + 1 + PZ_LATENCY) % SLOTS_PER_LANE
   );
 
   // The update read of a slot comes before the same slot's new y is written

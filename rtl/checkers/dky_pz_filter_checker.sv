@@ -7,12 +7,14 @@ module dky_pz_filter_checker
   input logic                pz_flush,
   input logic                pz_in_valid,
   input logic [SLOT_W-1:0]   pz_in_slot,
+  input logic                pz_read_valid,
+  input logic [SLOT_W-1:0]   pz_read_slot,
   input logic                pz_out_valid,
   input logic [SLOT_W-1:0]   pz_out_slot,
   input logic [Y_W-1:0]      pz_out_y
 );
 
-  localparam int STATE_DELAY = PZ_LATENCY + 4;  // entry to x1 and y1 write
+  localparam int STATE_DELAY = PZ_LATENCY + 2;  // entry to x1 and y1 write
 
   // Bit k is high when a flush came k + 1 cycles ago
   logic [STATE_DELAY-1:0] flush_seen;
@@ -31,8 +33,9 @@ module dky_pz_filter_checker
     pz_in_valid |-> int'(pz_in_slot) < SLOTS_PER_LANE
   );
 
-  // A slot's x1 and y1 are written nine cycles after its entry, so an earlier
-  // entry of the same slot within that time must have been flushed
+  // A slot's x1 and y1 are written nine cycles after its entry and read in the
+  // cycle of its next entry, so an earlier entry of the same slot within that
+  // time must have been flushed
   for (genvar distance = 1; distance <= STATE_DELAY; distance++) begin : g_spacing
     slot_reentry_spacing: assert property (
       @(posedge clk) disable iff (!rst_n)
@@ -46,6 +49,17 @@ module dky_pz_filter_checker
     @(posedge clk) disable iff (!rst_n)
     pz_in_valid && !pz_flush ##1 !pz_flush [*PZ_LATENCY-1] |=>
       pz_out_valid && pz_out_slot == $past(pz_in_slot, PZ_LATENCY)
+  );
+
+  read_follows_input: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pz_in_valid && !pz_flush ##1 !pz_flush [*PZ_READ_DELAY-1] |=>
+      pz_read_valid && pz_read_slot == $past(pz_in_slot, PZ_READ_DELAY)
+  );
+
+  read_only_for_input: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pz_read_valid |-> $past(pz_in_valid, PZ_READ_DELAY) && flush_seen[PZ_READ_DELAY-1:0] == '0
   );
 
   output_only_for_input: assert property (

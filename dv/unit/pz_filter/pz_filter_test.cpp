@@ -14,7 +14,7 @@
 namespace {
 
 constexpr int kSlots = 11;
-constexpr int kLatency = 5;
+constexpr int kLatency = 7;
 constexpr int64_t kYMax = (int64_t{1} << 22) - 1;
 constexpr int kSampleMax = 16383;
 
