@@ -27,4 +27,5 @@ synth:
 	$(SYNTH_ENV) $(SYNTH) tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
+	@echo; cat $(SYNTH_DIR)/units.txt
 	@echo; grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log

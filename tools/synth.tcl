@@ -56,18 +56,33 @@ proc read_lines {file} {
   return $lines
 }
 
-# A unit is the first u_ instance on the path; lanes are summed over their copies down to
-# their own sub-units
+# A unit is the first u_ instance on the path; lanes, the framer and the configuration
+# registers are split into their own sub-units, and copies of a unit are summed. The
+# instance path of the unit is kept to count its copies.
+set split_units {u_lane u_link_framer u_cfg_regs}
+
+proc unit_and_instance {name} {
+  global split_units
+  set base [regsub {\$.*} $name {}]
+  set spans {}
+  foreach {whole unit} [regexp -all -inline -indices {(?:^|[./])(u_\w+)} $base] {
+    lappend spans $unit
+  }
+  if {[llength $spans] == 0} {
+    return [list top top]
+  }
+  set names [lmap span $spans {string range $base {*}$span}]
+  set depth 0
+  if {[lindex $names 0] in $split_units && [llength $names] > 1
+      && ![string match u_clock_gate* [lindex $names 1]]} {
+    set depth 1
+  }
+  set unit [join [lrange $names 0 $depth] .]
+  return [list $unit [string range $base 0 [lindex $spans $depth 1]]]
+}
+
 proc unit_of {name} {
-  set units [regexp -all -inline {(?:^|[./])(u_\w+)} [regsub {\$.*} $name {}]]
-  set units [lmap {match unit} $units {set unit}]
-  if {[llength $units] == 0} {
-    return top
-  }
-  if {[lindex $units 0] eq "u_lane" && [llength $units] > 1 && [lindex $units 1] ne "u_clock_gate"} {
-    return u_lane.[lindex $units 1]
-  }
-  return [lindex $units 0]
+  return [lindex [unit_and_instance $name] 0]
 }
 
 foreach line [read_lines $out_dir/cells.txt] {
@@ -76,6 +91,7 @@ foreach line [read_lines $out_dir/cells.txt] {
   }
 }
 
+set instances {}
 set channel [open $out_dir/$top.v]
 while {[gets $channel line] >= 0} {
   if {[string index $line end] ne "(" || ![regexp {^\s*(\w+)\s+\\?(\S+)\s*\($} $line -> cell name]
@@ -84,7 +100,8 @@ while {[gets $channel line] >= 0} {
   }
   set prefix [regsub {[^./]*$} $name {}]
   if {![info exists unit_at($prefix)]} {
-    set unit_at($prefix) [unit_of $name]
+    lassign [unit_and_instance $name] unit_at($prefix) instance
+    dict set instances $unit_at($prefix) $instance 1
   }
   set unit $unit_at($prefix)
   if {![info exists cells($unit)]} {
@@ -170,3 +187,23 @@ foreach unit [lsort -command {apply {{a b} {
     $flops($unit) $gated($unit) $gates($unit) $failing($unit)]
 }
 close $summary
+
+# UNIT TABLE
+# Flops, cells and area by unit, in total and per copy
+set table [open $out_dir/units.txt w]
+puts $table [format "%-26s %6s %8s %10s %8s %8s %10s %8s" unit copies cells "area um2" flops \
+  "cells/1" "area/1" "flops/1"]
+set sum_cells 0
+set sum_area 0.0
+set sum_flops 0
+foreach unit [lsort [array names area]] {
+  set copies [expr {[dict exists $instances $unit] ? [dict size [dict get $instances $unit]] : 1}]
+  puts $table [format "%-26s %6d %8d %10.0f %8d %8d %10.1f %8d" $unit $copies $cells($unit) \
+    $area($unit) $flops($unit) [expr {$cells($unit) / $copies}] [expr {$area($unit) / $copies}] \
+    [expr {$flops($unit) / $copies}]]
+  incr sum_cells $cells($unit)
+  set sum_area [expr {$sum_area + $area($unit)}]
+  incr sum_flops $flops($unit)
+}
+puts $table [format "%-26s %6s %8d %10.0f %8d" total "" $sum_cells $sum_area $sum_flops]
+close $table
