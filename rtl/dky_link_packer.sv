@@ -15,6 +15,7 @@ module dky_link_packer
   output logic                      packer_room,
   output logic                      packer_empty,
   output logic [WORD_COUNT_W-1:0]   packer_word_count,
+  output logic                      packer_busy,  // a word is held or still to come
   output logic [LINK_W-1:0]         link_data,
   output logic                      link_valid,
   output logic                      link_last,
@@ -162,6 +163,8 @@ module dky_link_packer
       skid_last_q <= emit_crc;
     end
   end
+
+  assign packer_busy = !packer_empty || trailer_in_acc_q || crc_pending_q || main_valid_q;
 
   assign link_valid = main_valid_q;
   assign link_data = main_data_q;

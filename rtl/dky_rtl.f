@@ -32,6 +32,7 @@ rtl/dky_event_builder_lane.sv
 rtl/dky_event_builder.sv
 rtl/dky_derandomizer.sv
 rtl/dky_link_packer.sv
+rtl/dky_link_walker.sv
 rtl/dky_link_framer.sv
 rtl/dky_apb_regs.sv
 rtl/dky_commit_ctrl.sv

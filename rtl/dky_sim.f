@@ -30,4 +30,5 @@ rtl/checkers/dky_pedestal_tracker_checker.sv
 rtl/checkers/dky_hit_finder_checker.sv
 rtl/checkers/dky_derandomizer_checker.sv
 rtl/checkers/dky_link_framer_checker.sv
+rtl/checkers/dky_link_walker_checker.sv
 rtl/checkers/dky_link_packer_checker.sv

@@ -3,18 +3,13 @@ module dky_link_framer_checker
   import dky_pkg::*;
 #(
   parameter int NUM_CHANNELS = 128,
-  localparam int NUM_LANES = num_lanes(NUM_CHANNELS),
-  localparam int TREE_LEAVES = 2 ** $clog2(NUM_CHANNELS),
-  localparam int WALK_GROUP = 16,
-  localparam int WALK_GROUPS = TREE_LEAVES / WALK_GROUP
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
   input logic                          clk,
   input logic                          rst_n,
   input descriptor_t                   dr_lf_desc,
   input logic                          dr_lf_desc_valid,
   input logic                          lf_dr_desc_pop,
-  input logic [TREE_LEAVES-1:0]        remaining_q,
-  input logic [WALK_GROUPS-1:0]        group_any_q,
   input dr_item_t [NUM_LANES-1:0][1:0] dr_lf_item,
   input logic [NUM_LANES-1:0][1:0]     lf_dr_pop_count,
   input logic [LINK_W-1:0]             link_data,
@@ -25,7 +20,13 @@ module dky_link_framer_checker
   input logic                          frame_load,
   input logic                          packer_empty,
   input logic                          chunk_push,
-  input logic                          chunk_trailer
+  input logic                          chunk_trailer,
+  input logic                          test_mode,
+  input logic                          frame_clock_enable,
+  input logic [2:0]                    frame_state_q,
+  input logic                          link_first_q,
+  input logic                          selftest_at_h0_q,
+  input logic                          cfg_lf_selftest_alarm
 );
 
   localparam int MAX_FRAMES = 4;
@@ -57,13 +58,18 @@ module dky_link_framer_checker
     chunk_push && chunk_trailer |-> packer_empty
   );
 
-  // CHANNEL WALKER
-  for (genvar group = 0; group < WALK_GROUPS; group++) begin : g_walk_group
-    group_any_matches_remaining: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      group_any_q[group] == (remaining_q[group*WALK_GROUP+:WALK_GROUP] != '0)
-    );
-  end
+  // FRAME CLOCK
+  // Nothing is in flight while the clock is stopped, and the state holds
+  gate_closed_when_idle: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !frame_clock_enable |-> !link_valid && !dr_lf_desc_valid && frame_state_q == '0
+  );
+
+  gated_state_holds: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !frame_clock_enable && !test_mode |=>
+      $stable({frame_state_q, link_first_q, selftest_at_h0_q, link_data, link_last})
+  );
 
   // DESCRIPTORS AND ITEMS
   desc_pop_only_valid: assert property (
@@ -157,6 +163,29 @@ module dky_link_framer_checker
   loaded_not_lost: assert property (
     @(posedge clk) disable iff (!rst_n)
     frame_load |-> loaded_count_q < MAX_FRAMES
+  );
+
+  // SELF-TEST BIT
+  // Status bit 4 of T0, the word before the CRC, is the alarm as it was when the
+  // link took the frame's H0
+  logic selftest_seen_q;
+  logic taken_selftest_q;  // bit 4 of the word taken last
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      selftest_seen_q <= 1'b0;
+      taken_selftest_q <= 1'b0;
+    end else if (link_take) begin
+      taken_selftest_q <= link_data[4];
+      if (word_index_q == 0) begin
+        selftest_seen_q <= cfg_lf_selftest_alarm;
+      end
+    end
+  end
+
+  trailer_selftest_from_h0: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    link_take && link_last |-> taken_selftest_q == selftest_seen_q
   );
 
 endmodule
