@@ -69,6 +69,34 @@ module dky_latency_buffer
     end
   end
 
+  // CLOCK GATES
+  // Write capture, write address and encoder inputs run only in the cycles of a crossing
+  // that writes, and the read response only around a read. Leaving RUN keeps the write
+  // side running until the outstanding count is zero, because back_end_active holds
+  // until then. A stale pending bit opens the gate once more to clear itself.
+  logic write_clk;
+  logic write_clock_enable;
+  logic read_clk;
+  logic read_clock_enable;
+
+  assign write_clock_enable = (tt_lb_xing.back_end_active || |write_pending_q)
+                           && (pl_lb_start || present_phase || write_phase_q);
+  assign read_clock_enable = read_accept || read_p1_q || read_p2_q;
+
+  dky_clock_gate u_write_gate (
+    .clk       (clk),
+    .cg_enable (write_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (write_clk)
+  );
+
+  dky_clock_gate u_read_gate (
+    .clk       (clk),
+    .cg_enable (read_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (read_clk)
+  );
+
   // WRITE ADDRESS
   // Crossing address minus six, modulo the buffer, in phase 0
   always_comb begin
@@ -79,7 +107,7 @@ module dky_latency_buffer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge write_clk or negedge rst_n) begin
     if (!rst_n) begin
       write_xing_p0_q <= '0;
     end else if (pl_lb_start) begin
@@ -88,7 +116,7 @@ module dky_latency_buffer
   end
 
   // Three words a crossing, then one word per write phase
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge write_clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
     end else if (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_0 - 1)) begin
@@ -99,7 +127,7 @@ module dky_latency_buffer
   end
 
   // WRITE CAPTURE
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge write_clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pending_q <= '0;
     end else begin
@@ -110,7 +138,7 @@ module dky_latency_buffer
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge write_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
       if (present_phase && lane_lb_write[l].valid && tt_lb_xing.back_end_active) begin
         write_data_q[l] <= lane_lb_write[l].data;
@@ -155,7 +183,7 @@ module dky_latency_buffer
   end
 
   // READ RESPONSE
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge read_clk or negedge rst_n) begin
     if (!rst_n) begin
       read_p1_q <= 1'b0;
       read_p2_q <= 1'b0;
@@ -171,7 +199,7 @@ module dky_latency_buffer
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge read_clk) begin
     if (read_p1_q) begin
       read_data_q <= read_data;
     end
@@ -216,7 +244,6 @@ module dky_latency_buffer
   logic unused_inputs;
   assign unused_inputs = &{
     1'b0,
-    test_mode,
     tt_lb_xing,
     lane_lb_write
   };

@@ -18,7 +18,14 @@ module dky_latency_buffer_checker
   input logic                                 write_phase_q,
   input logic [NUM_LANES-1:0]                 ram_write,
   input logic [LB_ADDR_W-1:0]                 ram_addr,
-  input logic [NUM_LANES-1:0][LB_DATA_W-1:0]  write_data_q
+  input logic [NUM_LANES-1:0][LB_DATA_W-1:0]  write_data_q,
+  input logic                                 test_mode,
+  input logic                                 write_clock_enable,
+  input logic                                 read_clock_enable,
+  input logic [NUM_LANES-1:0]                 write_pending_q,
+  input logic [LB_ADDR_W-1:0]                 write_addr_q,
+  input logic                                 read_p1_q,
+  input logic                                 read_p2_q
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -70,6 +77,23 @@ module dky_latency_buffer_checker
   write_phase_decoded: assert property (
     @(posedge clk) disable iff (!rst_n)
     write_phase_q == is_write_phase(pl_lb_phase)
+  );
+
+  // CLOCK GATES
+  write_gated_state_holds: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !write_clock_enable && !test_mode |=> $stable({write_data_q, write_pending_q, write_addr_q})
+  );
+
+  read_gated_state_holds: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !read_clock_enable && !test_mode |=> $stable({read_p1_q, read_p2_q, lb_eb_read})
+  );
+
+  // A closed write gate never hides a write of the memory
+  no_write_behind_closed_gate: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    |ram_write |-> write_clock_enable
   );
 
   // WRITE RECORDS
