@@ -143,8 +143,7 @@ module dky_lane
   typedef struct packed {
     logic                    masked;
     logic                    noise_mode;
-    logic [THR_COUNTS_W-1:0] thr_counts;
-    logic [THR_MULT_W-1:0]   thr_mult;
+    logic [THR_COUNTS_W-1:0] threshold;  // THR_MULT in noise mode, else THR_COUNTS
     logic                    peak_only;
     logic [MIN_TOT_W-1:0]    min_tot;
   } hit_settings_t;
@@ -190,12 +189,13 @@ module dky_lane
   end
 
   // Options read here are those of the previous crossing, which is the one
-  // whose hit bit the hit finder qualifies together with this sample
+  // whose hit bit the hit finder qualifies together with this sample. Only the
+  // threshold field of the slot's mode is carried.
   always_comb begin
     l0_settings.masked = ic_lane_sample.masked;
     l0_settings.noise_mode = l0_cfg.thr_noise_mode;
-    l0_settings.thr_counts = l0_cfg.thr_counts;
-    l0_settings.thr_mult = l0_cfg.thr_mult;
+    l0_settings.threshold = l0_cfg.thr_noise_mode ? THR_COUNTS_W'(l0_cfg.thr_mult)
+                                                  : l0_cfg.thr_counts;
     l0_settings.peak_only = cfg_lane_global.peak_only;
     l0_settings.min_tot = cfg_lane_global.min_tot;
   end
@@ -332,8 +332,8 @@ module dky_lane
     .hf_in_acquiring  (read_acquiring_s7),
     .hf_in_masked     (hf_settings.masked),
     .hf_in_noise_mode (hf_settings.noise_mode),
-    .hf_in_thr_counts (hf_settings.thr_counts),
-    .hf_in_thr_mult   (hf_settings.thr_mult),
+    .hf_in_thr_counts (hf_settings.threshold),
+    .hf_in_thr_mult   (hf_settings.threshold[THR_MULT_W-1:0]),
     .hf_in_peak_only  (hf_settings.peak_only),
     .hf_in_min_tot    (hf_settings.min_tot),
     .hf_out_valid     (hf_out_valid),

@@ -20,16 +20,16 @@ module dky_pz_filter
 );
 
   // WIDTHS
-  // Every product is split into rows of at most eight multiplier bits, and every
-  // sum wider than about 24 bits is split at a registered carry, because the
-  // slot state allows the latency and short carry chains keep each stage well
-  // inside the clock.
+  // Products are kept in carry-save form, a sum and a carry vector per row of eight
+  // multiplier bits, and the rows are added in the next stage. The registers that
+  // feed a product reach many cells, so a product stage holds no carry chain.
+  localparam int ROW_BITS = 8;
+  localparam int ROW_W = COEF_W + ROW_BITS;
   localparam int X1_SPLIT = 7;
   localparam int ZERO_ROW_W = COEF_W + X1_SPLIT;  // a * 7 bits of x1
-  localparam int ZERO_LOW_W = 15;  // bits of a * x1 summed in the first half
+  localparam int ZERO_LOW_W = 15;  // bits of a * x1 + 127 summed in the first half
+  localparam int ZERO_LOW_SUM_W = ZERO_LOW_W + 2;  // two carry bits
   localparam int ZERO_HIGH_W = ZERO_ROW_W + X1_SPLIT - ZERO_LOW_W + 1;  // (a * x1 + 127) >> 15
-  localparam int ROW_BITS = 8;
-  localparam int ROW_W = COEF_W + ROW_BITS;  // 16 x 8 row
   localparam int Y1_TOP_W = Y_W - 2 * ROW_BITS;
   localparam int POLE_TOP_W = COEF_W + Y1_TOP_W;
   localparam int POLE_MID_W = COEF_W + 2 * ROW_BITS;  // b * y1[15:0]
@@ -38,15 +38,39 @@ module dky_pz_filter
   localparam int V8_TOP_W = V8_W - 2 * ROW_BITS;
   localparam int GAIN_TOP_W = COEF_W + V8_TOP_W + 1;  // signed
   localparam int SUM_SPLIT = 22;  // bit of s where the low half ends
-  localparam int LOW_SUM_W = SUM_SPLIT + 2;  // three operands, two carry bits
+  localparam int LOW_SUM_W = SUM_SPLIT + 3;  // five operands, three carry bits
   localparam int Y_LOW_W = SUM_SPLIT - 16;  // bits of y_wide from the low half
   localparam int HIGH_PART_W = 18;  // unsigned high parts of gain rows 0, 1 and the pole
   localparam int HIGH_W = GAIN_TOP_W + 1;  // signed
   localparam int Y_WIDE_W = HIGH_W + Y_LOW_W;
-  localparam logic [ZERO_LOW_W:0] V_ROUND = (ZERO_LOW_W + 1)'(127);  // floor((v + 128) / 256)
+  localparam logic [ZERO_LOW_SUM_W-1:0] V_ROUND = ZERO_LOW_SUM_W'(127);  // (v + 128) >>> 8
   localparam logic [POLE_W-1:0] Y_ROUND = POLE_W'(1) << 15;
   localparam logic [Y_W-1:0] Y_MAX = '1;
   localparam int STATE_STAGES = 2;  // output to slot state write
+
+  typedef struct packed {
+    logic [ROW_W-1:0] sum;
+    logic [ROW_W-1:0] carry;
+  } row_t;
+
+  // Coefficient times up to eight bits, as a sum and a carry vector whose total is the
+  // product. The total never reaches 2^ROW_W, so no carry is lost at the top.
+  function automatic row_t row_product(input logic [COEF_W-1:0] coef,
+                                       input logic [ROW_BITS-1:0] bits);
+    row_t             acc;
+    logic [ROW_W-1:0] term;
+    logic [ROW_W-1:0] next_sum;
+    logic [ROW_W-1:0] next_carry;
+    acc = '0;
+    for (int index = 0; index < ROW_BITS; index++) begin
+      term = bits[index] ? (ROW_W'(coef) << index) : '0;
+      next_sum = acc.sum ^ acc.carry ^ term;
+      next_carry = ((acc.sum & acc.carry) | (acc.sum & term) | (acc.carry & term)) << 1;
+      acc.sum = next_sum;
+      acc.carry = next_carry;
+    end
+    return acc;
+  endfunction
 
   // SLOT STATE
   // Entries past the last slot read as zero, so any slot index reads a known value
@@ -102,16 +126,16 @@ module dky_pz_filter
   end
 
   // STAGE 2: ZERO AND POLE ROWS
-  logic                  valid_s2;
-  logic [SLOT_W-1:0]     slot_s2;
-  logic [SAMPLE_W-1:0]   sample_s2;
-  logic                  prime_s2;
-  logic [COEF_W-1:0]     coef_g_s2;
-  logic [ZERO_ROW_W-1:0] zero_low_row_s2;
-  logic [ZERO_ROW_W-1:0] zero_high_row_s2;
-  logic [ROW_W-1:0]      pole_row0_s2;
-  logic [ROW_W-1:0]      pole_row1_s2;
-  logic [POLE_TOP_W-1:0] pole_row2_s2;
+  logic                valid_s2;
+  logic [SLOT_W-1:0]   slot_s2;
+  logic [SAMPLE_W-1:0] sample_s2;
+  logic                prime_s2;
+  logic [COEF_W-1:0]   coef_g_s2;
+  row_t                zero_low_row_s2;  // a * x1[6:0]
+  row_t                zero_high_row_s2;  // a * x1[13:7]
+  row_t                pole_row0_s2;
+  row_t                pole_row1_s2;
+  row_t                pole_row2_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,33 +161,40 @@ module dky_pz_filter
       sample_s2 <= sample_s1;
       prime_s2 <= prime_s1;
       coef_g_s2 <= coef_g_s1;
-      zero_low_row_s2 <= coef_a_s1 * x1_s1[X1_SPLIT-1:0];
-      zero_high_row_s2 <= coef_a_s1 * x1_s1[SAMPLE_W-1:X1_SPLIT];
-      pole_row0_s2 <= coef_b_s1 * y1_s1[ROW_BITS-1:0];
-      pole_row1_s2 <= coef_b_s1 * y1_s1[2*ROW_BITS-1:ROW_BITS];
-      pole_row2_s2 <= coef_b_s1 * y1_s1[Y_W-1:2*ROW_BITS];
+      zero_low_row_s2 <= row_product(coef_a_s1, ROW_BITS'(x1_s1[X1_SPLIT-1:0]));
+      zero_high_row_s2 <= row_product(coef_a_s1, ROW_BITS'(x1_s1[SAMPLE_W-1:X1_SPLIT]));
+      pole_row0_s2 <= row_product(coef_b_s1, y1_s1[ROW_BITS-1:0]);
+      pole_row1_s2 <= row_product(coef_b_s1, y1_s1[2*ROW_BITS-1:ROW_BITS]);
+      pole_row2_s2 <= row_product(coef_b_s1, ROW_BITS'(y1_s1[Y_W-1:2*ROW_BITS]));
     end
   end
 
-  // STAGE 3: LOW HALF OF A * X1, POLE ROWS 0 AND 1
+  // STAGE 3: A * X1 IN TWO HALVES, POLE ROWS 0 AND 1
   // (x << 16) + 128 - a * x1, shifted down by 8, is (x << 8) - ((a * x1 + 127) >> 8),
-  // so only the carry and the bits 8 to 14 of the low half go on.
-  /* verilator lint_off UNUSEDSIGNAL */  // below the units of v8
-  logic [ZERO_LOW_W:0]    zero_low_sum;
+  // so only the carries and the bits 8 to 14 of the low half go on.
+  /* verilator lint_off UNUSEDSIGNAL */  // below the units of v8, and bits past the products
+  logic [ZERO_LOW_SUM_W-1:0] zero_low_sum;
+  row_t                      zero_low_row;
+  row_t                      zero_high_row;
+  row_t                      pole_row2;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   valid_s3;
-  logic [SLOT_W-1:0]      slot_s3;
-  logic [SAMPLE_W-1:0]    sample_s3;
-  logic                   prime_s3;
-  logic [COEF_W-1:0]      coef_g_s3;
-  logic [ZERO_LOW_W-8:0]  zero_low_s3;  // bits 8 to 15 of the low half
-  logic [ZERO_HIGH_W-2:0] zero_low_top_s3;
-  logic [ZERO_HIGH_W-2:0] zero_high_top_s3;
-  logic [POLE_MID_W-1:0]  pole_mid_s3;
-  logic [POLE_TOP_W-1:0]  pole_row2_s3;
+  logic                      valid_s3;
+  logic [SLOT_W-1:0]         slot_s3;
+  logic [SAMPLE_W-1:0]       sample_s3;
+  logic                      prime_s3;
+  logic [COEF_W-1:0]         coef_g_s3;
+  logic [ZERO_LOW_SUM_W-9:0] zero_low_s3;  // bits 8 up of the low half
+  logic [ZERO_HIGH_W-1:0]    zero_high_s3;
+  logic [POLE_MID_W-1:0]     pole_mid_s3;
+  logic [POLE_TOP_W-1:0]     pole_row2_s3;
 
-  assign zero_low_sum = (ZERO_LOW_W + 1)'(zero_low_row_s2[ZERO_LOW_W-1:0])
-                      + (ZERO_LOW_W + 1)'({zero_high_row_s2[ZERO_LOW_W-X1_SPLIT-1:0], X1_SPLIT'(0)})
+  assign zero_low_row = zero_low_row_s2;
+  assign zero_high_row = zero_high_row_s2;
+  assign pole_row2 = pole_row2_s2;
+  assign zero_low_sum = ZERO_LOW_SUM_W'(zero_low_row.sum[ZERO_LOW_W-1:0])
+                      + ZERO_LOW_SUM_W'(zero_low_row.carry[ZERO_LOW_W-1:0])
+                      + ZERO_LOW_SUM_W'({zero_high_row.sum[ZERO_LOW_W-X1_SPLIT-1:0], X1_SPLIT'(0)})
+                      + ZERO_LOW_SUM_W'({zero_high_row.carry[ZERO_LOW_W-X1_SPLIT-1:0], X1_SPLIT'(0)})
                       + V_ROUND;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,8 +212,7 @@ module dky_pz_filter
       prime_s3 <= 1'b0;
       coef_g_s3 <= '0;
       zero_low_s3 <= '0;
-      zero_low_top_s3 <= '0;
-      zero_high_top_s3 <= '0;
+      zero_high_s3 <= '0;
       pole_mid_s3 <= '0;
       pole_row2_s3 <= '0;
     end else if (valid_s2) begin
@@ -190,16 +220,20 @@ module dky_pz_filter
       sample_s3 <= sample_s2;
       prime_s3 <= prime_s2;
       coef_g_s3 <= coef_g_s2;
-      zero_low_s3 <= zero_low_sum[ZERO_LOW_W:8];
-      zero_low_top_s3 <= (ZERO_HIGH_W - 1)'(zero_low_row_s2[ZERO_ROW_W-1:ZERO_LOW_W]);
-      zero_high_top_s3 <= zero_high_row_s2[ZERO_ROW_W-1:ZERO_LOW_W-X1_SPLIT];
-      pole_mid_s3 <= POLE_MID_W'(pole_row0_s2) + POLE_MID_W'({pole_row1_s2, ROW_BITS'(0)});
-      pole_row2_s3 <= pole_row2_s2;
+      zero_low_s3 <= zero_low_sum[ZERO_LOW_SUM_W-1:8];
+      zero_high_s3 <= ZERO_HIGH_W'(zero_low_row.sum[ZERO_ROW_W-1:ZERO_LOW_W])
+                    + ZERO_HIGH_W'(zero_low_row.carry[ZERO_ROW_W-1:ZERO_LOW_W])
+                    + ZERO_HIGH_W'(zero_high_row.sum[ZERO_ROW_W-1:ZERO_LOW_W-X1_SPLIT])
+                    + ZERO_HIGH_W'(zero_high_row.carry[ZERO_ROW_W-1:ZERO_LOW_W-X1_SPLIT]);
+      pole_mid_s3 <= POLE_MID_W'(pole_row0_s2.sum) + POLE_MID_W'(pole_row0_s2.carry)
+                   + POLE_MID_W'({pole_row1_s2.sum, ROW_BITS'(0)})
+                   + POLE_MID_W'({pole_row1_s2.carry, ROW_BITS'(0)});
+      pole_row2_s3 <= POLE_TOP_W'(pole_row2.sum) + POLE_TOP_W'(pole_row2.carry);
     end
   end
 
   // STAGE 4: V8 AND POLE
-  logic [ZERO_HIGH_W-1:0] zero_top;
+  logic [ZERO_HIGH_W-1:0]  zero_top;
   logic signed [V8_W-1:0] v8_s3;
   logic                   valid_s4;
   logic [SLOT_W-1:0]      slot_s4;
@@ -209,8 +243,8 @@ module dky_pz_filter
   logic signed [V8_W-1:0] v8_s4;
   logic [POLE_W-1:0]      pole_s4;  // rounding included
 
-  assign zero_top = ZERO_HIGH_W'(zero_low_top_s3) + ZERO_HIGH_W'(zero_high_top_s3)
-                  + ZERO_HIGH_W'(zero_low_s3[ZERO_LOW_W-8]);
+  assign zero_top = ZERO_HIGH_W'(zero_high_s3)
+                  + ZERO_HIGH_W'(zero_low_s3[ZERO_LOW_SUM_W-9:ZERO_LOW_W-8]);
   assign v8_s3 = $signed({1'b0, sample_s3, 8'h00})
                - $signed(V8_W'({zero_top, zero_low_s3[ZERO_LOW_W-9:0]}));
 
@@ -241,14 +275,18 @@ module dky_pz_filter
   end
 
   // STAGE 5: GAIN ROWS
-  logic                         valid_s5;
-  logic [SLOT_W-1:0]            slot_s5;
-  logic [SAMPLE_W-1:0]          sample_s5;
-  logic                         prime_s5;
-  logic [ROW_W-1:0]             gain_row0_s5;
-  logic [ROW_W-1:0]             gain_row1_s5;
-  logic signed [GAIN_TOP_W-1:0] gain_row2_s5;
-  logic [POLE_W-1:0]            pole_s5;
+  // The top row takes bits 16 to 22 of v8 as unsigned, and the next stage subtracts
+  // g << 7 when v8 is negative.
+  logic                valid_s5;
+  logic [SLOT_W-1:0]   slot_s5;
+  logic [SAMPLE_W-1:0] sample_s5;
+  logic                prime_s5;
+  logic [COEF_W-1:0]   coef_g_s5;
+  logic                v8_negative_s5;
+  row_t                gain_row0_s5;
+  row_t                gain_row1_s5;
+  row_t                gain_row2_s5;
+  logic [POLE_W-1:0]   pole_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,6 +301,8 @@ module dky_pz_filter
       slot_s5 <= '0;
       sample_s5 <= '0;
       prime_s5 <= 1'b0;
+      coef_g_s5 <= '0;
+      v8_negative_s5 <= 1'b0;
       gain_row0_s5 <= '0;
       gain_row1_s5 <= '0;
       gain_row2_s5 <= '0;
@@ -271,9 +311,11 @@ module dky_pz_filter
       slot_s5 <= slot_s4;
       sample_s5 <= sample_s4;
       prime_s5 <= prime_s4;
-      gain_row0_s5 <= coef_g_s4 * v8_s4[ROW_BITS-1:0];
-      gain_row1_s5 <= coef_g_s4 * v8_s4[2*ROW_BITS-1:ROW_BITS];
-      gain_row2_s5 <= $signed({1'b0, coef_g_s4}) * $signed(v8_s4[V8_W-1:2*ROW_BITS]);
+      coef_g_s5 <= coef_g_s4;
+      v8_negative_s5 <= v8_s4[V8_W-1];
+      gain_row0_s5 <= row_product(coef_g_s4, v8_s4[ROW_BITS-1:0]);
+      gain_row1_s5 <= row_product(coef_g_s4, v8_s4[2*ROW_BITS-1:ROW_BITS]);
+      gain_row2_s5 <= row_product(coef_g_s4, ROW_BITS'(v8_s4[V8_W-1:2*ROW_BITS]));
       pole_s5 <= pole_s4;
     end
   end
@@ -281,10 +323,11 @@ module dky_pz_filter
   assign pz_read_valid = valid_s5;
   assign pz_read_slot = slot_s5;
 
-  // STAGE 6: LOW HALF OF S AND UNSIGNED HIGH PARTS
+  // STAGE 6: LOW HALF OF S, HIGH PARTS AND SIGNED TOP ROW
   // s = (g * v8 << 6) + b * y1 + 2^15, with the gain rows at bits 6, 14 and 22
-  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
+  /* verilator lint_off UNUSEDSIGNAL */  // rounded away, and bits past the top row
   logic [LOW_SUM_W-1:0]         low_sum;
+  row_t                         gain_row2;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         valid_s6;
   logic [SLOT_W-1:0]            slot_s6;
@@ -292,10 +335,13 @@ module dky_pz_filter
   logic                         prime_s6;
   logic [LOW_SUM_W-17:0]        low_s6;  // bits 16 up of the low half, carries included
   logic [HIGH_PART_W-1:0]       high_part_s6;
-  logic signed [GAIN_TOP_W-1:0] gain_row2_s6;
+  logic signed [GAIN_TOP_W-1:0] gain_top_s6;
 
-  assign low_sum = LOW_SUM_W'({gain_row0_s5[SUM_SPLIT-7:0], 6'b0})
-                 + LOW_SUM_W'({gain_row1_s5[SUM_SPLIT-15:0], 14'b0})
+  assign gain_row2 = gain_row2_s5;
+  assign low_sum = LOW_SUM_W'({gain_row0_s5.sum[SUM_SPLIT-7:0], 6'b0})
+                 + LOW_SUM_W'({gain_row0_s5.carry[SUM_SPLIT-7:0], 6'b0})
+                 + LOW_SUM_W'({gain_row1_s5.sum[SUM_SPLIT-15:0], 14'b0})
+                 + LOW_SUM_W'({gain_row1_s5.carry[SUM_SPLIT-15:0], 14'b0})
                  + LOW_SUM_W'(pole_s5[SUM_SPLIT-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,16 +359,20 @@ module dky_pz_filter
       prime_s6 <= 1'b0;
       low_s6 <= '0;
       high_part_s6 <= '0;
-      gain_row2_s6 <= '0;
+      gain_top_s6 <= '0;
     end else if (valid_s5) begin
       slot_s6 <= slot_s5;
       sample_s6 <= sample_s5;
       prime_s6 <= prime_s5;
       low_s6 <= low_sum[LOW_SUM_W-1:16];
-      high_part_s6 <= HIGH_PART_W'(gain_row0_s5[ROW_W-1:SUM_SPLIT-6])
-                    + HIGH_PART_W'(gain_row1_s5[ROW_W-1:SUM_SPLIT-14])
+      high_part_s6 <= HIGH_PART_W'(gain_row0_s5.sum[ROW_W-1:SUM_SPLIT-6])
+                    + HIGH_PART_W'(gain_row0_s5.carry[ROW_W-1:SUM_SPLIT-6])
+                    + HIGH_PART_W'(gain_row1_s5.sum[ROW_W-1:SUM_SPLIT-14])
+                    + HIGH_PART_W'(gain_row1_s5.carry[ROW_W-1:SUM_SPLIT-14])
                     + HIGH_PART_W'(pole_s5[POLE_W-1:SUM_SPLIT]);
-      gain_row2_s6 <= gain_row2_s5;
+      gain_top_s6 <= $signed(GAIN_TOP_W'(gain_row2.sum[GAIN_TOP_W-2:0]))
+                   + $signed(GAIN_TOP_W'(gain_row2.carry[GAIN_TOP_W-2:0]))
+                   - $signed(v8_negative_s5 ? GAIN_TOP_W'({coef_g_s5, 7'b0}) : GAIN_TOP_W'(0));
     end
   end
 
@@ -331,7 +381,7 @@ module dky_pz_filter
   logic signed [Y_WIDE_W-1:0] y_wide_s6;
   logic [Y_W-1:0]             y_s6;
 
-  assign high_s6 = HIGH_W'(gain_row2_s6)
+  assign high_s6 = HIGH_W'(gain_top_s6)
                  + $signed(HIGH_W'(high_part_s6))
                  + $signed(HIGH_W'(low_s6[LOW_SUM_W-17:Y_LOW_W]));
   assign y_wide_s6 = {high_s6, low_s6[Y_LOW_W-1:0]};
