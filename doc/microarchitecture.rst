@@ -33,7 +33,8 @@ Units
    * - ``dky_derandomizer``
      - per-lane 256-item memories, prefetch FIFOs, descriptor FIFO, high-water mark
    * - ``dky_link_framer``
-     - header, bitmap, flags, packer, CRC-32, skid buffer
+     - descriptor copy, header, bitmap, flags, payload sequencer, ``dky_link_walker`` (channel
+       walk and lane queue) and ``dky_link_packer`` (bit packer, CRC-32, skid buffer)
    * - ``dky_apb_regs``
      - APB4 protocol
    * - ``dky_cfg_regs``
@@ -108,12 +109,14 @@ is empty whenever the clock stops.
    * - ``L0``
      - sample, flags and the slot's channel settings enter ``dky_pz_filter``
    * - ``L0 + 5``
-     - ``y(t)`` leaves the filter; tracker read of the slot; in the same cycle the update of
-       crossing ``t - 7`` of the same slot
+     - tracker read of the slot; in the same cycle the update of crossing ``t - 7`` of the same
+       slot
    * - ``L0 + 6``
-     - accumulator, noise and acquiring flag out; ``D(t) = (y << 2) - A`` is registered
+     - accumulator, noise and acquiring flag out; the lane holds them a cycle and forms
+       ``sigma = N + (N >> 2)``
    * - ``L0 + 7``
-     - ``D(t)`` enters ``dky_hit_finder``
+     - ``y(t)`` leaves the filter; ``y``, ``A`` and ``sigma`` enter ``dky_hit_finder``, which
+       registers ``D(t) = (y << 2) - A`` and the noise threshold rows
    * - ``L0 + 9``
      - ``over(t)`` and ``hit(t-1)`` out
    * - phase ``s`` of ``P(t+1)``
@@ -124,10 +127,51 @@ gives the "updates up to ``t - 8``" rule of the specification. ``dky_hit_finder`
 thresholds given with ``D(t)`` to ``over(t)`` and the options given with ``D(t)`` to
 ``hit(t-1)``.
 
+The tracker is read two cycles before ``y`` leaves the filter, because the read must share its
+cycle with the update of the same slot (the update rule above). The read gives the same values
+anywhere from ``L0 + 1`` to ``L0 + 5``, since a slot's accumulator, noise and acquisition phase
+change only at its own update. ``D_KEEP`` and ``D_GATE`` do not depend on the filter depth: the
+hit bits still leave at ``L0 + 9``.
+
+Filter stages
+~~~~~~~~~~~~~
+
+The recursion needs a slot's ``x1`` and ``y1`` again only eleven cycles later, so the filter is
+cut into seven stages. Every product is split into rows of at most eight multiplier bits, and
+every sum wider than about 24 bits is split at a registered carry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - inputs registered, ``x1`` and ``y1`` read
+   * - 2
+     - ``a * x1`` as two 16x7 rows, ``b * y1`` as three rows of up to 16x8
+   * - 3
+     - low 15 bits of ``a * x1 + 127`` with their carry, ``b * y1[15:0]``
+   * - 4
+     - ``v8 = (x << 8) - ((a * x1 + 127) >> 8)``, ``r + 2^15``
+   * - 5
+     - ``g * v8`` as three 16x8 rows (the top row signed)
+   * - 6
+     - bits 0 to 21 of ``s`` with their two carry bits, the unsigned high parts summed
+   * - 7
+     - high half of ``s`` with the signed top row, clamp and prime
+   * - out
+     - ``y`` registered
+
+``v8`` uses ``floor((v + 128) / 256) = (x << 8) - floor((a * x1 + 127) / 256)``, which holds
+because ``x << 16`` is a multiple of 256. ``x1`` and ``y1`` are written two cycles after ``y``
+leaves, at ``L0 + 9``, and read at the slot's next entry.
+
 A realigning capture flushes the lane. Every slot that entered the filter in that cycle or in the
-eight before it has its valid bits cleared in all stages of the filter, the difference stage and
-the hit finder, and the pedestal update prepared in that cycle is dropped, so nothing leaves a
-stage at a phase that no longer matches its slot. The filter writes ``x1`` and ``y1`` only at
+eight before it has its valid bits cleared in all stages of the filter and the hit finder, and
+the pedestal update prepared in that cycle is dropped, so nothing leaves a stage at a phase that
+no longer matches its slot. The hit counter counts a cycle after the hit finder decides, so the
+flush, which arrives late in the cycle from the strobe, reaches only that one request
+register. The filter writes ``x1`` and ``y1`` only at
 ``L0 + 9``, after the slot has left the hit finder, so a dropped slot keeps its filter state.
 ``dky_lane_history`` marks the records of the dropped slots and of the uncaptured rest of the
 cut crossing as masked, clears the ``over`` bits that the cut period would have written, and
@@ -180,6 +224,10 @@ Latency buffer
   strobe are written.
 - The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
   realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written.
+- Write capture, write address and encoder inputs have a gated clock that runs in phase 0 and
+  the presentation and write cycles of a crossing whose back end is active. The read response
+  has one that runs from an accepted read to its response. The memories are enabled only for
+  an access.
 - ``eb_lb_read`` may be valid at every phase except 2, 6 and 10. Its ``lanes`` field enables
   only the memories of the lanes that cover the event, so a lane is never read where it has
   not written. The decoded words of all lanes
@@ -201,6 +249,17 @@ Readout
 - The framer copies the descriptor and pops it when the frame starts.
 - ``DR_HIGH_WATER`` counts items committed and not yet fetched. ``DR_CORRECTED`` and
   ``DR_UNCORRECTABLE`` count items as they are read from the memory.
+- The walker takes up to two shipped channels a cycle, always from one group of 16, into an
+  eight-entry queue of lane indices, starting at the frame start. The group is chosen from
+  registered group-not-empty bits, so the loop through the remaining mask is one 16-leaf
+  tree. A group with an odd count leaves a cycle with one channel, at most one such cycle per
+  group, and the walk starts at the frame start, ahead of the payload by the header, bitmap and
+  flag words, which the queue keeps.
+- The framer, walker, packer and CRC share one gated clock, running while a descriptor waits,
+  the sequencer is not idle, or the packer holds a word (up to the link taking the CRC word).
+- Status bit 4 is taken from ``cfg_lf_selftest_alarm`` when the link takes H0. The trailer is
+  formed only when the packer is empty, and at most two words wait in its output buffer, so H0
+  has always left by then.
 - The builder reads word 2 of ``t0`` first, then the rest of the window, ``3W`` reads per event,
   and pushes the descriptor two cycles after the last lane has committed.
 
