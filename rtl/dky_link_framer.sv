@@ -67,6 +67,7 @@ module dky_link_framer
   // in flight, up to the link taking its CRC word. Every register that could change
   // outside that time is reloaded at the next frame start.
   logic frame_clk;
+  logic frame_idle;
   logic frame_clock_enable;
   logic packer_busy;
 
@@ -542,7 +543,8 @@ module dky_link_framer
   assign link_take = link_valid && link_ready;
   assign lf_tt_frame_done = link_take && link_last;
 
-  assign frame_clock_enable = dr_lf_desc_valid || (frame_state_q != FRAME_IDLE) || packer_busy;
+  assign frame_idle = (frame_state_q == FRAME_IDLE);
+  assign frame_clock_enable = dr_lf_desc_valid || !frame_idle || packer_busy;
 
   // SELF-TEST BIT
   // The trailer is formed after H0 has left the two-word output buffer, so the bit

@@ -23,7 +23,7 @@ module dky_link_framer_checker
   input logic                          chunk_trailer,
   input logic                          test_mode,
   input logic                          frame_clock_enable,
-  input logic [2:0]                    frame_state_q,
+  input logic                          frame_idle,
   input logic                          link_first_q,
   input logic                          selftest_at_h0_q,
   input logic                          cfg_lf_selftest_alarm
@@ -62,13 +62,13 @@ module dky_link_framer_checker
   // Nothing is in flight while the clock is stopped, and the state holds
   gate_closed_when_idle: assert property (
     @(posedge clk) disable iff (!rst_n)
-    !frame_clock_enable |-> !link_valid && !dr_lf_desc_valid && frame_state_q == '0
+    !frame_clock_enable |-> !link_valid && !dr_lf_desc_valid && frame_idle
   );
 
   gated_state_holds: assert property (
     @(posedge clk) disable iff (!rst_n)
     !frame_clock_enable && !test_mode |=>
-      $stable({frame_state_q, link_first_q, selftest_at_h0_q, link_data, link_last})
+      $stable({frame_idle, link_first_q, selftest_at_h0_q, link_data, link_last})
   );
 
   // DESCRIPTORS AND ITEMS
