@@ -39,23 +39,19 @@ module dky_derandomizer
     logic                corrected;
   } prefetch_entry_t;
 
-  // No clock gate inside this unit
-  logic unused_test_mode;
-  assign unused_test_mode = test_mode;
-
   // PER-LANE STATE
   logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       commit_pointer_q;
   logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       fetch_pointer_q;
   logic [NUM_LANES-1:0]                       fetch_issue;
   logic [NUM_LANES-1:0]                       fetch_pending_q;
   logic [NUM_LANES-1:0][PREFETCH_COUNT_W-1:0] prefetch_count_q;
-  logic [NUM_LANES-1:0][PREFETCH_PTR_W-1:0]   prefetch_read_q;
-  logic [NUM_LANES-1:0][PREFETCH_PTR_W-1:0]   prefetch_write_q;
   logic [NUM_LANES-1:0]                       item_corrected;
   logic [NUM_LANES-1:0]                       item_uncorrectable;
   logic [NUM_LANES-1:0]                       item_corrected_q;
   logic [NUM_LANES-1:0]                       item_uncorrectable_q;
   logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       occupancy_q;
+  logic [NUM_LANES-1:0]                       commit_pending_q;
+  logic [NUM_LANES-1:0]                       lane_clock_enable;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
@@ -69,53 +65,96 @@ module dky_derandomizer
     prefetch_entry_t           prefetch_entry_q [PREFETCH_DEPTH];
     logic [PREFETCH_PTR_W-1:0] prefetch_second;
     logic [1:0]                pop_count;
+    logic                      lane_clk;
+    logic [DR_COUNT_W-1:0]       lane_commit_pointer_q;
+    logic [DR_COUNT_W-1:0]       lane_fetch_pointer_q;
+    logic                        lane_fetch_pending_q;
+    logic                        lane_commit_pending_q;
+    logic [PREFETCH_COUNT_W-1:0] lane_prefetch_count_q;
+    logic [PREFETCH_PTR_W-1:0]   lane_prefetch_read_q;
+    logic [PREFETCH_PTR_W-1:0]   lane_prefetch_write_q;
+    logic [DR_COUNT_W-1:0]       lane_occupancy_q;
+
+    // Each lane's registers sit on its own clock, and the module arrays are views of them
+    assign commit_pointer_q[lane] = lane_commit_pointer_q;
+    assign fetch_pointer_q[lane] = lane_fetch_pointer_q;
+    assign fetch_pending_q[lane] = lane_fetch_pending_q;
+    assign commit_pending_q[lane] = lane_commit_pending_q;
+    assign prefetch_count_q[lane] = lane_prefetch_count_q;
+    assign occupancy_q[lane] = lane_occupancy_q;
+
+    // LANE CLOCK
+    // A lane is clocked only while the builder writes or commits, a fetch is
+    // issued or lands, the framer pops, or the occupancy follows a moved pointer
+    assign lane_clock_enable[lane] = eb_dr_write[lane].valid
+                                  || eb_dr_commit[lane].valid
+                                  || lane_commit_pending_q
+                                  || fetch_issue[lane]
+                                  || lane_fetch_pending_q
+                                  || (pop_count != 2'd0);
+
+    dky_clock_gate u_lane_gate (
+      .clk       (clk),
+      .cg_enable (lane_clock_enable[lane]),
+      .test_mode (test_mode),
+      .gated_clk (lane_clk)
+    );
 
     // COMMIT AND FREE SPACE
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        commit_pointer_q[lane] <= '0;
+        lane_commit_pointer_q <= '0;
       end else if (eb_dr_commit[lane].valid) begin
-        commit_pointer_q[lane] <= commit_pointer_q[lane] + eb_dr_commit[lane].items;
+        lane_commit_pointer_q <= lane_commit_pointer_q + eb_dr_commit[lane].items;
       end
     end
 
-    assign dr_eb_wr_base[lane] = commit_pointer_q[lane][DR_ADDR_W-1:0];
+    assign dr_eb_wr_base[lane] = lane_commit_pointer_q[DR_ADDR_W-1:0];
 
     // Flipping the wrap bit adds one memory size, so free space is a single subtraction
-    assign dr_eb_free[lane] = (fetch_pointer_q[lane] ^ WRAP_BIT) - commit_pointer_q[lane];
+    assign dr_eb_free[lane] = (lane_fetch_pointer_q ^ WRAP_BIT) - lane_commit_pointer_q;
 
-    assign committed_items = commit_pointer_q[lane] - fetch_pointer_q[lane];
+    assign committed_items = lane_commit_pointer_q - lane_fetch_pointer_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        occupancy_q[lane] <= '0;
+        lane_commit_pending_q <= 1'b0;
       end else begin
-        occupancy_q[lane] <= committed_items;
+        lane_commit_pending_q <= eb_dr_commit[lane].valid;
+      end
+    end
+
+    // Committed items change only in the cycle after a commit or a fetch
+    always_ff @(posedge lane_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_occupancy_q <= '0;
+      end else if (lane_commit_pending_q || lane_fetch_pending_q) begin
+        lane_occupancy_q <= committed_items;
       end
     end
 
     // PREFETCH READ
     // A fetch is issued only when the prefetch queue can take it, counting the one in flight
-    assign prefetch_claimed = (PREFETCH_COUNT_W + 1)'(prefetch_count_q[lane])
-                            + (PREFETCH_COUNT_W + 1)'(fetch_pending_q[lane]);
+    assign prefetch_claimed = (PREFETCH_COUNT_W + 1)'(lane_prefetch_count_q)
+                            + (PREFETCH_COUNT_W + 1)'(lane_fetch_pending_q);
 
     assign fetch_issue[lane] = !eb_dr_write[lane].valid
                              && (committed_items != '0)
                              && (prefetch_claimed < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH));
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        fetch_pointer_q[lane] <= '0;
+        lane_fetch_pointer_q <= '0;
       end else if (fetch_issue[lane]) begin
-        fetch_pointer_q[lane] <= fetch_pointer_q[lane] + 1'b1;
+        lane_fetch_pointer_q <= lane_fetch_pointer_q + 1'b1;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        fetch_pending_q[lane] <= 1'b0;
+        lane_fetch_pending_q <= 1'b0;
       end else begin
-        fetch_pending_q[lane] <= fetch_issue[lane];
+        lane_fetch_pending_q <= fetch_issue[lane];
       end
     end
 
@@ -127,13 +166,13 @@ module dky_derandomizer
 
     assign ram_ce = eb_dr_write[lane].valid || fetch_issue[lane];
     assign ram_addr = eb_dr_write[lane].valid ? eb_dr_write[lane].addr
-                                              : fetch_pointer_q[lane][DR_ADDR_W-1:0];
+                                              : lane_fetch_pointer_q[DR_ADDR_W-1:0];
 
     dky_sram_sp #(
       .DEPTH (DR_DEPTH),
       .WIDTH (DR_CODE_W)
     ) u_item_ram (
-      .clk       (clk),
+      .clk       (lane_clk),
       .ram_ce    (ram_ce),
       .ram_we    (eb_dr_write[lane].valid),
       .ram_addr  (ram_addr),
@@ -149,9 +188,9 @@ module dky_derandomizer
     );
 
     // PREFETCH QUEUE
-    always_ff @(posedge clk) begin
-      if (fetch_pending_q[lane]) begin
-        prefetch_entry_q[prefetch_write_q[lane]] <= '{
+    always_ff @(posedge lane_clk) begin
+      if (lane_fetch_pending_q) begin
+        prefetch_entry_q[lane_prefetch_write_q] <= '{
           data: decoded_data,
           uncorrectable: item_uncorrectable[lane],
           corrected: item_corrected[lane]
@@ -161,44 +200,44 @@ module dky_derandomizer
 
     assign pop_count = lf_dr_pop_count[lane];
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        prefetch_write_q[lane] <= '0;
-      end else if (fetch_pending_q[lane]) begin
-        prefetch_write_q[lane] <= prefetch_write_q[lane] + 1'b1;
+        lane_prefetch_write_q <= '0;
+      end else if (lane_fetch_pending_q) begin
+        lane_prefetch_write_q <= lane_prefetch_write_q + 1'b1;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        prefetch_read_q[lane] <= '0;
+        lane_prefetch_read_q <= '0;
       end else if (pop_count != 2'd0) begin
-        prefetch_read_q[lane] <= prefetch_read_q[lane] + PREFETCH_PTR_W'(pop_count);
+        lane_prefetch_read_q <= lane_prefetch_read_q + PREFETCH_PTR_W'(pop_count);
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        prefetch_count_q[lane] <= '0;
-      end else if (fetch_pending_q[lane] || (pop_count != 2'd0)) begin
-        prefetch_count_q[lane] <= prefetch_count_q[lane]
-                                + PREFETCH_COUNT_W'(fetch_pending_q[lane])
+        lane_prefetch_count_q <= '0;
+      end else if (lane_fetch_pending_q || (pop_count != 2'd0)) begin
+        lane_prefetch_count_q <= lane_prefetch_count_q
+                                + PREFETCH_COUNT_W'(lane_fetch_pending_q)
                                 - PREFETCH_COUNT_W'(pop_count);
       end
     end
 
     // OLDEST TWO ITEMS
-    assign prefetch_second = prefetch_read_q[lane] + 1'b1;
+    assign prefetch_second = lane_prefetch_read_q + 1'b1;
 
     always_comb begin
       dr_lf_item[lane] = '0;
-      if (prefetch_count_q[lane] != '0) begin
+      if (lane_prefetch_count_q != '0) begin
         dr_lf_item[lane][0].valid = 1'b1;
-        dr_lf_item[lane][0].data = prefetch_entry_q[prefetch_read_q[lane]].data;
-        dr_lf_item[lane][0].uncorrectable = prefetch_entry_q[prefetch_read_q[lane]].uncorrectable;
-        dr_lf_item[lane][0].corrected = prefetch_entry_q[prefetch_read_q[lane]].corrected;
+        dr_lf_item[lane][0].data = prefetch_entry_q[lane_prefetch_read_q].data;
+        dr_lf_item[lane][0].uncorrectable = prefetch_entry_q[lane_prefetch_read_q].uncorrectable;
+        dr_lf_item[lane][0].corrected = prefetch_entry_q[lane_prefetch_read_q].corrected;
       end
-      if (prefetch_count_q[lane] > PREFETCH_COUNT_W'(1)) begin
+      if (lane_prefetch_count_q > PREFETCH_COUNT_W'(1)) begin
         dr_lf_item[lane][1].valid = 1'b1;
         dr_lf_item[lane][1].data = prefetch_entry_q[prefetch_second].data;
         dr_lf_item[lane][1].uncorrectable = prefetch_entry_q[prefetch_second].uncorrectable;
@@ -208,9 +247,41 @@ module dky_derandomizer
 
   end
 
+  // STATUS CLOCK
+  // The maximum tree settles within its depth after the last occupancy change,
+  // and the ECC counts return to zero two cycles after the last fetch
+  localparam int TREE_DEPTH = $clog2(TREE_LEAVES);
+
+  logic [TREE_DEPTH:0] tree_busy_q;
+  logic                status_clock_enable;
+  logic                status_clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_busy_q <= '0;
+    end else begin
+      tree_busy_q <= {tree_busy_q[TREE_DEPTH-1:0], |(commit_pending_q | fetch_pending_q)};
+    end
+  end
+
+  assign status_clock_enable = (|tree_busy_q)
+                            || cfg_dr_high_water_clear
+                            || (|fetch_pending_q)
+                            || (|item_corrected_q)
+                            || (|item_uncorrectable_q)
+                            || (dr_cfg_corrected != '0)
+                            || (dr_cfg_uncorrectable != '0);
+
+  dky_clock_gate u_status_gate (
+    .clk       (clk),
+    .cg_enable (status_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (status_clk)
+  );
+
   // ECC COUNTS
   // Every item is counted once, as it comes out of the memory
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge status_clk or negedge rst_n) begin
     if (!rst_n) begin
       item_corrected_q <= '0;
       item_uncorrectable_q <= '0;
@@ -220,7 +291,7 @@ module dky_derandomizer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge status_clk or negedge rst_n) begin
     if (!rst_n) begin
       dr_cfg_corrected <= '0;
       dr_cfg_uncorrectable <= '0;
@@ -250,7 +321,7 @@ module dky_derandomizer
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge status_clk or negedge rst_n) begin
       if (!rst_n) begin
         tree_node_q[node] <= '0;
       end else begin
@@ -259,7 +330,7 @@ module dky_derandomizer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge status_clk or negedge rst_n) begin
     if (!rst_n) begin
       high_water_q <= '0;
     end else if (cfg_dr_high_water_clear) begin
@@ -296,11 +367,24 @@ module dky_derandomizer
   assign desc_chan_push = {eb_dr_desc.chan_saturated, eb_dr_desc.chan_pileup};
   assign dr_lf_desc = {desc_main_head, desc_chan_head};
 
+  // Both queues change only on a push or a pop
+  logic desc_clock_enable;
+  logic desc_clk;
+
+  assign desc_clock_enable = eb_dr_desc_push || lf_dr_desc_pop;
+
+  dky_clock_gate u_desc_gate (
+    .clk       (clk),
+    .cg_enable (desc_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (desc_clk)
+  );
+
   dky_fifo #(
     .WIDTH (DESC_MAIN_W),
     .DEPTH (DESC_DEPTH)
   ) u_desc_fifo (
-    .clk            (clk),
+    .clk            (desc_clk),
     .rst_n          (rst_n),
     .fifo_push      (eb_dr_desc_push),
     .fifo_push_data (desc_main_push),
@@ -315,7 +399,7 @@ module dky_derandomizer
     .WIDTH (DESC_CHAN_W),
     .DEPTH (DESC_DEPTH)
   ) u_desc_chan_fifo (
-    .clk            (clk),
+    .clk            (desc_clk),
     .rst_n          (rst_n),
     .fifo_push      (eb_dr_desc_push),
     .fifo_push_data (desc_chan_push),

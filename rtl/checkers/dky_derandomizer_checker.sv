@@ -9,6 +9,7 @@ module dky_derandomizer_checker
 ) (
   input logic                                       clk,
   input logic                                       rst_n,
+  input logic                                       test_mode,
   input dr_write_t [NUM_LANES-1:0]                  eb_dr_write,
   input dr_commit_t [NUM_LANES-1:0]                 eb_dr_commit,
   input logic                                       eb_dr_desc_push,
@@ -28,8 +29,30 @@ module dky_derandomizer_checker
   input logic [NUM_LANES-1:0]                       fetch_pending_q,
   input logic [NUM_LANES-1:0][PREFETCH_COUNT_W-1:0] prefetch_count_q,
   input logic [$clog2(DESC_DEPTH+1)-1:0]            desc_count,
-  input logic [$clog2(DESC_DEPTH+1)-1:0]            desc_chan_count
+  input logic [$clog2(DESC_DEPTH+1)-1:0]            desc_chan_count,
+  input logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       occupancy_q,
+  input logic [NUM_LANES-1:0]                       lane_clock_enable,
+  input logic                                       status_clock_enable,
+  input logic                                       desc_clock_enable
 );
+
+  // CLOCK GATES
+  // A closed gate leaves its state as it was
+  status_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !status_clock_enable && !test_mode
+      |=> $stable(dr_cfg_high_water) && $stable(dr_cfg_corrected) && $stable(dr_cfg_uncorrectable)
+  );
+
+  desc_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !desc_clock_enable && !test_mode |=> $stable(desc_count) && $stable(dr_lf_desc_valid)
+  );
+
+  desc_gate_open_for_traffic: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_dr_desc_push || lf_dr_desc_pop |-> desc_clock_enable
+  );
 
   // DESCRIPTOR QUEUE
   desc_push_not_full: assert property (
@@ -136,6 +159,26 @@ module dky_derandomizer_checker
     items_known: assert property (
       @(posedge clk) disable iff (!rst_n)
       dr_lf_item[lane][1].valid |-> !$isunknown(dr_lf_item[lane])
+    );
+
+    lane_still_while_gated: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !lane_clock_enable[lane] && !test_mode
+        |=> $stable(commit_pointer_q[lane]) && $stable(fetch_pointer_q[lane])
+            && $stable(fetch_pending_q[lane]) && $stable(prefetch_count_q[lane])
+            && $stable(occupancy_q[lane]) && $stable(dr_lf_item[lane])
+    );
+
+    lane_gate_open_for_traffic: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      eb_dr_write[lane].valid || eb_dr_commit[lane].valid || lf_dr_pop_count[lane] != 2'd0
+        |-> lane_clock_enable[lane]
+    );
+
+    // The occupancy register has caught up with the pointers whenever the lane is still
+    occupancy_follows_pointers: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !lane_clock_enable[lane] |-> occupancy_q[lane] == committed
     );
 
     write_known: assert property (
