@@ -4,6 +4,7 @@ module dky_pedestal_tracker
 (
   input  logic                clk,
   input  logic                rst_n,
+  input  logic                test_mode,
   // acquisition start of a slot, with the sample that enters the filter
   input  logic                pt_start_valid,
   input  logic [SLOT_W-1:0]   pt_start_slot,
@@ -93,6 +94,12 @@ module dky_pedestal_tracker
     assign slot_acquiring[slot] = acq_pending_q[slot] || fast_acquiring[slot];
   end
 
+  // Stage valids, used ahead of their stages by the clock enables
+  logic valid_u1;
+  logic valid_u2;
+  logic valid_u3;
+  logic valid_u4;
+
   // STAGE 0: DECISION AND ERROR
   // Updates of crossings from before a start keep the phase of the acquisition
   // they belong to. Only the load of the primed crossing clears a pending start.
@@ -175,42 +182,99 @@ module dky_pedestal_tracker
     end
   end
 
-  assign y_scaled_u0 = {pt_upd_y, 2'b00};
-  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_q[pt_upd_slot]});
+  // OPERAND ISOLATION
+  // A skipped update, decimated or gated, holds the error inputs at zero, so the
+  // subtractor and the stage registers behind it stay still
+  logic             apply_u0;
+  logic [ACC_W-1:0] acc_read_u0;
+
+  assign apply_u0 = pt_upd_valid && (action_u0 != ACTION_SKIP);
+  assign y_scaled_u0 = {pt_upd_y, 2'b00} & {ACC_W{apply_u0}};
+  assign acc_read_u0 = acc_q[pt_upd_slot] & {ACC_W{apply_u0}};
+  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_read_u0});
+
+  // PIPELINE CLOCK
+  // Stages 1 to 4 are clocked only while an applied update is in flight
+  logic pipe_clock_enable;
+  logic pipe_clk;
+
+  assign pipe_clock_enable = apply_u0 || valid_u1 || valid_u2 || valid_u3 || valid_u4;
+
+  dky_clock_gate u_pipe_gate (
+    .clk       (clk),
+    .cg_enable (pipe_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (pipe_clk)
+  );
+
+  // SLOT CLOCKS
+  // A slot's state is clocked only for its start, an update that moves its
+  // acquisition, and the writes of an applied update, so a decimated or gated
+  // update leaves its registers without a clock edge
+  logic [SLOTS_PER_LANE-1:0] slot_clock_enable;
+  logic [SLOTS_PER_LANE-1:0] slot_clk;
+  logic [SLOTS_PER_LANE-1:0] slot_select_u3;  // one-hot slot_u3
+  logic [SLOT_W-1:0]         slot_u2;
+  logic [SLOT_W-1:0]         slot_u4;
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_clock
+    assign slot_clock_enable[slot] =
+      (pt_start_valid && pt_start_slot == SLOT_W'(slot))
+      || (pt_upd_valid && pt_upd_slot == SLOT_W'(slot)
+          && (pt_upd_prime || phase_u0 != ACQ_DONE))
+      || (valid_u2 && slot_u2 == SLOT_W'(slot))
+      || (valid_u3 && slot_select_u3[slot])
+      || (valid_u4 && slot_u4 == SLOT_W'(slot));
+
+    dky_clock_gate u_slot_gate (
+      .clk       (clk),
+      .cg_enable (slot_clock_enable[slot]),
+      .test_mode (test_mode),
+      .gated_clk (slot_clk[slot])
+    );
+  end
 
   // ACQUISITION STATE
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acquisition
-    logic start_here;
-    logic update_here;
+    logic               slot_acq_pending_q;
+    acq_phase_e         slot_acq_phase_q;
+    logic [COUNT_W-1:0] slot_acq_count_q;
+    logic [RUN_W-1:0]   slot_acq_run_q;
+    logic               start_here;
+    logic               update_here;
+
+    assign acq_pending_q[slot] = slot_acq_pending_q;
+    assign acq_phase_q[slot] = slot_acq_phase_q;
+    assign acq_count_q[slot] = slot_acq_count_q;
+    assign acq_run_q[slot] = slot_acq_run_q;
 
     assign start_here = pt_start_valid && pt_start_slot == SLOT_W'(slot);
     assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
-        acq_pending_q[slot] <= 1'b0;
+        slot_acq_pending_q <= 1'b0;
       end else if (start_here) begin
-        acq_pending_q[slot] <= 1'b1;
+        slot_acq_pending_q <= 1'b1;
       end else if (update_here && pt_upd_prime) begin
-        acq_pending_q[slot] <= 1'b0;
+        slot_acq_pending_q <= 1'b0;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
-        acq_phase_q[slot] <= ACQ_DONE;
-        acq_count_q[slot] <= '0;
-        acq_run_q[slot] <= '0;
+        slot_acq_phase_q <= ACQ_DONE;
+        slot_acq_count_q <= '0;
+        slot_acq_run_q <= '0;
       end else if (update_here) begin
-        acq_phase_q[slot] <= next_phase_u0;
-        acq_count_q[slot] <= next_count_u0;
-        acq_run_q[slot] <= next_run_u0;
+        slot_acq_phase_q <= next_phase_u0;
+        slot_acq_count_q <= next_count_u0;
+        slot_acq_run_q <= next_run_u0;
       end
     end
   end
 
   // STAGE 1: REMAINDER SUM AND MAGNITUDE
-  logic                      valid_u1;
   logic                      load_u1;
   logic [SLOT_W-1:0]         slot_u1;
   logic [K_W-1:0]            k_u1;
@@ -221,15 +285,15 @@ module dky_pedestal_tracker
   logic [ERROR_W-1:0]        magnitude_u1;
   logic [NOISE_W-1:0]        deviation_u1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_u1 <= 1'b0;
     end else begin
-      valid_u1 <= pt_upd_valid && action_u0 != ACTION_SKIP;
+      valid_u1 <= apply_u0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u1 <= 1'b0;
       slot_u1 <= '0;
@@ -237,7 +301,7 @@ module dky_pedestal_tracker
       y_scaled_u1 <= '0;
       noise_default_u1 <= '0;
       error_u1 <= '0;
-    end else if (pt_upd_valid && action_u0 != ACTION_SKIP) begin
+    end else if (apply_u0) begin
       load_u1 <= (action_u0 == ACTION_LOAD);
       slot_u1 <= pt_upd_slot;
       k_u1 <= k_u0;
@@ -253,9 +317,7 @@ module dky_pedestal_tracker
                                                            : magnitude_u1[NOISE_W-1:0];
 
   // STAGE 2: ACCUMULATOR STEP AND NOISE DIFFERENCE
-  logic                      valid_u2;
   logic                      load_u2;
-  logic [SLOT_W-1:0]         slot_u2;
   logic [K_W-1:0]            k_u2;
   logic [ACC_W-1:0]          y_scaled_u2;
   logic [NOISE_W-1:0]        noise_default_u2;
@@ -266,7 +328,7 @@ module dky_pedestal_tracker
   logic [REM_W-1:0]          acc_rem_next_u2;
   logic signed [UN_W-1:0]    noise_diff_u2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_u2 <= 1'b0;
     end else begin
@@ -274,7 +336,7 @@ module dky_pedestal_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u2 <= 1'b0;
       slot_u2 <= '0;
@@ -300,11 +362,15 @@ module dky_pedestal_tracker
   assign acc_rem_next_u2 = load_u2 ? LOAD_REMAINDER : sum_u2[REM_W-1:0] & k_mask_u2;
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc_rem
-    always_ff @(posedge clk or negedge rst_n) begin
+    logic [REM_W-1:0] slot_acc_rem_q;
+
+    assign acc_rem_q[slot] = slot_acc_rem_q;
+
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
-        acc_rem_q[slot] <= '0;
+        slot_acc_rem_q <= '0;
       end else if (valid_u2 && slot_u2 == SLOT_W'(slot)) begin
-        acc_rem_q[slot] <= acc_rem_next_u2;
+        slot_acc_rem_q <= acc_rem_next_u2;
       end
     end
   end
@@ -314,7 +380,6 @@ module dky_pedestal_tracker
   // remainder. A slot updated again within four cycles, which only a
   // realignment can cause, forms its error from the accumulator before the
   // first update and adds its step to the accumulator after it.
-  logic                        valid_u3;
   logic                        load_u3;
   logic [SLOT_W-1:0]           slot_u3;
   logic [K_W-1:0]              k_u3;
@@ -323,12 +388,11 @@ module dky_pedestal_tracker
   logic [NOISE_W-1:0]          noise_default_u3;
   logic signed [UN_W-1:0]      noise_diff_u3;
   logic signed [UN_W-1:0]      noise_sum_u3;
-  logic [SLOTS_PER_LANE-1:0]   slot_select_u3;  // one-hot slot_u3
   logic [ACC_W-1:0]            acc_read_u3;
   logic signed [ACC_SUM_W-1:0] acc_sum_u3;
   logic [ACC_W-1:0]            acc_next_u3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_u3 <= 1'b0;
     end else begin
@@ -336,7 +400,7 @@ module dky_pedestal_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u3 <= 1'b0;
       slot_u3 <= '0;
@@ -382,19 +446,21 @@ module dky_pedestal_tracker
   end
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc
-    always_ff @(posedge clk or negedge rst_n) begin
+    logic [ACC_W-1:0] slot_acc_q;
+
+    assign acc_q[slot] = slot_acc_q;
+
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
-        acc_q[slot] <= '0;
+        slot_acc_q <= '0;
       end else if (valid_u3 && slot_select_u3[slot]) begin
-        acc_q[slot] <= acc_next_u3;
+        slot_acc_q <= acc_next_u3;
       end
     end
   end
 
   // STAGE 4: NOISE ESTIMATE
-  logic                         valid_u4;
   logic                         load_u4;
-  logic [SLOT_W-1:0]            slot_u4;
   logic [K_W-1:0]               k_u4;
   logic [NOISE_W-1:0]           noise_default_u4;
   logic signed [UN_W-1:0]       noise_sum_u4;
@@ -404,7 +470,7 @@ module dky_pedestal_tracker
   logic [NOISE_W-1:0]           noise_next_u4;
   logic [REM_W-1:0]             noise_rem_next_u4;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_u4 <= 1'b0;
     end else begin
@@ -412,7 +478,7 @@ module dky_pedestal_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u4 <= 1'b0;
       slot_u4 <= '0;
@@ -444,13 +510,19 @@ module dky_pedestal_tracker
   end
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_noise
-    always_ff @(posedge clk or negedge rst_n) begin
+    logic [NOISE_W-1:0] slot_noise_q;
+    logic [REM_W-1:0]   slot_noise_rem_q;
+
+    assign noise_q[slot] = slot_noise_q;
+    assign noise_rem_q[slot] = slot_noise_rem_q;
+
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
-        noise_q[slot] <= '0;
-        noise_rem_q[slot] <= '0;
+        slot_noise_q <= '0;
+        slot_noise_rem_q <= '0;
       end else if (valid_u4 && slot_u4 == SLOT_W'(slot)) begin
-        noise_q[slot] <= noise_next_u4;
-        noise_rem_q[slot] <= noise_rem_next_u4;
+        slot_noise_q <= noise_next_u4;
+        slot_noise_rem_q <= noise_rem_next_u4;
       end
     end
   end

@@ -4,6 +4,7 @@ module dky_pedestal_tracker_checker
 (
   input logic                      clk,
   input logic                      rst_n,
+  input logic                      test_mode,
   input logic                      pt_start_valid,
   input logic [SLOT_W-1:0]         pt_start_slot,
   input logic                      pt_rd_valid,
@@ -18,7 +19,19 @@ module dky_pedestal_tracker_checker
   input logic [ACC_W-1:0]          acc_q [2**SLOT_W],
   input logic [NOISE_W-1:0]        noise_q [2**SLOT_W],
   input logic                      acq_pending_q [2**SLOT_W],
-  input logic [2**SLOT_W-1:0]      fast_acquiring
+  input logic [2**SLOT_W-1:0]      fast_acquiring,
+  input logic [SLOTS_PER_LANE-1:0] slot_clock_enable,
+  input logic                      pipe_clock_enable,
+  input logic                      apply_u0,
+  input logic                      valid_u1,
+  input logic                      valid_u2,
+  input logic                      valid_u3,
+  input logic                      valid_u4,
+  input logic signed [ACC_W:0]     error_u0,
+  input logic signed [ACC_W:0]     error_u1,
+  input logic signed [ACC_W+1:0]   sum_u2,
+  input logic signed [ACC_W+1:0]   step_u3,
+  input logic signed [NOISE_W+1:0] noise_sum_u4
 );
 
   // Cycles from an update to its written accumulator and noise
@@ -51,6 +64,26 @@ module dky_pedestal_tracker_checker
     pt_upd_valid && pt_upd_prime |-> acq_pending_q[pt_upd_slot] || fast_acquiring[pt_upd_slot]
   );
 
+  // CLOCK GATES AND ISOLATION
+  // A skipped update, decimated or gated, moves neither the error inputs nor
+  // the stage registers, and a closed slot gate leaves the slot's state as it was
+  skipped_update_isolated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !apply_u0 |-> error_u0 == '0
+  );
+
+  skipped_update_keeps_pipe_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !apply_u0 && !valid_u1 && !valid_u2 && !valid_u3 && !valid_u4 |-> !pipe_clock_enable
+  );
+
+  pipe_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !pipe_clock_enable && !test_mode
+      |=> $stable(error_u1) && $stable(sum_u2) && $stable(step_u3) && $stable(noise_sum_u4)
+          && !valid_u1 && !valid_u2 && !valid_u3 && !valid_u4
+  );
+
   // GATED UPDATES
   // Each write lands a fixed number of cycles after its update, so a change of
   // a slot's accumulator or noise is traced back to the update that made it.
@@ -59,6 +92,7 @@ module dky_pedestal_tracker_checker
     logic held_here;
     logic [ACC_W-1:0] acc_here;
     logic [NOISE_W-1:0] noise_here;
+    logic pending_here;
 
     assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
     assign held_here = update_here && !pt_upd_prime
@@ -66,6 +100,14 @@ module dky_pedestal_tracker_checker
                         || (!fast_acquiring[slot] && (pt_upd_gate || pt_upd_skip)));
     assign acc_here = acc_q[slot];
     assign noise_here = noise_q[slot];
+    assign pending_here = acq_pending_q[slot];
+
+    slot_still_while_gated: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !slot_clock_enable[slot] && !test_mode
+        |=> $stable(acc_here) && $stable(noise_here) && $stable(pending_here)
+            && $stable(fast_acquiring[slot])
+    );
 
     acc_changes_only_on_update: assert property (
       @(posedge clk) disable iff (!rst_n)
