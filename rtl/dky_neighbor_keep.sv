@@ -38,8 +38,7 @@ module dky_neighbor_keep
 
   localparam logic [MAP_W-SHADOW_INDEX_W-1:0] MAP_SHADOW_TAG =
     (MAP_W - SHADOW_INDEX_W)'(SHADOW_INDEX_BASE >> SHADOW_INDEX_W);
-  localparam logic [MAP_W-REMOTE_INDEX_W-1:0] MAP_EDGE_TAG =
-    MAP_EDGE_LEFT[MAP_W-1:REMOTE_INDEX_W];
+  localparam logic [MAP_W-REMOTE_INDEX_W-1:0] MAP_EDGE_TAG = MAP_EDGE_LEFT[MAP_W-1:REMOTE_INDEX_W];
 
   // Bit s * NUM_LANES + l is global slot q of lane l, slot s
   typedef logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_vector_t;
@@ -91,6 +90,19 @@ module dky_neighbor_keep
   logic [NUM_LANES-1:0]             spatial_p4;
   logic [SLOTS_PER_LANE-1:0]        phase_slot;  // one-hot slot of this phase
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][HISTORY-1:0] spatial_history_q;
+  logic                             nk_idle;
+  logic                             boundary_clock_enable;
+  logic                             boundary_clk;
+  logic [SLOTS_PER_LANE-1:0]        slot_clock_enable;
+  logic [SLOTS_PER_LANE-1:0]        slot_clk;
+  logic                             gate_clock_enable;
+  logic                             gate_clk;
+  logic                             keep_clock_enable;
+  logic                             keep_clk;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_next;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_physics_q;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_shadow_q;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] shadow_slots;
 
   // PERIOD BOUNDARY
   // A realigning or first capture is seen only by the start that follows it, so
@@ -112,8 +124,59 @@ module dky_neighbor_keep
     end
   end
 
+  // CLOCK GATES
+  // With four OFF crossings behind, no hit coming in and every history bit clear,
+  // each register would load the value it holds, so the slot, gate and keep
+  // clocks stop. The crossing registers keep their boundary clock to see the
+  // mode change. Physics keep bits go only to the buffer, so they load only
+  // while the back end is active. Shadow keep bits load in every mode for the
+  // self-test.
+  assign nk_idle = (&xing_off_q) && (lane_nk_hit == '0) && (hit_p2_q == '0)
+                && (spatial_history_q == '0) && (nk_lane_gate == '0)
+                && (keep_shadow_q == '0);
+
+  assign boundary_clock_enable = period_boundary
+                              || (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE));
+
+  dky_clock_gate u_boundary_gate (
+    .clk       (clk),
+    .cg_enable (boundary_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (boundary_clk)
+  );
+
+  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_slot_clock
+    assign slot_clock_enable[s] = !nk_idle
+                               && (pl_nk_phase == PHASE_W'(s) || period_boundary || pl_nk_start);
+
+    dky_clock_gate u_slot_gate (
+      .clk       (clk),
+      .cg_enable (slot_clock_enable[s]),
+      .test_mode (test_mode),
+      .gated_clk (slot_clk[s])
+    );
+  end
+
+  assign gate_clock_enable = pl_nk_start && !nk_idle;
+
+  dky_clock_gate u_gate_gate (
+    .clk       (clk),
+    .cg_enable (gate_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (gate_clk)
+  );
+
+  assign keep_clock_enable = pl_nk_start && tt_nk_xing.back_end_active;
+
+  dky_clock_gate u_keep_gate (
+    .clk       (clk),
+    .cg_enable (keep_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (keep_clk)
+  );
+
   // CROSSING MODE HISTORY
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
       xing_off_q <= '1;
     end else if (period_boundary) begin
@@ -125,16 +188,18 @@ module dky_neighbor_keep
   // Bits are cleared once snapshot, so slots that a cut period never reached
   // read as zero instead of the previous crossing's bits. Slot 10 is taken
   // straight from the lane at phase 10.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hit_p2_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
-        if (pl_nk_phase == PHASE_W'(s) && !phase_last) begin
-          hit_p2_q[s] <= lane_nk_hit;
-        end else if (period_boundary) begin
-          hit_p2_q[s] <= '0;
-        end
+  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_hit
+    logic [NUM_LANES-1:0] slot_hit_q;
+
+    assign hit_p2_q[s] = slot_hit_q;
+
+    always_ff @(posedge slot_clk[s] or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_hit_q <= '0;
+      end else if (pl_nk_phase == PHASE_W'(s) && !phase_last) begin
+        slot_hit_q <= lane_nk_hit;
+      end else if (period_boundary) begin
+        slot_hit_q <= '0;
       end
     end
   end
@@ -147,7 +212,7 @@ module dky_neighbor_keep
   end
 
   // SNAPSHOTS
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_p3_q <= '0;
       hit_p4_q <= '0;
@@ -172,7 +237,7 @@ module dky_neighbor_keep
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
       edge_left_out <= '0;
       edge_right_out <= '0;
@@ -184,7 +249,7 @@ module dky_neighbor_keep
 
   // EDGE INPUTS
   // Cleared once snapshot, for a cut period that ends before the sample
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
       remote_p3_q <= '0;
     end else if (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE)) begin
@@ -242,19 +307,25 @@ module dky_neighbor_keep
   // Every slot shifts at the start, so a cut period leaves zeros, not a skew.
   // At a late boundary the hit snapshot of slot 0 is still the previous
   // crossing's, so slot 0 takes a zero there.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spatial_history_q <= '0;
-    end else begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_history
+    logic [NUM_LANES-1:0][HISTORY-1:0] slot_history_q;
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_view
+      assign spatial_history_q[l][s] = slot_history_q[l];
+    end
+
+    always_ff @(posedge slot_clk[s] or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_history_q <= '0;
+      end else begin
+        for (int l = 0; l < NUM_LANES; l++) begin
           if (pl_nk_start) begin
-            spatial_history_q[l][s] <= {
-              spatial_history_q[l][s][HISTORY-2:0],
+            slot_history_q[l] <= {
+              slot_history_q[l][HISTORY-2:0],
               (pl_nk_phase == PHASE_W'(s)) && phase_last_q && spatial_p4[l]
             };
           end else if (pl_nk_phase == PHASE_W'(s)) begin
-            spatial_history_q[l][s][0] <= spatial_p4[l];
+            slot_history_q[l][0] <= spatial_p4[l];
           end
         end
       end
@@ -262,19 +333,38 @@ module dky_neighbor_keep
   end
 
   // KEEP AND GATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nk_lane_keep <= '0;
-      nk_lane_gate <= '0;
-    end else if (pl_nk_start) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
-          nk_lane_keep[l][s] <= |spatial_history_q[l][s][KEEP_SPAN-1:0];
-          nk_lane_gate[l][s] <= |spatial_history_q[l][s];
-        end
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      shadow_slots[l] = lane_shadow_slots(l);
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        keep_next[l][s] = |spatial_history_q[l][s][KEEP_SPAN-1:0];
       end
     end
   end
+
+  always_ff @(posedge gate_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nk_lane_gate <= '0;
+      keep_shadow_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+          nk_lane_gate[l][s] <= |spatial_history_q[l][s];
+        end
+      end
+      keep_shadow_q <= keep_next & shadow_slots;
+    end
+  end
+
+  always_ff @(posedge keep_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_physics_q <= '0;
+    end else begin
+      keep_physics_q <= keep_next & ~shadow_slots;
+    end
+  end
+
+  assign nk_lane_keep = keep_physics_q | keep_shadow_q;
 
   // UNUSED INPUTS
   logic unused_inputs;

@@ -15,7 +15,18 @@ module dky_neighbor_keep_checker
   input logic [EDGE_W-1:0]                        edge_right_out,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_keep,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_gate,
-  input logic [NUM_LANES-1:0]                     spatial_p4
+  input logic [NUM_LANES-1:0]                     spatial_p4,
+  input logic                                     test_mode,
+  input logic [SLOTS_PER_LANE-1:0]                slot_clock_enable,
+  input logic                                     boundary_clock_enable,
+  input logic                                     gate_clock_enable,
+  input logic                                     keep_clock_enable,
+  input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p2_q,
+  input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p3_q,
+  input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p4_q,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][4:0] spatial_history_q,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_physics_q,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_shadow_q
 );
 
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
@@ -40,7 +51,56 @@ module dky_neighbor_keep_checker
     return result;
   endfunction
 
+  function automatic slot_vector_t shadow_slots();
+    slot_vector_t result;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        result[l][s] = s * NUM_LANES + l >= NUM_SLOTS - NUM_SHADOW;
+      end
+    end
+    return result;
+  endfunction
+
   localparam slot_vector_t USED_SLOTS = used_slots();
+  localparam slot_vector_t SHADOW_SLOTS = shadow_slots();
+
+  // CLOCK GATES
+  // A closed gate leaves its registers as they were
+  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_slot_gate
+    slot_still_while_gated: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !slot_clock_enable[s] && !test_mode |=> $stable(hit_p2_q[s])
+    );
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      history_still_while_gated: assert property (
+        @(posedge clk) disable iff (!rst_n)
+        !slot_clock_enable[s] && !test_mode |=> $stable(spatial_history_q[l][s])
+      );
+    end
+  end
+
+  boundary_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !boundary_clock_enable && !test_mode
+      |=> $stable(hit_p3_q) && $stable(hit_p4_q) && $stable({edge_left_out, edge_right_out})
+  );
+
+  gate_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !gate_clock_enable && !test_mode |=> $stable(nk_lane_gate) && $stable(keep_shadow_q)
+  );
+
+  keep_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !keep_clock_enable && !test_mode |=> $stable(keep_physics_q)
+  );
+
+  // Physics keep bits go only to the buffer, so they hold while the back end is idle
+  physics_keep_held_while_idle: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_nk_start && !tt_nk_xing.back_end_active |=> $stable(nk_lane_keep & ~SHADOW_SLOTS)
+  );
 
   // REGULAR PERIODS
   // Timing is checked once the last nine periods all lasted eleven cycles
@@ -123,9 +183,15 @@ module dky_neighbor_keep_checker
   end
 
   // KEEP AND GATE TIMING
+  // Physics keep bits are checked while the back end is active, shadow keep bits always
+  slot_vector_t keep_checked;
+
+  assign keep_checked = tt_nk_xing.back_end_active ? '1 : SHADOW_SLOTS;
+
   keep_at_d_keep: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (settled && pl_nk_phase == PHASE_W'(1)) |-> nk_lane_keep == keep_expected
+    (settled && pl_nk_phase == PHASE_W'(1))
+      |-> (nk_lane_keep & keep_checked) == (keep_expected & keep_checked)
   );
 
   gate_at_d_gate: assert property (
@@ -135,7 +201,7 @@ module dky_neighbor_keep_checker
 
   own_hit_kept: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (settled && pl_nk_phase == PHASE_W'(1)) |-> (keep_by_own_hit & ~nk_lane_keep) == '0
+    (settled && pl_nk_phase == PHASE_W'(1)) |-> (keep_by_own_hit & keep_checked & ~nk_lane_keep) == '0
   );
 
   own_hit_gated: assert property (
@@ -167,7 +233,7 @@ module dky_neighbor_keep_checker
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = &{1'b0, tt_nk_xing};
+  assign unused_inputs = &{1'b0, tt_nk_xing, hit_p3_q, hit_p4_q};
 
 endmodule
 
