@@ -37,6 +37,7 @@ module dky_lane_history
   output logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop,
   // buffer words
   input  logic                      lane_hist_write,
+  input  logic                      lane_hist_back_end,
   input  logic                      lane_hist_keep_all,
   input  logic [SLOTS_PER_LANE-1:0] nk_hist_keep,
   output lb_write_t                 hist_lb_write
@@ -61,10 +62,7 @@ module dky_lane_history
   // Crossing of a slot whose work lands in this cycle: a slot at or ahead of
   // the phase started in the previous period
   function automatic logic [XING_W-1:0] work_xing(
-    input logic [XING_W-1:0]  xing,
-    input logic [PHASE_W-1:0] phase,
-    input logic [SLOT_W-1:0]  slot
-  );
+    input logic [XING_W-1:0] xing, input logic [PHASE_W-1:0] phase, input logic [SLOT_W-1:0] slot);
     return xing - XING_W'(phase <= PHASE_W'(slot));
   endfunction
 
@@ -74,6 +72,9 @@ module dky_lane_history
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            prime_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0][Y_W-1:0]   y_mem;
   logic [SLOTS_PER_LANE-1:0][OVER_ENTRIES-1:0]       over_mem;
+  logic [SLOTS_PER_LANE-1:0]                         record_clock_enable;
+  logic [SLOTS_PER_LANE-1:0]                         y_clock_enable;
+  logic [SLOTS_PER_LANE-1:0]                         over_clock_enable;
 
   logic [XING_W-1:0] record_xing;
   logic [XING_W-1:0] y_xing;
@@ -130,23 +131,27 @@ module dky_lane_history
         (drop_current && bank_prime[lane_hist_xing[ENTRY_W-1:0]])
         || (drop_prev && bank_prime[xing_prev[ENTRY_W-1:0]]);
 
+      assign record_clock_enable[slot] = record_slot_write || pl_hist_realign;
+      assign y_clock_enable[slot] = y_slot_write;
+      assign over_clock_enable[slot] = over_slot_write || drop_prev || drop_over_current;
+
       dky_clock_gate u_record_gate (
         .clk       (clk),
-        .cg_enable (record_slot_write || pl_hist_realign),
+        .cg_enable (record_clock_enable[slot]),
         .test_mode (test_mode),
         .gated_clk (record_clk)
       );
 
       dky_clock_gate u_y_gate (
         .clk       (clk),
-        .cg_enable (y_slot_write),
+        .cg_enable (y_clock_enable[slot]),
         .test_mode (test_mode),
         .gated_clk (y_clk)
       );
 
       dky_clock_gate u_over_gate (
         .clk       (clk),
-        .cg_enable (over_slot_write || drop_prev || drop_over_current),
+        .cg_enable (over_clock_enable[slot]),
         .test_mode (test_mode),
         .gated_clk (over_clk)
       );
@@ -218,6 +223,9 @@ module dky_lane_history
       assign over_mem[slot] = bank_over;
     end else begin : g_unused
       assign hist_lane_prime_drop[slot] = 1'b0;
+      assign record_clock_enable[slot] = 1'b0;
+      assign y_clock_enable[slot] = 1'b0;
+      assign over_clock_enable[slot] = 1'b0;
       assign record_mem[slot] = '0;
       assign masked_mem[slot] = '1;
       assign prime_mem[slot] = '0;
@@ -263,7 +271,7 @@ module dky_lane_history
   // Bit k is over(t - 2 + k)
   always_comb begin
     for (int offset = -OVER_WINDOW; offset <= OVER_WINDOW; offset++) begin
-      hist_lane_upd_over[offset+OVER_WINDOW] = upd_over_bits[upd_xing + XING_W'(offset)];
+      hist_lane_upd_over[offset+OVER_WINDOW] = upd_over_bits[upd_xing+XING_W'(offset)];
     end
   end
 
@@ -286,8 +294,8 @@ module dky_lane_history
 
   always_comb begin
     for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
-      pack_keep[slot] = slot_used(slot) && !masked_mem[slot][pack_entry]
-                     && (nk_hist_keep[slot] || lane_hist_keep_all);
+      pack_keep[slot] = slot_used(slot) && !masked_mem[slot][pack_entry] &&
+        (nk_hist_keep[slot] || lane_hist_keep_all);
     end
   end
 
@@ -297,7 +305,7 @@ module dky_lane_history
       if (pack_word == 2'd0) begin
         pack_data[index*RECORD_W+:RECORD_W] = record_mem[index][pack_entry];
       end else if (pack_word == 2'd1) begin
-        pack_data[index*RECORD_W+:RECORD_W] = record_mem[SLOTS_PER_WORD + index][pack_entry];
+        pack_data[index*RECORD_W+:RECORD_W] = record_mem[SLOTS_PER_WORD+index][pack_entry];
       end else if (2 * SLOTS_PER_WORD + index < SLOTS_PER_LANE) begin
         pack_data[index*RECORD_W+:RECORD_W] =
           record_mem[(2 * SLOTS_PER_WORD + index) % SLOTS_PER_LANE][pack_entry];
@@ -308,18 +316,44 @@ module dky_lane_history
     end
   end
 
+  // The buffer takes words only while the back end is active, so the word
+  // registers load only then and stay still in PEDESTAL. The back end flag is
+  // the same in the cycle that forms a word and the cycle that presents it.
+  logic                 pack_clock_enable;
+  logic                 pack_clk;
+  logic                 pack_valid_q;
+  logic [1:0]           pack_word_q;
+  logic [LB_DATA_W-1:0] pack_data_q;
+
+  assign pack_clock_enable = pack_now && lane_hist_write && lane_hist_back_end;
+
+  dky_clock_gate u_pack_gate (
+    .clk       (clk),
+    .cg_enable (pack_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (pack_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_lb_write <= '0;
+      pack_valid_q <= 1'b0;
     end else begin
       // A word formed in a realigning capture cycle would reach the buffer at
       // phase 0 of the new period, so it is dropped with the rest of the cut period.
-      hist_lb_write.valid <= pack_now && lane_hist_write && !pl_hist_realign;
-      if (pack_now) begin
-        hist_lb_write.word <= pack_word;
-        hist_lb_write.data <= pack_data;
-      end
+      pack_valid_q <= pack_clock_enable && !pl_hist_realign;
     end
   end
+
+  always_ff @(posedge pack_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_word_q <= '0;
+      pack_data_q <= '0;
+    end else begin
+      pack_word_q <= pack_word;
+      pack_data_q <= pack_data;
+    end
+  end
+
+  assign hist_lb_write = '{valid: pack_valid_q, word: pack_word_q, data: pack_data_q};
 
 endmodule

@@ -9,8 +9,51 @@ module dky_lane_history_checker
   input logic [SLOT_W-1:0] lane_hist_slot,
   input logic              pz_hist_valid,
   input logic [SLOT_W-1:0] pz_hist_slot,
-  input logic [SLOT_W-1:0] hist_lane_upd_slot
+  input logic [SLOT_W-1:0] hist_lane_upd_slot,
+  input logic              test_mode,
+  input logic              lane_hist_back_end,
+  input logic [SLOTS_PER_LANE-1:0] record_clock_enable,
+  input logic [SLOTS_PER_LANE-1:0] y_clock_enable,
+  input logic [SLOTS_PER_LANE-1:0] over_clock_enable,
+  input record_t [SLOTS_PER_LANE-1:0][7:0] record_mem,
+  input logic [SLOTS_PER_LANE-1:0][7:0] masked_mem,
+  input logic [SLOTS_PER_LANE-1:0][7:0][Y_W-1:0] y_mem,
+  input logic [SLOTS_PER_LANE-1:0][15:0] over_mem,
+  input logic              pack_clock_enable,
+  input logic [1:0]        pack_word_q,
+  input logic [LB_DATA_W-1:0] pack_data_q
 );
+
+  // CLOCK GATES
+  // A closed gate leaves its bank as it was
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
+    record_still_while_gated: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !record_clock_enable[slot] && !test_mode
+        |=> $stable(record_mem[slot]) && $stable(masked_mem[slot])
+    );
+
+    y_still_while_gated: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !y_clock_enable[slot] && !test_mode |=> $stable(y_mem[slot])
+    );
+
+    over_still_while_gated: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !over_clock_enable[slot] && !test_mode |=> $stable(over_mem[slot])
+    );
+  end
+
+  // Buffer words stay still while the back end is idle
+  pack_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !pack_clock_enable && !test_mode |=> $stable(pack_word_q) && $stable(pack_data_q)
+  );
+
+  pack_only_with_back_end: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pack_clock_enable |-> lane_hist_back_end
+  );
 
   // A slot's entry is written at its own phase, so one entry per slot and crossing
   record_at_slot_phase: assert property (
@@ -39,5 +82,6 @@ bind dky_lane_history dky_lane_history_checker u_checker (
   .lane_hist_slot     (lane_hist_slot),
   .pz_hist_valid      (pz_hist_valid),
   .pz_hist_slot       (pz_hist_slot),
-  .hist_lane_upd_slot (hist_lane_upd_slot)
+  .hist_lane_upd_slot (hist_lane_upd_slot),
+  .*
 );
