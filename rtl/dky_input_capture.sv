@@ -7,6 +7,7 @@ module dky_input_capture
 ) (
   input  logic                                      clk,
   input  logic                                      rst_n,
+  input  logic                                      test_mode,
   input  logic [NUM_CHANNELS*SAMPLE_W-1:0]          adc_sample,
   input  logic [PHASE_W-1:0]                        pl_ic_phase,
   input  logic                                      pl_ic_capture,
@@ -47,10 +48,21 @@ module dky_input_capture
     return used;
   endfunction
 
+  // CAPTURE CLOCK
+  // Registers loaded only at the capture cycle take a clock only then
+  logic capture_clk;
+
+  dky_clock_gate u_capture_gate (
+    .clk       (clk),
+    .cg_enable (pl_ic_capture),
+    .test_mode (test_mode),
+    .gated_clk (capture_clk)
+  );
+
   // CAPTURE REGISTER
   logic [NUM_CHANNELS-1:0][SAMPLE_W-1:0] capture_sample;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge capture_clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_sample <= '0;
     end else if (pl_ic_capture) begin
@@ -63,7 +75,7 @@ module dky_input_capture
   logic mode_live;
   logic mode_first;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge capture_clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_prev_off <= 1'b1;
     end else if (pl_ic_capture) begin
@@ -81,6 +93,10 @@ module dky_input_capture
   assign select_open = pl_ic_locked && !(pl_ic_capture && pl_ic_phase != PHASE_W'(PHASE_LAST));
 
   // PER LANE
+  // Pile-up state views for the checker
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]               state_clock_enable;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] state_sample_prev;
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam logic [SLOTS_PER_LANE-1:0] USED = used_slots(lane);
 
@@ -125,7 +141,7 @@ module dky_input_capture
       if (slot_is_physics(lane, slot)) begin : g_physics
         assign slot_sample[slot] = capture_sample[GSLOT];
       end else if (slot_is_shadow(lane, slot)) begin : g_shadow
-        assign slot_sample[slot] = st_ic_shadow_sample[GSLOT - SHADOW_FIRST];
+        assign slot_sample[slot] = st_ic_shadow_sample[GSLOT-SHADOW_FIRST];
       end else begin : g_unused
         assign slot_sample[slot] = '0;
       end
@@ -198,20 +214,38 @@ module dky_input_capture
     end
 
     // PILE-UP STATE
+    // Each slot's state is clocked only in its own presentation cycle
     for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_state
-      logic state_write;
+      logic                state_write;
+      logic                state_clk;
+      logic [SAMPLE_W-1:0] slot_sample_prev_q;
+      logic [SINCE_W-1:0]  slot_since_q;
+      logic                slot_mask_prev_q;
 
-      assign state_write = sel_present_s0 && (sel_slot_s0 == SLOT_W'(slot));
+      assign state_write = sel_present_s0 && (sel_slot_s0 == SLOT_W'(slot)) && USED[slot];
+      assign state_clock_enable[lane][slot] = state_write;
+      assign state_sample_prev[lane][slot] = slot_sample_prev_q;
+      assign sample_prev[slot] = slot_sample_prev_q;
+      assign since[slot] = slot_since_q;
+      assign mask_prev[slot] = slot_mask_prev_q;
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      dky_clock_gate u_state_gate (
+        .clk       (clk),
+        .cg_enable (state_write),
+        .test_mode (test_mode),
+        .gated_clk (state_clk)
+      );
+
+      always_ff @(posedge state_clk or negedge rst_n) begin
         if (!rst_n) begin
-          sample_prev[slot] <= '0;
-          since[slot] <= SINCE_MAX;
-          mask_prev[slot] <= 1'b0;
+          slot_sample_prev_q <= '0;
+          slot_since_q <= SINCE_MAX;
+          slot_mask_prev_q <= 1'b0;
         end else if (state_write) begin
-          sample_prev[slot] <= sel_sample_s0;
-          since[slot] <= out_rise_s1 ? '0 : (since[slot] == SINCE_MAX) ? SINCE_MAX : since[slot] + 1'b1;
-          mask_prev[slot] <= out_masked_s1;
+          slot_sample_prev_q <= sel_sample_s0;
+          slot_since_q <= out_rise_s1 ? '0
+                                      : (slot_since_q == SINCE_MAX) ? SINCE_MAX : slot_since_q + 1'b1;
+          slot_mask_prev_q <= out_masked_s1;
         end
       end
     end
@@ -221,7 +255,7 @@ module dky_input_capture
     // in time for slot 0.
     assign work_now = pl_ic_locked && mode_live && |(~lane_ic_mask[lane] & USED);
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge capture_clk or negedge rst_n) begin
       if (!rst_n) begin
         work_history <= '0;
       end else if (pl_ic_capture) begin

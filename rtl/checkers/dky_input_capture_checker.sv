@@ -16,8 +16,29 @@ module dky_input_capture_checker
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] lane_ic_mask,
   input lane_sample_t [NUM_LANES-1:0]             ic_lane_sample,
   input logic [NUM_LANES-1:0]                     ic_lane_enable,
-  input logic [NUM_LANES-1:0]                     ic_lane_feed
+  input logic [NUM_LANES-1:0]                     ic_lane_feed,
+  input logic                                     test_mode,
+  input logic [NUM_CHANNELS-1:0][SAMPLE_W-1:0]    capture_sample,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] state_clock_enable,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] state_sample_prev
 );
+
+  // CLOCK GATES
+  // The capture register takes a clock only at the capture cycle, and a slot's
+  // pile-up state only in its presentation cycle
+  capture_still_between_captures: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !pl_ic_capture && !test_mode |=> $stable(capture_sample)
+  );
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_state_lane
+    for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_state_slot
+      pileup_state_still_while_gated: assert property (
+        @(posedge clk) disable iff (!rst_n)
+        !state_clock_enable[l][s] && !test_mode |=> $stable(state_sample_prev[l][s])
+      );
+    end
+  end
 
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int PIPELINE_CYCLES = 16;  // lane entry to the last tracker write
@@ -120,5 +141,6 @@ bind dky_input_capture dky_input_capture_checker #(
   .lane_ic_mask   (lane_ic_mask),
   .ic_lane_sample (ic_lane_sample),
   .ic_lane_enable (ic_lane_enable),
-  .ic_lane_feed   (ic_lane_feed)
+  .ic_lane_feed   (ic_lane_feed),
+  .*
 );
