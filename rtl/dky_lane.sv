@@ -255,6 +255,7 @@ module dky_lane
   dky_pedestal_tracker u_pedestal_tracker (
     .clk                  (lane_clk),
     .rst_n                (rst_n),
+    .test_mode            (test_mode),
     .pt_start_valid       (l0_start),
     .pt_start_slot        (ic_lane_sample.slot),
     .pt_rd_valid          (pz_out_valid),
@@ -419,6 +420,7 @@ module dky_lane
     .hist_lane_upd_over        (hist_lane_upd_over),
     .hist_lane_prime_drop      (hist_lane_prime_drop),
     .lane_hist_write           (work_past[D_KEEP-1]),
+    .lane_hist_back_end        (tt_lane_xing.back_end_active),
     .lane_hist_keep_all        (cfg_lane_global.keep_all),
     .nk_hist_keep              (nk_lane_keep),
     .hist_lb_write             (lane_lb_write)

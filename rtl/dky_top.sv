@@ -226,6 +226,7 @@ module dky_top
   ) u_input_capture (
     .clk                 (clk),
     .rst_n               (rst_n_core),
+    .test_mode           (test_mode),
     .adc_sample          (adc_sample),
     .pl_ic_phase         (pl_all_phase),
     .pl_ic_capture       (pl_all_capture),
