@@ -142,3 +142,6 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 FORCE:
+
+# POWER
+include tools/power.mk
