@@ -1,0 +1,168 @@
+// Traffic runs whose switching activity feeds the power estimate.
+
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <string>
+
+#include "Vdky_top.h"
+#include "review_util.h"
+#include "verilated.h"
+
+#ifdef DKY_POWER_TRACE
+#include "verilated_saif_c.h"
+#endif
+
+namespace {
+
+using dky::Bench;
+using dky::RunSetup;
+namespace reg = dky::reg;
+namespace review = dky::review;
+
+constexpr double KEPT = 0.20;
+constexpr int LATENCY = 64;
+constexpr int64_t WINDOW_CROSSINGS = 2200;
+
+// ACTIVITY FILE
+// The file is named by +saif=PATH. Without it the run is a plain traffic test; with
+// it, a build without the trace fails, because a run that writes no activity is no figure.
+std::string saif_path() {
+  const char* arg = Verilated::commandArgsPlusMatch("saif=");
+  if (arg == nullptr || std::strlen(arg) <= 6) return "";
+  return std::string(arg + 6);
+}
+
+class ActivityWindow {
+ public:
+  explicit ActivityWindow(Bench& bench) : bench_(bench), path_(saif_path()) {}
+
+  void open() {
+    if (path_.empty()) return;
+#ifdef DKY_POWER_TRACE
+    Verilated::threadContextp()->traceEverOn(true);
+    trace_ = std::make_unique<VerilatedSaifC>();
+    bench_.top->trace(trace_.get(), 99);
+    trace_->open(path_.c_str());
+    start_ = bench_.cycle;
+    // One sample a cycle, taken before the inputs of the cycle are applied, so every
+    // flop is seen once after each edge. The time unit is one clock cycle.
+    bench_.cycle_hooks.push_back([this](Bench& b) {
+      if (trace_) trace_->dump(b.cycle - start_);
+    });
+#else
+    throw dky::Failure("+saif given, but this build writes no activity");
+#endif
+  }
+
+  void close() {
+#ifdef DKY_POWER_TRACE
+    if (!trace_) return;
+    trace_->dump(bench_.cycle - start_);
+    trace_->close();
+    trace_.reset();
+    bench_.cycle_hooks.pop_back();
+    std::printf("activity window: %llu cycles written to %s\n",
+                (unsigned long long)(bench_.cycle - start_), path_.c_str());
+#endif
+  }
+
+ private:
+  Bench& bench_;
+  std::string path_;
+  uint64_t start_ = 0;
+#ifdef DKY_POWER_TRACE
+  std::unique_ptr<VerilatedSaifC> trace_;
+#endif
+};
+
+// Seed probability per channel and crossing for a kept fraction, from the keep footprint
+// of a seed (itself and its neighbours over three crossings)
+double seed_probability(const dky::Params& params, double kept) {
+  return 1.0 - std::pow(1.0 - kept, 1.0 / (3.0 * (1 + params.neighbors)));
+}
+
+double kept_fraction(const Bench& bench, size_t first) {
+  double kept = 0, possible = 0;
+  for (size_t i = first; i < bench.frames.size(); i++) {
+    const dky::Event& seen = bench.frames[i].decoded;
+    if (seen.partial || seen.truncated) continue;
+    kept += double(seen.shipped.size());
+    possible += bench.params.channels;
+  }
+  return possible > 0 ? kept / possible : 0;
+}
+
+// TRAFFIC
+// Clusters at 20% kept occupancy, calibrated on a trial run with sparse triggers,
+// with the link's ready pattern. Pedestals have settled at the end.
+void settle(Bench& bench) {
+  bench.budget = 3000000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  const double trial = seed_probability(bench.params, KEPT);
+  bench.adc.seed_probability = trial;
+  bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
+  review::start(bench, setup);
+  bench.run_crossings(LATENCY + 20);
+
+  bench.l1a_rate = 1.0 / 12;
+  bench.run_crossings(500);
+  bench.l1a_rate = 0;
+  bench.run_crossings(LATENCY + 20);
+  const double measured = kept_fraction(bench, 0);
+  if (measured <= 0 || measured >= 1) throw dky::Failure("occupancy calibration measured " + std::to_string(measured));
+  const double footprint = std::log(1 - measured) / std::log(1 - trial);
+  bench.adc.seed_probability = 1 - std::pow(1 - KEPT, 1 / footprint);
+  std::printf("calibration: kept fraction %.3f at seed probability %.5f, now %.5f\n", measured, trial,
+              bench.adc.seed_probability);
+  review::drain(bench);
+
+  // Several time constants of the average at the reset weight, k = 8
+  bench.run_crossings(1000);
+}
+
+}  // namespace
+
+// RUN: POISSON TRIGGERS AT 1 MHZ
+DKY_TEST(power_run) {
+  settle(bench);
+  bench.l1a_rate = 1.0 / 40;
+  bench.run_crossings(LATENCY + 100);
+
+  ActivityWindow window(bench);
+  const size_t first = bench.frames.size();
+  window.open();
+  bench.run_crossings(WINDOW_CROSSINGS);
+  window.close();
+  const size_t last = bench.frames.size();
+
+  dky::drain_and_stop(bench, LATENCY);
+  dky::check_against_model(bench);
+  std::printf("window: %lld crossings, %zu frames, kept fraction %.3f\n", (long long)WINDOW_CROSSINGS, last - first,
+              kept_fraction(bench, first));
+  if (last == first) bench.error("no frame left in the activity window");
+}
+
+// PEDESTAL: THE SAME TRAFFIC WITHOUT TRIGGERS
+DKY_TEST(power_pedestal) {
+  settle(bench);
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  bench.run_crossings(LATENCY + 20);
+  review::drain(bench);
+  if (review::read(bench, reg::OUTSTANDING) != 0) bench.error("events outstanding before the window");
+
+  ActivityWindow window(bench);
+  const size_t first = bench.frames.size();
+  window.open();
+  bench.run_crossings(WINDOW_CROSSINGS);
+  window.close();
+
+  std::printf("window: %lld crossings in PEDESTAL\n", (long long)WINDOW_CROSSINGS);
+  if (bench.frames.size() != first) bench.error("a frame left in PEDESTAL");
+  dky::set_mode(bench, dky::MODE_OFF);
+  bench.run_crossings(12);
+  dky::check_against_model(bench);
+  dky::check_lane_values(bench);
+}
