@@ -85,13 +85,15 @@ module dky_derandomizer
 
     // LANE CLOCK
     // A lane is clocked only while the builder writes or commits, a fetch is
-    // issued or lands, the framer pops, or the occupancy follows a moved pointer
+    // issued or lands, the framer pops, or the occupancy follows a moved pointer.
+    // It also runs in reset, so that the bound checkers of the memory see the reset.
     assign lane_clock_enable[lane] = eb_dr_write[lane].valid
                                   || eb_dr_commit[lane].valid
                                   || lane_commit_pending_q
                                   || fetch_issue[lane]
                                   || lane_fetch_pending_q
-                                  || (pop_count != 2'd0);
+                                  || (pop_count != 2'd0)
+                                  || !rst_n;
 
     dky_clock_gate u_lane_gate (
       .clk       (clk),
@@ -367,11 +369,11 @@ module dky_derandomizer
   assign desc_chan_push = {eb_dr_desc.chan_saturated, eb_dr_desc.chan_pileup};
   assign dr_lf_desc = {desc_main_head, desc_chan_head};
 
-  // Both queues change only on a push or a pop
+  // Both queues change only on a push or a pop, and their checkers see the reset
   logic desc_clock_enable;
   logic desc_clk;
 
-  assign desc_clock_enable = eb_dr_desc_push || lf_dr_desc_pop;
+  assign desc_clock_enable = eb_dr_desc_push || lf_dr_desc_pop || !rst_n;
 
   dky_clock_gate u_desc_gate (
     .clk       (clk),

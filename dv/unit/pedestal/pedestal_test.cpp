@@ -293,6 +293,7 @@ class Bench {
   void reset() {
     clear_inputs();
     dut_->clk = 0;
+    dut_->test_mode = 0;
     dut_->rst_n = 0;
     dut_->eval();
     tick();
