@@ -236,6 +236,39 @@ The self-test counters change at the edge that ends the cycle of the verdict pul
 self-test unit therefore pulses in phase 1 of ``P(t_15 + 8)``. A pulse in ``mismatch`` counts in
 ``CHECKED`` as well, whether ``checked`` is set with it or not.
 
+Datapath and back-end clocks
+----------------------------
+
+Each lane keeps its lane clock, and the history banks and the builder keep their gates. Inside
+them and in the units around them, registers that load on a known event take a gated clock:
+
+- ``dky_input_capture``: the capture register, the crossing mode and the lane-enable history
+  clock only at the capture cycle, and each slot's pile-up state only in its presentation cycle.
+- ``dky_pedestal_tracker``: an update that is skipped (gated, decimated, masked or saturated)
+  holds the inputs of the error subtractor at zero, and stages 1 to 4 clock only while an applied
+  update is in flight. Each slot's accumulator, noise, remainders and acquisition state clock
+  only for its start, for an update that moves its acquisition, and for the writes of an applied
+  update.
+- ``dky_lane_history``: the buffer-word registers load only while ``back_end_active`` holds,
+  so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load, because the
+  pedestal update reads them.
+- ``dky_neighbor_keep``: the hit bits and the ``S`` history of slot ``s`` clock at phase ``s``
+  and at the period boundary, the snapshots and edge registers at the boundary and at the edge
+  sample, the gate vector at the start. The physics keep bits load only while
+  ``back_end_active`` holds, because only the buffer reads them. The shadow keep bits load in
+  every mode for the self-test. With four OFF crossings behind, no hit arriving and every
+  history bit clear, the slot, gate and keep clocks stop.
+- ``dky_derandomizer``: a lane clocks only while the builder writes or commits, a fetch is issued
+  or lands, or the framer pops, and for the cycle in which its occupancy follows a moved
+  pointer. The maximum tree and the ECC counts clock for the tree depth after the last
+  occupancy change and until the counts return to zero. The descriptor queues clock only on a
+  push or a pop. In PEDESTAL and OFF, once nothing is outstanding, none of these gates opens.
+
+The derandomizer gates are also open in reset, so that the bound checkers of the queues and
+memories, which sample the gated clock, see the reset. Every gate goes through
+``dky_clock_gate`` with ``test_mode``, and each unit's checker checks that the registers behind a
+closed gate hold.
+
 Configuration bus
 -----------------
 
