@@ -53,15 +53,18 @@ proc unit_of {name} {
   return "other"
 }
 
-set corner [sta::cmd_corner]
+set scene [sta::cmd_scene]
 set units {}
 foreach inst [get_cells *] {
   set unit [unit_of [get_full_name $inst]]
-  set power [sta::instance_power $inst $corner]
+  set power [sta::instance_power $inst $scene]
   if {![dict exists $units $unit]} {
     dict set units $unit [list 0.0 0.0 0.0 0.0 0]
   }
   lassign [dict get $units $unit] internal switching leakage total cells
+  if {[llength $power] != 4} {
+    error "unexpected power of [get_full_name $inst]: $power"
+  }
   lassign $power cell_internal cell_switching cell_leakage cell_total
   dict set units $unit [list [expr {$internal + $cell_internal}] \
     [expr {$switching + $cell_switching}] [expr {$leakage + $cell_leakage}] \
