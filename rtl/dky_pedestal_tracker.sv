@@ -182,16 +182,14 @@ module dky_pedestal_tracker
     end
   end
 
-  // OPERAND ISOLATION
-  // A skipped update, decimated or gated, holds the error inputs at zero, so the
-  // subtractor and the stage registers behind it stay still
-  logic             apply_u0;
-  logic [ACC_W-1:0] acc_read_u0;
+  // A skipped update, decimated or gated, loads no stage register: stages 1 to 4
+  // clock only for an applied update. The subtractor inputs are not isolated,
+  // because the decision would sit in front of the subtractor on a path without slack.
+  logic apply_u0;
 
   assign apply_u0 = pt_upd_valid && (action_u0 != ACTION_SKIP);
-  assign y_scaled_u0 = {pt_upd_y, 2'b00} & {ACC_W{apply_u0}};
-  assign acc_read_u0 = acc_q[pt_upd_slot] & {ACC_W{apply_u0}};
-  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_read_u0});
+  assign y_scaled_u0 = {pt_upd_y, 2'b00};
+  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_q[pt_upd_slot]});
 
   // PIPELINE CLOCK
   // Stages 1 to 4 are clocked only while an applied update is in flight

@@ -27,7 +27,6 @@ module dky_pedestal_tracker_checker
   input logic                      valid_u2,
   input logic                      valid_u3,
   input logic                      valid_u4,
-  input logic signed [ACC_W:0]     error_u0,
   input logic signed [ACC_W:0]     error_u1,
   input logic signed [ACC_W+1:0]   sum_u2,
   input logic signed [ACC_W+1:0]   step_u3,
@@ -64,14 +63,9 @@ module dky_pedestal_tracker_checker
     pt_upd_valid && pt_upd_prime |-> acq_pending_q[pt_upd_slot] || fast_acquiring[pt_upd_slot]
   );
 
-  // CLOCK GATES AND ISOLATION
-  // A skipped update, decimated or gated, moves neither the error inputs nor
-  // the stage registers, and a closed slot gate leaves the slot's state as it was
-  skipped_update_isolated: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    !apply_u0 |-> error_u0 == '0
-  );
-
+  // CLOCK GATES
+  // A skipped update, decimated or gated, leaves the stage registers without a
+  // clock edge, and a closed slot gate leaves the slot's state as it was
   skipped_update_keeps_pipe_closed: assert property (
     @(posedge clk) disable iff (!rst_n)
     !apply_u0 && !valid_u1 && !valid_u2 && !valid_u3 && !valid_u4 |-> !pipe_clock_enable
