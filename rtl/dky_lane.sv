@@ -27,7 +27,10 @@ module dky_lane
   output chan_map_t                 lane_nk_map,
   input  logic [SLOTS_PER_LANE-1:0] nk_lane_keep,
   input  logic [SLOTS_PER_LANE-1:0] nk_lane_gate,
-  output lb_write_t                 lane_lb_write
+  output lb_write_t                 lane_lb_write,
+  output logic                      lane_st_acq_valid,
+  output logic                      lane_st_acquiring,
+  output logic [ACC_W-1:0]          lane_st_acc
 );
 
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
@@ -276,7 +279,8 @@ module dky_lane
     .pt_rb_slot           (bank_rb_slot),
     .pt_rb_acc            (pt_bank_acc),
     .pt_rb_noise          (pt_bank_noise),
-    .pt_rb_acquiring      (pt_bank_acquiring)
+    .pt_rb_acquiring      (pt_bank_acquiring),
+    .pt_last_acc          (lane_st_acc)
   );
 
   // DIFFERENCE
@@ -325,6 +329,11 @@ module dky_lane
       end
     end
   end
+
+  // SELF-TEST TAP
+  // Acquiring flag of the last slot as it enters the hit finder
+  assign lane_st_acq_valid = diff_valid_s2 && (diff_slot_s2 == SLOT_W'(PHASE_LAST));
+  assign lane_st_acquiring = diff_acquiring_s2;
 
   // HIT FINDER
   hit_settings_t     hf_settings;

@@ -29,7 +29,9 @@ module dky_pedestal_tracker
   input  logic [SLOT_W-1:0]   pt_rb_slot,
   output logic [ACC_W-1:0]    pt_rb_acc,
   output logic [NOISE_W-1:0]  pt_rb_noise,
-  output logic                pt_rb_acquiring
+  output logic                pt_rb_acquiring,
+  // accumulator of the last slot, for the shadow self-test
+  output logic [ACC_W-1:0]    pt_last_acc
 );
 
   // WIDTHS AND CONSTANTS
@@ -472,5 +474,6 @@ module dky_pedestal_tracker
   assign pt_rb_acc = acc_q[pt_rb_slot];
   assign pt_rb_noise = noise_q[pt_rb_slot];
   assign pt_rb_acquiring = slot_acquiring[pt_rb_slot];
+  assign pt_last_acc = acc_q[SLOTS_PER_LANE-1];
 
 endmodule
