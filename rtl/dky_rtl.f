@@ -26,6 +26,7 @@ rtl/dky_lane_history.sv
 rtl/dky_lane.sv
 rtl/dky_channel_bank.sv
 rtl/dky_neighbor_keep.sv
+rtl/dky_self_test.sv
 rtl/dky_latency_buffer.sv
 rtl/dky_trigger_timing.sv
 rtl/dky_event_builder_lane.sv

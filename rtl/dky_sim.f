@@ -15,6 +15,7 @@ rtl/checkers/dky_secded_enc_checker.sv
 rtl/checkers/dky_sram_sp_checker.sv
 rtl/checkers/dky_tmr_reg_checker.sv
 rtl/checkers/dky_neighbor_keep_checker.sv
+rtl/checkers/dky_self_test_checker.sv
 rtl/checkers/dky_latency_buffer_checker.sv
 rtl/checkers/dky_event_builder_checker.sv
 rtl/checkers/dky_phase_lock_checker.sv
