@@ -85,16 +85,6 @@ module dky_top
   logic                                    cfg_lf_selftest_alarm;
   logic                                    cfg_dr_high_water_clear;
 
-  // SELF-TEST SETTINGS AND VERDICTS
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the self-test unit once it is connected
-  st_cfg_t                                 cfg_st_cfg;
-  st_shape_table_t                         cfg_st_shapes;
-  /* verilator lint_on UNUSEDSIGNAL */
-  st_events_t                              st_cfg_events;
-
-  // No self-test unit is connected yet, so no replay is ever judged.
-  assign st_cfg_events = '0;
-
   // TIMING SIGNALS
   xing_info_t                              tt_all_xing;
   logic                                    tt_lane_ped_cal_gate;
@@ -139,10 +129,26 @@ module dky_top
   logic [4:0]                              dr_cfg_uncorrectable;
   logic                                    lf_tt_frame_done;
 
-  // SHADOW STIMULUS
-  logic [NUM_SHADOW-1:0][SAMPLE_W-1:0]     st_ic_shadow_sample;
+  // SELF-TEST SIGNALS
+  // Every lane has the tap, only the last NUM_SHADOW lanes carry a shadow slot
+  localparam int SHADOW_LANE = NUM_LANES - NUM_SHADOW;
 
-  assign st_ic_shadow_sample = {NUM_SHADOW{cfg_all_global.shadow_baseline}};
+  st_cfg_t                                 cfg_st_cfg;
+  st_shape_table_t                         cfg_st_shapes;
+  st_events_t                              st_cfg_events;
+  logic [NUM_SHADOW-1:0][SAMPLE_W-1:0]     st_ic_shadow_sample;
+  logic [NUM_SHADOW-1:0]                   lane_st_mask;
+  logic [NUM_SHADOW-1:0]                   nk_st_keep;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_LANES-1:0]                    lane_st_acq_valid;
+  logic [NUM_LANES-1:0]                    lane_st_acquiring;
+  logic [NUM_LANES-1:0][ACC_W-1:0]         lane_st_acc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar shadow = 0; shadow < NUM_SHADOW; shadow++) begin : g_shadow_slot
+    assign lane_st_mask[shadow] = lane_ic_mask[SHADOW_LANE+shadow][PHASE_LAST];
+    assign nk_st_keep[shadow] = nk_lane_keep[SHADOW_LANE+shadow][PHASE_LAST];
+  end
 
   // CONFIGURATION
   dky_apb_regs u_apb_regs (
@@ -280,9 +286,39 @@ module dky_top
       .lane_nk_map            (lane_nk_map[lane]),
       .nk_lane_keep           (nk_lane_keep[lane]),
       .nk_lane_gate           (nk_lane_gate[lane]),
-      .lane_lb_write          (lane_lb_write[lane])
+      .lane_lb_write          (lane_lb_write[lane]),
+      .lane_st_acq_valid      (lane_st_acq_valid[lane]),
+      .lane_st_acquiring      (lane_st_acquiring[lane]),
+      .lane_st_acc            (lane_st_acc[lane])
     );
   end
+
+  // SHADOW SELF-TEST
+  dky_self_test u_self_test (
+    .clk                 (clk),
+    .rst_n               (rst_n_core),
+    .test_mode           (test_mode),
+    .pl_st_phase         (pl_all_phase),
+    .pl_st_locked        (pl_all_locked),
+    .pl_st_capture       (pl_all_capture),
+    .pl_st_start         (pl_all_start),
+    .pl_st_strobe_ok     (pl_tt_strobe_ok),
+    .pl_st_realign       (pl_all_realign),
+    .fcmd_resync         (fcmd_resync),
+    .tt_st_xing          (tt_all_xing),
+    .cfg_st_commit_stage (cfg_all_commit_stage),
+    .cfg_st_global       (cfg_all_global),
+    .cfg_st_cfg          (cfg_st_cfg),
+    .cfg_st_shapes       (cfg_st_shapes),
+    .lane_st_mask        (lane_st_mask),
+    .lane_st_hit         (lane_nk_hit[SHADOW_LANE+:NUM_SHADOW]),
+    .lane_st_acq_valid   (lane_st_acq_valid[SHADOW_LANE+:NUM_SHADOW]),
+    .lane_st_acquiring   (lane_st_acquiring[SHADOW_LANE+:NUM_SHADOW]),
+    .lane_st_acc         (lane_st_acc[SHADOW_LANE+:NUM_SHADOW]),
+    .nk_st_keep          (nk_st_keep),
+    .st_ic_shadow_sample (st_ic_shadow_sample),
+    .st_cfg_events       (st_cfg_events)
+  );
 
   // NEIGHBOR KEEP
   dky_neighbor_keep #(
