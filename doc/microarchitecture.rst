@@ -26,6 +26,8 @@ Units
        ``dky_channel_bank`` (staged and triplicated per-channel tables, readback mux)
    * - ``dky_neighbor_keep``
      - hit collection, edge bits, spatial OR, S history, keep and gate vectors
+   * - ``dky_self_test``
+     - replay schedule, shape stimulus of the shadow slots, collection of their results, verdict
    * - ``dky_latency_buffer``
      - per-lane SECDED encode, 2048x72 memory, decode, fill counts
    * - ``dky_event_builder``
@@ -203,6 +205,85 @@ Readout
   ``DR_UNCORRECTABLE`` count items as they are read from the memory.
 - The builder reads word 2 of ``t0`` first, then the rest of the window, ``3W`` reads per event,
   and pushes the descriptor two cycles after the last lane has committed.
+
+Shadow self-test
+----------------
+
+``dky_self_test`` drives the four shadow samples and judges each replay from the signals that
+the lanes and ``dky_neighbor_keep`` already pass between them, so a shadow slot goes through
+exactly the pipeline of a physics slot. Shadow ``j`` is slot 10 of lane ``NUM_LANES - 4 + j``.
+The unit reads ``cfg_st_cfg`` and ``cfg_st_shapes`` as stage-0 values, like the shadow baseline.
+
+Only the schedule runs between replays: the RESYNC and realignment flags of the current
+crossing, the 8-bit countdown, the replay flag and its 5-bit index. They sit on the free clock.
+Everything else sits behind a ``dky_clock_gate`` that opens in the cycle that starts a replay
+and closes in the cycle after the verdict, so the unit is still when the test is disabled.
+
+Schedule
+~~~~~~~~
+
+- A commit clears the countdown on its stage-0 pulse, and a RESYNC at phase 0 of its own period.
+- The opportunity of crossing ``t`` is decided at phase 1 of ``P(t)``, once the stage-0 values
+  of ``t`` are in place. A period that a realignment cuts at phase 0 is decided in its capture
+  cycle, so that no crossing loses its opportunity.
+- The replay index is ``k`` during ``P(t_0 + k)``. It counts capture cycles, realigning ones
+  included, and the replay ends at the capture cycle of ``t_0 + 24``.
+
+Stimulus
+~~~~~~~~
+
+Slot 10 of crossing ``t`` is selected at phase 10 of ``P(t)``. The unit forms
+``min(SHADOW_BASELINE + SHAPE[sel_j][k], 16383)`` at phase 9 of ``P(t_0 + k)`` for ``k = 0..15``
+and holds it in a register. Outside these crossings ``st_ic_shadow_sample`` is the baseline
+itself, so a commit of the baseline between replays acts as it does with no self-test. The 64
+table entries are first cut to sample ``k`` of each shape, then each shadow picks its shape.
+
+Taps
+~~~~
+
+Each result of crossing ``t`` is taken where the lanes use it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Signal
+     - Taken at
+   * - mask of ``t``
+     - ``lane_ic_mask`` bit 10
+     - phase 9 of ``P(t)``
+   * - acquiring for ``t``
+     - ``lane_st_acq_valid`` and ``lane_st_acquiring``, the tracker's flag of slot 10 as it
+       enters the hit finder
+     - the cycle it is valid, in ``P(t + 1)``
+   * - ``H(t)``
+     - ``lane_nk_hit``
+     - phase 10 of ``P(t + 2)``
+   * - ``keep(t)``
+     - ``nk_lane_keep`` bit 10 or keep-all
+     - phase 8 of ``P(t + 6)``, where the lane packs word 2
+   * - ``A`` after the update of ``t_15``
+     - ``lane_st_acc``, the tracker's accumulator of slot 10
+     - the capture cycle of ``t_15 + 9``
+   * - run mode of ``t``
+     - ``tt_all_xing.mode``
+     - phase 0 of ``P(t)``
+
+Hit and keep bits are shifted in from the top, so bit ``i`` holds ``t_i`` after the sixteenth.
+The mask is left out of the keep bit, because a masked replay is suppressed.
+
+Verdict
+~~~~~~~
+
+The update of crossing ``t`` for slot 10 enters the tracker at phase 5 of ``P(t + 8)`` and
+reaches the accumulator at the end of phase 8. The verdict is therefore formed in the capture
+cycle of ``t_15 + 9``, and ``st_cfg_events`` is high for one cycle, phase 0 of ``P(t_15 + 9)``.
+The counters take it at the edge that ends that cycle. A realignment in the verdict cycle
+suppresses the checks, like any realignment from the capture of ``t_0`` on.
+
+The expected words and the band are read at the verdict. A commit with ``B`` from ``t_0 + 1`` to
+``t_15 + 8`` suppresses the check, and any other commit changes them before ``P(t_0 + 8)`` or
+after the verdict, so the values read are those active for ``t_15`` whenever they count.
 
 Configuration bus
 -----------------
