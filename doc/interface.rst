@@ -1119,10 +1119,11 @@ For each shadow channel ``j`` (slot ``q_j``) a replay is compared with three exp
 - the accumulator ``A`` of ``q_j`` after the update of crossing ``t_15`` (applied or skipped),
   which must lie in ``ST_PED_LOW`` to ``ST_PED_HIGH``, both included.
 
-The verdict is formed in ``P(t_15 + 8)``. Every value compared is the one active for crossing
-``t_15`` (the expected words and the band). ``ST_MISMATCH_j``, ``ST_COUNT`` and the sticky
-``SELFTEST`` bit change at the rising edge that ends phase 1 of ``P(t_15 + 8)``, and ``alarm``
-follows in the same cycle.
+The verdict is formed once the update of ``t_15`` has reached the accumulator of the last slot,
+in the capture cycle of crossing ``t_15 + 9``. Every value compared is the one active for
+crossing ``t_15`` (the expected words and the band). ``ST_MISMATCH_j``, ``ST_COUNT`` and the
+sticky ``SELFTEST`` bit change at the rising edge that ends phase 0 of ``P(t_15 + 9)``, and
+``alarm`` follows in the same cycle.
 
 The check of shadow ``j`` is *suppressed*, and counts in ``ST_COUNT.SUPPRESSED`` instead of
 ``ST_COUNT.CHECKED``, when any of these holds:
