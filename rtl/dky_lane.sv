@@ -319,8 +319,8 @@ module dky_lane
 
   // SELF-TEST TAP
   // Acquiring flag of the last slot as it enters the hit finder
-  assign lane_st_acq_valid = diff_valid_s2 && (diff_slot_s2 == SLOT_W'(PHASE_LAST));
-  assign lane_st_acquiring = diff_acquiring_s2;
+  assign lane_st_acq_valid = pz_out_valid && (pz_out_slot == SLOT_W'(PHASE_LAST));
+  assign lane_st_acquiring = read_acquiring_s7;
 
   // HIT FINDER
   hit_settings_t     hf_settings;
