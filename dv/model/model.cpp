@@ -14,6 +14,12 @@ Config Model::config_at(int64_t crossing) const {
   return active_[size_t(config_of_[index])].second;
 }
 
+std::vector<int64_t> Model::commit_crossings() const {
+  std::vector<int64_t> list;
+  for (size_t i = 1; i < active_.size(); i++) list.push_back(active_[i].first);
+  return list;
+}
+
 int64_t Model::outstanding_at(uint64_t cycle) const {
   const int64_t started = std::lower_bound(accept_cycle_.begin(), accept_cycle_.end(), cycle) - accept_cycle_.begin();
   const int64_t done = std::lower_bound(frame_done.begin(), frame_done.end(), cycle) - frame_done.begin();
@@ -22,8 +28,12 @@ int64_t Model::outstanding_at(uint64_t cycle) const {
 
 void Model::run() {
   timing_pass();
+  selftest.schedule(*this);
   lane_pass();
+  selftest.judge(*this);
   build_events();
+  for (size_t i = 0; i < events.size() && i < frame_start.size(); i++)
+    events[i].selftest = selftest.status_at(frame_start[i]).sticky;
 }
 
 // TIMING, TRIGGER AND BUFFER WRITES
@@ -256,7 +266,8 @@ void Model::lane_pass() {
   Grid<int64_t> d_before(count, std::vector<int64_t>(size_t(slots), 0));
   Grid<int64_t> y_scaled(count, std::vector<int64_t>(size_t(slots), 0));
   Grid<uint8_t> sat = grid8(), pileup = grid8(), masked = grid8(), over = grid8(), prime = grid8();
-  Grid<uint8_t> tot = grid8(), acquiring = grid8(), gate = grid8();
+  Grid<uint8_t> tot = grid8(), gate = grid8();
+  acquiring = grid8();
   hit = grid8();
   spatial = grid8();
   keep = grid8();
@@ -264,8 +275,6 @@ void Model::lane_pass() {
   updated = grid8();
   edge_left_out.assign(count, 0);
   edge_right_out.assign(count, 0);
-
-  int64_t replay_start = -1;
 
   // Pedestal update of crossing t, in P(t+7)
   auto update = [&](size_t t) {
@@ -345,9 +354,6 @@ void Model::lane_pass() {
     if (n < count) {
       const Config config = config_at(int64_t(n));
       const bool processed = mode[n] != MODE_OFF;
-      if (config.st_enable && bcid[n] == uint32_t(config.st_start_bcid) &&
-          orbit[n] % uint32_t(config.st_period + 1) == 0)
-        replay_start = int64_t(n);
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
         if (index < 0) {
@@ -360,10 +366,7 @@ void Model::lane_pass() {
         if (index < 128) {
           x = crossings[n].samples[size_t(index)];
         } else {
-          x = config.shadow_baseline;
-          const int64_t i = int64_t(n) - replay_start;
-          if (replay_start >= 0 && i < 16)
-            x = std::min(x + config.st_shape[config.st_shape_sel[index - 128]][i], 16383);
+          x = selftest.stimulus(config, int64_t(n), index - 128);
         }
         sample[n][size_t(q)] = uint16_t(x);
         const bool rise = x - slot.prev_x > config.pileup_step;

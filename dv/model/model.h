@@ -6,6 +6,8 @@
 #include <string>
 #include <vector>
 
+#include "selftest.h"
+
 namespace dky {
 
 // BUILD
@@ -45,7 +47,7 @@ constexpr uint32_t WINDOW = 0x004C, TRIGGER = 0x0050, CAL = 0x0054, SAT_LEVEL = 
 constexpr uint32_t PILEUP = 0x005C, HIT_OPTIONS = 0x0060, PEDESTAL = 0x0064;
 constexpr uint32_t NOISE_DEFAULT = 0x0068, SHADOW_BASELINE = 0x006C;
 constexpr uint32_t EDGE_LEFT_0 = 0x0070, EDGE_RIGHT_0 = 0x0078;
-constexpr uint32_t ST_CTRL = 0x0080, ST_PED_LOW = 0x0084, ST_PED_HIGH = 0x0088;
+constexpr uint32_t ST_CTRL = 0x0080, ST_PED_LOW = 0x0084, ST_PED_HIGH = 0x0088, ST_COUNT = 0x008C;
 constexpr uint32_t ST_EXPECT_0 = 0x0090, ST_MISMATCH_0 = 0x00A0, ST_SHAPE = 0x0400;
 constexpr uint32_t ACCEPTED = 0x0100, REJECTED_MODE = 0x0104, REJECTED_FULL = 0x0108;
 constexpr uint32_t REJECTED_SPACING = 0x010C, TRUNCATED_EVENTS = 0x0110;
@@ -81,6 +83,8 @@ struct Config {
   bool st_enable = false;
   int st_start_bcid = 0, st_period = 0, st_shape_sel[4] = {0, 0, 0, 0};
   int st_shape[4][16] = {};
+  uint32_t st_expect[4] = {};
+  int64_t st_ped_low = 0, st_ped_high = 0xFFFFFF;
   std::vector<ChannelConfig> channel;  // by channel index: physics then shadow 0..3
 
   ChannelConfig& of_index(const Params& params, int index);
@@ -155,6 +159,7 @@ class Model {
   std::vector<CrossingInput> crossings;
   std::vector<ApbWrite> writes;
   std::vector<uint64_t> frame_done;  // cycle of each frame's last word, in order
+  std::vector<uint64_t> frame_start; // cycle of each frame's H0 word, in order
   uint64_t reset_release_cycle = 0;  // first cycle out of reset
   std::vector<int64_t> observed_ids;  // event ID of each frame seen, -1 for a broken frame
 
@@ -172,6 +177,8 @@ class Model {
   std::vector<std::vector<uint8_t>> updated; // [crossing][slot] pedestal updated or loaded
   std::vector<std::vector<uint16_t>> samples; // [crossing][slot] captured sample
   std::vector<std::vector<uint8_t>> saturated, pileups;
+  std::vector<std::vector<uint8_t>> acquiring;  // [crossing][slot]
+  SelfTestModel selftest;
   uint32_t accepted = 0, rejected_mode = 0, rejected_full = 0, rejected_spacing = 0;
   uint32_t bcr_misaligned = 0, event_counter = 0;
 
@@ -182,6 +189,7 @@ class Model {
   std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
 
   Config config_at(int64_t crossing) const;
+  std::vector<int64_t> commit_crossings() const;  // crossing B of every commit while locked
   const Params& params() const { return params_; }
 
  private:

@@ -60,6 +60,7 @@ RegInfo reg_info(const Params& params, uint32_t address) {
     case reg::ST_CTRL: return make(REG_RW, true, 0xFFFFFFF1, 0);
     case reg::ST_PED_LOW: return make(REG_RW, true, 0xFFFFFF, 0);
     case reg::ST_PED_HIGH: return make(REG_RW, true, 0xFFFFFF, 0xFFFFFF);
+    case reg::ST_COUNT: return make(REG_RO, false, 0xFFFFFFFF, 0);
     case 0x90: case 0x94: case 0x98: case 0x9C: return make(REG_RW, true, 0xFFFFFFFF, 0);
     case 0xA0: case 0xA4: case 0xA8: case 0xAC: return make(REG_RO, false, 0xFFFF, 0);
     case reg::DR_HIGH_WATER: return make(REG_RO, false, 0x1FF, 0);
@@ -168,6 +169,9 @@ Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& r
   for (int j = 0; j < 4; j++) config.st_shape_sel[j] = int(st_ctrl >> (24 + 2 * j) & 3);
   for (int s = 0; s < 4; s++)
     for (int i = 0; i < 16; i++) config.st_shape[s][i] = int(value(reg::ST_SHAPE + 4 * (16 * s + i)));
+  for (int j = 0; j < 4; j++) config.st_expect[j] = value(reg::ST_EXPECT_0 + 4 * uint32_t(j));
+  config.st_ped_low = value(reg::ST_PED_LOW);
+  config.st_ped_high = value(reg::ST_PED_HIGH);
 
   config.channel.resize(size_t(params.channels + 4));
   for (int k = 0; k < params.channels + 4; k++) {
