@@ -332,6 +332,7 @@ void Bench::monitor() {
     error("link: valid, data or last changed before the word was taken");
   }
   if (valid && ready) {
+    if (link_words_.empty()) link_first_cycle_ = cycle;
     link_words_.push_back(data);
     if (last) {
       Frame frame;
@@ -340,6 +341,7 @@ void Bench::monitor() {
       frame.valid = decode_frame(params, frame.words, frame.decoded, frame.error);
       if (!frame.valid) error("frame " + std::to_string(frames.size()) + ": " + frame.error);
       model.frame_done.push_back(cycle);
+      model.frame_start.push_back(link_first_cycle_);
       model.observed_ids.push_back(frame.valid ? int64_t(frame.decoded.id) : -1);
       frames.push_back(std::move(frame));
       link_words_.clear();
@@ -388,6 +390,7 @@ void Bench::reset(int cycles, bool access_in_reset) {
   model.crossings.clear();
   model.writes.clear();
   model.frame_done.clear();
+  model.frame_start.clear();
   model.observed_ids.clear();
   frames.clear();
   link_words_.clear();

@@ -181,6 +181,7 @@ class Bench {
   bool link_waiting_ = false, link_last_held_ = false;
   uint32_t link_data_held_ = 0;
   std::vector<uint32_t> link_words_;
+  uint64_t link_first_cycle_ = 0;  // cycle in which the link took the H0 word
   uint8_t period_left_ = 0, period_right_ = 0, period_cal_ = 0;
 
   void generate(int64_t crossing);
