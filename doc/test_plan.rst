@@ -26,7 +26,8 @@ ends the test with FAIL.
 
 The harness records everything it drives: the samples, strobe and fast commands of every
 crossing with its capture cycle, the adjacent chips' edge bits per crossing, every completed
-APB write with its cycle, and the cycle in which the link took the last word of each frame.
+APB write with its cycle, and the cycles in which the link took the first and the last word of
+each frame.
 At the end of a test the model replays this record and predicts every frame, the edge outputs
 of every crossing, the calibration pulses, the trigger counters, and the pedestal, noise and
 hit counter of every channel.
@@ -255,10 +256,34 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - every register's reset value; every counter after known events; mask and threshold
        acting from crossing B; hits right after a reset; one stray strobe at each phase
-   * - Shadow self-test
+   * - Shadow self-test: replays checked against expected results from the model
      - ``shadow``
-     - planned
-     - replay with and without a planted difference; physics frames unchanged
+     - written
+     - no mismatch; planted difference in two expected words; threshold fault on one shadow
+       and gain fault on another, each counted on that shadow alone; SELFTEST cleared while
+       a fault stays; COUNTER_CLEAR; alarm and frame status bit 4 cycle by cycle
+   * - Self-test transparency
+     - ``shadow_transparency``
+     - written
+     - one stimulus at 20% occupancy and 1 MHz triggers with the self-test on and off; equal
+       frames and physics pedestal, noise and hit-counter readback
+   * - Self-test in PEDESTAL mode, replay schedule across an orbit wrap
+     - ``shadow_pedestal``, ``shadow_orbit_wrap``
+     - written
+     - shadow pedestals in the band with decimation; START_BCID at ORBIT_LEN - 1 with BCR at
+       the wrap; a 20-crossing orbit, where every other opportunity falls in a replay; PERIOD 1
+   * - Commits and events that meet a replay
+     - ``shadow_commit``, ``shadow_acquire_off``, ``shadow_resync``, ``shadow_realign``
+     - written
+     - shape commit at ``t_0 + 10``, ``t_0 + 23``, ``t_0 + 24``, at ``t_0`` and outside the
+       replay; first replay while acquiring; mode OFF in mid-replay and the acquisition after
+       it; one shadow masked, then acquiring; RESYNC, BCR and PEDESTAL to RUN in mid-replay;
+       realignment in mid-replay
+   * - Shadow channels isolated from physics
+     - ``shadow_isolation``
+     - written
+     - physics lists naming shadow channels and shadow lists naming physics channels and
+       edge bits; frames, pedestals and shadow verdicts as the model predicts
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written
@@ -287,6 +312,14 @@ The model takes these readings where the specification is silent:
   frame leaves inside ``P(T)`` the model takes the outcome seen on the link. The block was seen
   to count frames whose last word left by the cycle after the capture cycle, and not those that
   left four cycles after it.
+- A ``COUNTER_CLEAR`` or ``STICKY`` write whose effect shows in the same cycle as a self-test
+  verdict is applied first. The tests keep the two apart, because the specification does not
+  give the order.
+- The specification does not say whether a slot dropped by a realignment, which is treated as
+  masked for its crossing, starts an acquisition when it is next unmasked. The realignment test
+  does not depend on it: the first replay after the slip comes about 100 crossings later, after
+  such an acquisition would have ended at a steady baseline. The model has no realignment, so
+  that test follows the replay schedule by crossing count after the slip.
 - An event is taken as depending on the pause ambiguity only when a crossing whose write
   decision fell in a pause is inside the span that its fill count looks back over, and an
   event was outstanding within three cycles of that decision.
