@@ -1,4 +1,4 @@
-// Shadow self-test of the reference model: replay schedule, stimulus, verdicts and counters.
+// Shadow self-test part of the reference model.
 #pragma once
 
 #include <cstdint>

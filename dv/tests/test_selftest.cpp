@@ -1,4 +1,4 @@
-// Shadow self-test: replays, verdicts, suppression, transparency and map isolation.
+// Top-level tests of the shadow self-test.
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -286,8 +286,6 @@ SelfTestStatus finish(Bench& bench, const AlarmTrace& trace, int latency, const 
   return check_selftest(bench, trace, "end of run");
 }
 
-void commit_now(Bench& bench) { bench.commit(); }
-
 RunSetup short_setup() {
   RunSetup setup;
   setup.orbit_length = 100;
@@ -320,7 +318,7 @@ DKY_TEST(shadow) {
   // Planted difference in the expected words of shadows 0 and 3
   bench.write(reg::ST_EXPECT_0, expected.expect[0] ^ 0x1);
   bench.write(reg::ST_EXPECT_0 + 12, expected.expect[3] ^ 0x80000000);
-  commit_now(bench);
+  bench.commit();
   bench.run_crossings(300);
   SelfTestStatus planted = check_selftest(bench, *trace, "planted difference");
   expect_true(bench, planted.mismatch[0] >= 2 && planted.mismatch[0] == planted.mismatch[3] &&
@@ -335,7 +333,7 @@ DKY_TEST(shadow) {
   bench.write(reg::ST_EXPECT_0, expected.expect[0]);
   bench.write(reg::ST_EXPECT_0 + 12, expected.expect[3]);
   bench.write(reg::channel(130, reg::CH_THRESHOLD), 0x00500000 | 120);
-  commit_now(bench);
+  bench.commit();
   bench.run_crossings(300);
   SelfTestStatus threshold = check_selftest(bench, *trace, "threshold fault on shadow 2");
   expect_true(bench, threshold.mismatch[2] >= 2 && threshold.mismatch[1] == 0,
@@ -344,7 +342,7 @@ DKY_TEST(shadow) {
   // Gain of shadow 1 halved, threshold of shadow 2 restored
   bench.write(reg::channel(130, reg::CH_THRESHOLD), 0x00500000 | 30);
   bench.write(reg::channel(129, reg::CH_COEF_G), 0x200);
-  commit_now(bench);
+  bench.commit();
   bench.run_crossings(300);
   SelfTestStatus gain = check_selftest(bench, *trace, "gain fault on shadow 1");
   expect_true(bench, gain.mismatch[1] >= 2 && gain.mismatch[0] == threshold.mismatch[0] &&
@@ -379,15 +377,14 @@ DKY_TEST(shadow_transparency) {
     for (auto& list : bench.adc.seeds) list.clear();
     ShadowPlan plan;
     plan.enable = run == 0;
-    plan.period = 1;
     begin(bench, setup, plan, *trace);
     bench.run_crossings(150);
     dky::set_mode(bench, dky::MODE_RUN);
     bench.l1a_rate = 1.0 / 40;
-    bench.run_crossings(1200);
+    bench.run_crossings(700);
     const std::string what = run == 0 ? "enabled" : "disabled";
     const SelfTestStatus status = finish(bench, *trace, setup.latency, nullptr);
-    expect_true(bench, run == 0 ? status.checked >= 20 && !status.sticky : status.count_word() == 0,
+    expect_true(bench, run == 0 ? status.checked >= 24 && !status.sticky : status.count_word() == 0,
                 "replays checked without a mismatch when enabled, none when disabled");
     for (const auto& frame : bench.frames) frames[run].push_back(frame.words);
     readback[run] = physics_readback(bench);
@@ -450,7 +447,7 @@ DKY_TEST(shadow_orbit_wrap) {
   plan.start_bcid = 19;
   bench.write(reg::ORBIT_LEN, 20);
   bench.write(reg::ST_CTRL, st_ctrl(plan));
-  commit_now(bench);
+  bench.commit();
   bench.orbit_length = 20;
   bench.run_crossings(300);
   const SelfTestStatus skipped = check_selftest(bench, *trace, "20-crossing orbit");
@@ -458,7 +455,7 @@ DKY_TEST(shadow_orbit_wrap) {
   // Countdown of one: a replay every third opportunity
   plan.period = 1;
   bench.write(reg::ST_CTRL, st_ctrl(plan));
-  commit_now(bench);
+  bench.commit();
   bench.run_crossings(300);
   const SelfTestStatus counted = check_selftest(bench, *trace, "20-crossing orbit with PERIOD 1");
   expect_true(bench, skipped.checked > status.checked && counted.checked > skipped.checked && !counted.sticky,
@@ -495,7 +492,7 @@ DKY_TEST(shadow_commit) {
     const int* shape = variants[step++ % 2];
     for (int i = 0; i < 16; i++) bench.write(reg::ST_SHAPE + 4 * uint32_t(16 + i), uint32_t(shape[i]));
     arm(bench);
-    commit_now(bench);
+    bench.commit();
   };
   commit_shape(30);
   bench.run_crossings(150);
@@ -536,9 +533,9 @@ DKY_TEST(shadow_acquire_off) {
 
   // Shadow 1 masked for one orbit, then unmasked, which starts its acquisition
   bench.write(reg::channel(129, reg::CH_CTRL), 1);
-  commit_now(bench);
+  bench.commit();
   bench.write(reg::channel(129, reg::CH_CTRL), 0);
-  commit_now(bench);
+  bench.commit();
   bench.run_crossings(250);
   const SelfTestStatus mask = check_selftest(bench, *trace, "shadow 1 masked, then acquiring");
   expect_true(bench, !mask.sticky && mask.suppressed == off.suppressed + 2, "shadow 1 alone suppressed twice");
