@@ -195,7 +195,8 @@ SelfTestStatus check_selftest(Bench& bench, const AlarmTrace& trace, const std::
     if (change.first <= bench.cycle) predicted.push_back(change);
   if (predicted != trace.changes) {
     const size_t count = std::max(predicted.size(), trace.changes.size());
-    for (size_t i = 0; i < count; i++) {
+    int listed = 0;
+    for (size_t i = 0; i < count && listed < 4; i++) {
       const bool have_p = i < predicted.size(), have_s = i < trace.changes.size();
       if (have_p && have_s && predicted[i] == trace.changes[i]) continue;
       bench.error(what + ": alarm change " + std::to_string(i) + " seen " +
@@ -205,7 +206,7 @@ SelfTestStatus check_selftest(Bench& bench, const AlarmTrace& trace, const std::
                   ", expected " +
                   (have_p ? "in cycle " + std::to_string(predicted[i].first) + " to " + std::to_string(predicted[i].second)
                           : std::string("none")));
-      break;
+      listed++;
     }
   }
 
@@ -349,12 +350,27 @@ DKY_TEST(shadow) {
                          gain.mismatch[3] == threshold.mismatch[3],
               "gain fault counted on shadow 1 only");
 
-  // Sticky bit cleared while the fault stays, then the counters cleared
+  // Sticky bit cleared while the fault stays. The counters are cleared once no event is in
+  // flight, so the trigger counters read zero at the end.
   bench.write(reg::STICKY, 0x10);
   bench.run_crossings(250);
+  bench.l1a_rate = 0;
+  bench.run_crossings(setup.latency + 40);
   bench.write(reg::COUNTER_CLEAR, 1);
   bench.run_crossings(150);
-  finish(bench, *trace, setup.latency, nullptr);
+  dky::drain_and_stop(bench, setup.latency);
+  dky::check_against_model(bench);
+  for (uint32_t address : {reg::ACCEPTED, reg::REJECTED_MODE, reg::REJECTED_FULL, reg::REJECTED_SPACING,
+                           reg::OUTSTANDING}) {
+    const uint32_t seen = bench.read(address).data;
+    if (seen != 0) bench.error("register " + hex(address) + " reads " + hex(seen) + " after COUNTER_CLEAR");
+  }
+  const uint32_t events = bench.read(reg::EVENT_COUNT).data;
+  if (events != bench.model.event_counter)
+    bench.error("EVENT_COUNT reads " + hex(events) + ", expected " + hex(bench.model.event_counter));
+  dky::check_lane_values(bench);
+  check_shadow_values(bench, nullptr);
+  check_selftest(bench, *trace, "end of run");
 }
 
 // TRANSPARENCY
