@@ -477,9 +477,12 @@ is corrected and counted in ``LB_CORRECTED``; a double error is passed as read, 
 ECC-uncorrectable status of the frame.
 
 Lane ``l`` *writes* crossing ``t`` when the run mode of ``t`` is not OFF, the lane is not gated
-for ``t`` (at least one of its used slots unmasked), and the back end is active at the start of
-``P(t+6)``. The back end is active while the run mode of the current crossing is RUN or at least
-one event is outstanding. A lane's *fill count* is the number of consecutive crossings it has
+for ``t`` (at least one of its used slots unmasked), and the back end is active for crossing
+``t + 6``. The write decision is taken in the capture cycle of crossing ``t + 6``. The back end is
+active for that crossing when its run mode is RUN, or when at least one event is outstanding in
+its capture cycle. An event counts there when it was accepted at an earlier crossing and the
+link had not taken its last word before the capture cycle, so a last word taken in the capture
+cycle itself still counts. A lane's *fill count* is the number of consecutive crossings it has
 written, up to the most recent; a crossing not written clears it, and so do reset and
 realignment.
 
@@ -689,10 +692,13 @@ of a crossing is the register value at its capture cycle, so a write that comple
      - accepted by the rules above
 
 Leaving RUN rejects L1As from the next crossing on. Events already accepted are built and
-framed: the lanes keep writing the buffer while any event is outstanding, so their windows stay
-covered. Whether a pause stops the writes depends on when the last outstanding frame leaves, so
-the testbench accepts either outcome for a window that overlaps a pause during which an event
-was outstanding. Leaving OFF starts an acquisition in every slot.
+framed. In a pause the back end stays active only while an event is outstanding, so the lanes
+stop writing at the first write decision after the last frame has left (see Latency buffer for
+the cycle), and the fill count of every lane starts again after the unwritten crossings. A later
+event is covered in a lane only when the lane wrote every crossing from the start of its window
+to ``T - 7``. When that span includes an unwritten crossing of a pause, the lane ships nothing,
+and the frame is flagged partial if the lane wrote ``T - 7``. A window that reaches into a pause
+whose crossings were all written ships as usual. Leaving OFF starts an acquisition in every slot.
 
 Lanes whose used slots are all masked, and unused slots, are clock-gated and do nothing.
 
