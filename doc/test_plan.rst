@@ -191,7 +191,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Kept set holds every hit and its mapped neighbours within t0 - 1 to t0 + 1
      - scoreboard
      - written
-     - checked on every frame that is neither truncated nor behind a pause
+     - checked on every frame that is not truncated, in the lanes it covers
    * - Pedestal never updates on a gated sample
      - scoreboard
      - written
@@ -215,7 +215,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Run mode RUN, PEDESTAL, RUN with events in flight
      - ``mode_pause``
      - written
-     - L1A right after the return; partial windows; the pause ambiguity
+     - L1A right after the return; windows reaching into the unwritten crossings of a pause
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
      - written
@@ -271,8 +271,7 @@ The model takes these readings where the specification is silent:
 
 - The first strobe after reset is the capture cycle of crossing 0, and its fast commands count.
 - Pile-up compares the first sample after lock with a previous sample of 0.
-- An APB write that completes in cycle ``w`` applies to captures after ``w``. A frame whose
-  last word is taken in cycle ``w`` stops being outstanding for an L1A captured after ``w``.
+- An APB write that completes in cycle ``w`` applies to captures after ``w``.
 - During acquisition, "16 updates in a row skipped" counts skips for the slot's own
   ``over`` bit; any other update, or a skip for a masked or saturated sample, starts the run
   again, as the specification now says.
@@ -283,13 +282,13 @@ The model takes these readings where the specification is silent:
   have the same run mode.
 - A crossing followed by an OFF crossing gets no final hit bits, because the look-ahead of
   ``P(t+1)`` needs crossing ``t + 1``. It neither hits nor counts a peak.
-- The cycle of ``P(T)`` at which the 16-outstanding rule counts the queue is not given. When a
-  frame leaves inside ``P(T)`` the model takes the outcome seen on the link. The block was seen
-  to count frames whose last word left by the cycle after the capture cycle, and not those that
-  left four cycles after it.
-- An event is taken as depending on the pause ambiguity only when a crossing whose write
-  decision fell in a pause is inside the span that its fill count looks back over, and an
-  event was outstanding within three cycles of that decision.
+
+The outstanding count is taken from the cycle in which the link took each frame's last word,
+at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
+cycle of ``t + 6`` for the buffer write of crossing ``t``. The scoreboard checks every frame
+exactly, pauses included. A truncated frame is checked channel by channel up to the cut, and
+the kept-set invariant is checked on every frame that is not truncated, in the lanes that the
+frame covers.
 
 Results
 -------

@@ -340,7 +340,6 @@ void Bench::monitor() {
       frame.valid = decode_frame(params, frame.words, frame.decoded, frame.error);
       if (!frame.valid) error("frame " + std::to_string(frames.size()) + ": " + frame.error);
       model.frame_done.push_back(cycle);
-      model.observed_ids.push_back(frame.valid ? int64_t(frame.decoded.id) : -1);
       frames.push_back(std::move(frame));
       link_words_.clear();
     }
@@ -388,7 +387,6 @@ void Bench::reset(int cycles, bool access_in_reset) {
   model.crossings.clear();
   model.writes.clear();
   model.frame_done.clear();
-  model.observed_ids.clear();
   frames.clear();
   link_words_.clear();
   link_waiting_ = false;

@@ -141,13 +141,8 @@ void Model::timing_pass() {
       event_counter = (event_counter + 1) & 0xFFFFFF;
       const int64_t spacing = std::max(config.min_spacing, 1);
 
-      // The specification does not fix the cycle of P(n) at which the queue is counted. When a
-      // frame leaves inside the period the outcome seen on the link decides.
-      bool full = outstanding_at(capture) >= 16;
-      if (full != (outstanding_at(capture + 11) >= 16)) {
-        const size_t next = events.size();
-        full = !(next < observed_ids.size() && observed_ids[next] == int64_t(id));
-      }
+      // Counted at phase 1 of P(n): a frame whose last word left by phase 0 no longer counts
+      const bool full = outstanding_at(capture + 2) >= 16;
       if (mode[n] != MODE_RUN) {
         rejected_mode++;
         dropped = true;
@@ -186,22 +181,16 @@ void Model::timing_pass() {
           event.lane_writing[size_t(l)] = writing;
           event.lane_covered[size_t(l)] = writing && fill[size_t(l)] >= latency + event.offset - 6;
         }
-        // A pause inside the span that the fill count looks back over, while a frame was
-        // outstanding or had just left, makes the writes depend on link timing
-        for (int64_t t = std::max<int64_t>(event.t0 - event.offset, 0); t <= int64_t(n) - 7; t++) {
-          const size_t writer = size_t(t + 6);
-          if (mode[writer] != MODE_RUN && outstanding_at(crossings[writer].capture_cycle - 2) > 0)
-            event.ambiguous_pause = true;
-        }
         events.push_back(event);
         accept_cycle_.push_back(capture);
       }
     }
 
-    // Buffer writes of crossing n - 6 at the start of this period
+    // Buffer writes of crossing n - 6, decided in this capture cycle. A frame whose last word
+    // leaves in the capture cycle itself still counts as outstanding.
     if (n >= 6) {
       const size_t t = n - 6;
-      const bool back_end = mode[n] == MODE_RUN || outstanding_at(capture + 1) > 0;
+      const bool back_end = mode[n] == MODE_RUN || outstanding_at(capture) > 0;
       const Config& written = active_[size_t(config_of_[t])].second;
       for (int l = 0; l < lanes; l++) {
         bool lane_gated = true;

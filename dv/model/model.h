@@ -117,7 +117,6 @@ struct Event {
   int window = 5, offset = 2;
   bool keep_all = false, dropped_before = false, partial = false, truncated = false;
   bool ecc_uncorrectable = false, selftest = false, ecc_corrected = false;
-  bool ambiguous_pause = false;     // window reaches a pause with events outstanding
   std::vector<ShippedChannel> shipped;
   std::vector<bool> lane_writing, lane_covered;
 };
@@ -156,7 +155,6 @@ class Model {
   std::vector<ApbWrite> writes;
   std::vector<uint64_t> frame_done;  // cycle of each frame's last word, in order
   uint64_t reset_release_cycle = 0;  // first cycle out of reset
-  std::vector<int64_t> observed_ids;  // event ID of each frame seen, -1 for a broken frame
 
   void run();
 

@@ -110,7 +110,7 @@ int compare_data(Bench& bench, const std::vector<size_t>& skipped) {
       bench.error(name + ": header differs from the prediction");
       continue;
     }
-    if (seen.partial != want.partial && !want.ambiguous_pause) bench.error(name + ": partial flag differs");
+    if (seen.partial != want.partial) bench.error(name + ": partial flag differs");
     size_t next = 0;
     for (const ShippedChannel& got : seen.shipped) {
       while (seen.truncated && next < want.shipped.size() && want.shipped[next].channel != got.channel) next++;

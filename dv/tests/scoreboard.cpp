@@ -27,10 +27,8 @@ bool same_channel(const ShippedChannel& a, const ShippedChannel& b) {
   return a.channel == b.channel && a.saturated == b.saturated && a.pileup == b.pileup && a.samples == b.samples;
 }
 
-// Per lane, the shipped channels must be the first ones of the predicted lane list.
-// A lane whose window reached a pause may also be absent as a whole.
-std::string compare_channels(const Params& params, const Event& predicted, const Event& seen,
-                             bool allow_prefix, bool allow_absent_lane) {
+// Per lane, the shipped channels must be the first ones of the predicted lane list
+std::string compare_channels(const Params& params, const Event& predicted, const Event& seen, bool allow_prefix) {
   const int lanes = params.lanes();
   for (int l = 0; l < lanes; l++) {
     std::vector<const ShippedChannel*> want, got;
@@ -38,22 +36,43 @@ std::string compare_channels(const Params& params, const Event& predicted, const
       if (ch.channel % lanes == l) want.push_back(&ch);
     for (const auto& ch : seen.shipped)
       if (ch.channel % lanes == l) got.push_back(&ch);
-    if (got.size() > want.size() && !allow_absent_lane)
+    if (got.size() > want.size() || (got.size() < want.size() && !allow_prefix))
       return "lane " + std::to_string(l) + " shipped " + std::to_string(got.size()) + " channels, expected " +
              std::to_string(want.size());
-    const bool exact_size = got.size() == want.size();
-    if (!exact_size && !allow_prefix && !(allow_absent_lane && got.empty()))
-      return "lane " + std::to_string(l) + " shipped " + std::to_string(got.size()) + " channels, expected " +
-             std::to_string(want.size());
-    if (allow_absent_lane && !want.empty() && got.empty()) continue;
     for (size_t i = 0; i < got.size(); i++) {
-      if (i >= want.size() || !same_channel(*got[i], *want[i]))
+      if (!same_channel(*got[i], *want[i]))
         return "channel " + std::to_string(got[i]->channel) + " of lane " + std::to_string(l) +
-               " differs from the prediction" +
-               (i < want.size() ? " (expected channel " + std::to_string(want[i]->channel) + ")" : "");
+               " differs from the prediction (expected channel " + std::to_string(want[i]->channel) + ")";
     }
   }
   return "";
+}
+
+// Channels of covered lanes that carry a hit, or have a mapped neighbour with a hit, in
+// t0 - 1 .. t0 + 1, each crossing read with its own map
+std::vector<int> needed_channels(const Model& model, const Event& event) {
+  const Params& params = model.params();
+  std::vector<int> needed;
+  const Config at_t0 = model.config_at(event.t0);
+  for (int q = 0; q < params.channels; q++) {
+    if (!event.lane_covered[size_t(q % params.lanes())] || at_t0.of_slot(params, q).mask) continue;
+    bool hit = at_t0.keep_all;
+    for (int64_t t = event.t0 - 1; t <= event.t0 + 1; t++) {
+      if (model.mode[size_t(t)] == MODE_OFF) continue;
+      const auto& hits = model.hit[size_t(t)];
+      const CrossingInput& in = model.crossings[size_t(t)];
+      hit = hit || hits[size_t(q)];
+      const ChannelConfig& ch = model.config_at(t).of_slot(params, q);
+      for (int e = 0; e < params.neighbors; e++) {
+        const int entry = ch.neighbors[e];
+        if (entry < params.channels) hit = hit || hits[size_t(entry)];
+        if (entry >= 0xE0 && entry <= 0xE7) hit = hit || (in.edge_left >> (entry - 0xE0) & 1);
+        if (entry >= 0xE8 && entry <= 0xEF) hit = hit || (in.edge_right >> (entry - 0xE8) & 1);
+      }
+    }
+    if (hit) needed.push_back(q);
+  }
+  return needed;
 }
 }  // namespace
 
@@ -92,49 +111,33 @@ ScoreboardResult check_against_model(Bench& bench) {
     if (seen.dropped_before != want.dropped_before || seen.ecc_uncorrectable || seen.ecc_corrected ||
         seen.selftest != want.selftest)
       bench.error(name + ": status " + hex(frame.words[frame.words.size() - 2] & 0x3F) + " differs from prediction");
-    if (!want.ambiguous_pause && seen.partial != want.partial) bench.error(name + ": partial flag differs");
+    if (seen.partial != want.partial) bench.error(name + ": partial flag differs");
 
     std::string problem;
     if (seen.truncated) {
       result.truncated++;
-      problem = compare_channels(params, want, seen, true, want.ambiguous_pause);
-    } else if (want.ambiguous_pause) {
-      result.ambiguous++;
-      problem = compare_channels(params, want, seen, false, true);
+      problem = compare_channels(params, want, seen, true);
     } else if (frame.words != encode_frame(params, want)) {
-      problem = compare_channels(params, want, seen, false, false);
+      problem = compare_channels(params, want, seen, false);
       if (problem.empty()) problem = "words differ from the predicted frame";
     }
     if (!problem.empty()) bench.error(name + ": " + problem);
     if (want.partial) result.partial++;
     result.frames_checked++;
 
-    // Kept set holds every hit and its mapped neighbours within t0-1 .. t0+1
-    if (!seen.truncated && !want.ambiguous_pause && want.t0 >= 1 &&
-        want.t0 + 1 < int64_t(model.crossings.size())) {
-      const Config config = model.config_at(want.t0);
-      std::vector<bool> shipped(size_t(params.channels), false);
-      for (const auto& ch : seen.shipped) shipped[size_t(ch.channel)] = true;
-      for (int q = 0; q < params.channels; q++) {
-        const int lane = q % params.lanes();
-        if (!want.lane_covered[size_t(lane)] || config.of_slot(params, q).mask) continue;
-        bool needed = false;
-        for (int64_t t = want.t0 - 1; t <= want.t0 + 1; t++) {
-          const auto& hits = model.hit[size_t(t)];
-          needed = needed || hits[size_t(q)] || config.keep_all;
-          for (int e = 0; e < params.neighbors; e++) {
-            const int entry = config.of_slot(params, q).neighbors[e];
-            if (entry < params.channels) needed = needed || hits[size_t(entry)];
-            if (entry >= 0xE0 && entry <= 0xE7) needed = needed || (model.crossings[size_t(t)].edge_left >> (entry - 0xE0) & 1);
-            if (entry >= 0xE8 && entry <= 0xEF) needed = needed || (model.crossings[size_t(t)].edge_right >> (entry - 0xE8) & 1);
-          }
-        }
-        if (needed && !shipped[size_t(q)])
-          bench.error(name + ": channel " + std::to_string(q) + " has a hit nearby but is not kept");
-        kept += shipped[size_t(q)];
-        possible += 1;
-      }
+    // Kept set holds every hit and its mapped neighbours within t0-1 .. t0+1. A truncated
+    // frame is left out, and so are the lanes that a partial frame does not cover.
+    if (seen.truncated || want.t0 < 1 || want.t0 + 1 >= int64_t(model.crossings.size())) continue;
+    std::vector<bool> shipped(size_t(params.channels), false);
+    for (const auto& ch : seen.shipped) shipped[size_t(ch.channel)] = true;
+    for (int q : needed_channels(model, want))
+      if (!shipped[size_t(q)]) bench.error(name + ": channel " + std::to_string(q) + " has a hit nearby but is not kept");
+    for (int q = 0; q < params.channels; q++) {
+      if (!want.lane_covered[size_t(q % params.lanes())]) continue;
+      kept += shipped[size_t(q)];
+      possible += 1;
     }
+    result.kept_set_checked++;
   }
   result.kept_fraction = possible > 0 ? kept / possible : 0;
 
@@ -168,8 +171,8 @@ ScoreboardResult check_against_model(Bench& bench) {
 
   std::printf("scoreboard: model kept fraction %.3f over %.0f channel crossings\n", result.model_kept_fraction,
               running_slots);
-  std::printf("scoreboard: %d frames checked, %d truncated, %d partial, %d with a pause, kept fraction %.3f\n",
-              result.frames_checked, result.truncated, result.partial, result.ambiguous, result.kept_fraction);
+  std::printf("scoreboard: %d frames checked, %d truncated, %d partial, kept set checked in %d, kept fraction %.3f\n",
+              result.frames_checked, result.truncated, result.partial, result.kept_set_checked, result.kept_fraction);
   return result;
 }
 

@@ -24,7 +24,7 @@ struct RegisterTest {
 
 // SCOREBOARD
 struct ScoreboardResult {
-  int frames_checked = 0, truncated = 0, partial = 0, ambiguous = 0;
+  int frames_checked = 0, truncated = 0, partial = 0, kept_set_checked = 0;
   double kept_fraction = 0, model_kept_fraction = 0;
 };
 
