@@ -141,6 +141,8 @@ std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
       i++;
     }
     out[size_t(c)] = uint16_t(std::clamp(std::lround(value), 0L, 16383L));
+    auto found = forced.find({c, crossing});
+    if (found != forced.end()) out[size_t(c)] = found->second;
   }
   return out;
 }

@@ -68,6 +68,7 @@ class AdcBank {
   std::vector<double> baseline;
   std::vector<std::vector<Pulse>> pulses;
   std::vector<std::vector<int64_t>> seeds;  // crossings of injected seeds per channel
+  std::map<std::pair<int, int64_t>, uint16_t> forced;  // sample by channel and crossing
 
   void add_pulse(int channel, int64_t crossing, double amplitude);
   std::vector<uint16_t> sample(int64_t crossing);
