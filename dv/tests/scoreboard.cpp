@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "review_util.h"
 #include "tests.h"
 
 namespace dky {
@@ -215,6 +216,62 @@ void check_lane_values(Bench& bench) {
                   std::to_string(hits));
   }
   if (mismatches > 5) bench.error(std::to_string(mismatches) + " channels differ in pedestal, noise or hit counter");
+}
+
+// FULL READBACK
+// Every channel's lane-resident values and status, shadow channels included, and the status,
+// sticky bits and counters that a run without injected faults fixes. Called like
+// check_lane_values, with the frames of the run already compared.
+void check_readback(Bench& bench) {
+  constexpr uint32_t BCR_MISALIGNED = 0x0130;
+  const Model& model = bench.model;
+  const Params& params = bench.params;
+  const Config last = model.config_at(int64_t(model.crossings.size()) - 1);
+  std::vector<int> indices;
+  for (int c = 0; c < params.channels; c++) indices.push_back(c);
+  for (int j = 0; j < 4; j++) indices.push_back(128 + j);
+  int mismatches = 0;
+  for (int index : indices) {
+    const int slot = params.slot_of_index(index);
+    const uint32_t want[4] = {
+        uint32_t(model.pedestal[size_t(slot)].accumulator) & 0xFFFFFF,
+        uint32_t(model.pedestal[size_t(slot)].noise) & 0xFFFF,
+        model.hit_count[size_t(slot)],
+        uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(params, slot).mask) << 1,
+    };
+    const uint32_t offsets[4] = {reg::CH_PEDESTAL, reg::CH_NOISE, reg::CH_HIT_COUNT, reg::CH_STATUS};
+    const char* names[4] = {"CH_PEDESTAL", "CH_NOISE", "CH_HIT_COUNT", "CH_STATUS"};
+    for (int i = 0; i < 4; i++) {
+      const ApbResult seen = bench.read(reg::lane_value(index, offsets[i]));
+      if ((seen.error || seen.data != want[i]) && ++mismatches <= 8)
+        bench.error("channel " + std::to_string(index) + ": " + names[i] + " reads " + hex(seen.data) +
+                    ", expected " + hex(want[i]));
+    }
+  }
+  if (mismatches > 8) bench.error(std::to_string(mismatches) + " lane-resident values differ from the model");
+
+  int truncated = 0;
+  for (const Frame& frame : bench.frames) truncated += frame.valid && frame.decoded.truncated;
+  const bool rejected = model.rejected_mode + model.rejected_full + model.rejected_spacing > 0;
+  const uint32_t sticky = uint32_t(model.bcr_misaligned > 0) << 6 | uint32_t(truncated > 0) << 7 | uint32_t(rejected) << 8;
+  const std::pair<uint32_t, uint32_t> expected[] = {
+      {reg::STATUS, 1},
+      {reg::STICKY, sticky},
+      {reg::TRUNCATED_EVENTS, uint32_t(truncated)},
+      {review::LB_CORRECTED, 0},
+      {review::LB_UNCORRECTABLE, 0},
+      {review::DR_CORRECTED, 0},
+      {review::DR_UNCORRECTABLE, 0},
+      {review::TMR_CORRECTED, 0},
+      {review::STROBE_PHASE_ERRORS, 0},
+      {review::PHASE_REALIGNS, 0},
+      {BCR_MISALIGNED, model.bcr_misaligned},
+  };
+  for (const auto& [address, value] : expected) {
+    const ApbResult result = bench.read(address);
+    if (result.error || result.data != value)
+      bench.error("register " + hex(address) + " reads " + hex(result.data) + ", expected " + hex(value));
+  }
 }
 
 // COMMON SETUP

@@ -31,6 +31,7 @@ struct ScoreboardResult {
 ScoreboardResult check_against_model(Bench& bench);
 void check_counters(Bench& bench);
 void check_lane_values(Bench& bench);
+void check_readback(Bench& bench);
 
 // COMMON SETUP
 struct RunSetup {
