@@ -20,7 +20,7 @@ TEST_LIST := dv/tests/tests.list
 KNOWN_LIST := dv/tests/known_issues.list
 RESULTS := $(BUILD_DIR)/results
 
-.PHONY: all lint elab test coverage clean FORCE
+.PHONY: all lint elab test long coverage clean FORCE
 all: lint elab test
 
 # LINT
@@ -106,6 +106,12 @@ test:
 	echo "known issues: $$known failed as listed"; \
 	if [ -n "$$fixed" ]; then echo "known issues that now pass, to be taken off the list:$$fixed"; fi; \
 	[ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
+
+# LONG RUNS
+# More random seeds and the long throughput run, outside CI, with the summary of make test
+LONG_LIST := dv/tests/long.list
+long:
+	@$(MAKE) --no-print-directory test TEST_LIST=$(LONG_LIST)
 
 # COVERAGE
 # Bound checkers and the behavioural macro models are left out of the figures,

@@ -65,6 +65,8 @@ struct Cluster {
   double amplitude;
 };
 
+void throughput_run(Bench& bench, int64_t crossings, size_t triggers);
+
 }  // namespace
 
 // PEDESTAL ACCURACY
@@ -197,8 +199,10 @@ DKY_TEST(retention_volume) {
 }
 
 // THROUGHPUT AT 1 MHZ
-DKY_TEST(throughput) {
-  bench.budget = 2000000;
+namespace {
+// Poisson triggers at 1 MHz on 30% kept occupancy with the link ready on 8 of 11 cycles, for
+// a number of crossings or until a number of L1As has been sent in the measured part
+void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
   RunSetup setup;
   setup.latency = 64;
   const double trial = seed_probability(bench.params, 0.30);
@@ -216,9 +220,12 @@ DKY_TEST(throughput) {
   review::drain(bench);
   bench.write(reg::COUNTER_CLEAR, 1);
   const size_t first = bench.frames.size();
+  const size_t sent = bench.l1a_crossings.size();
   bench.run_crossings(20);
   bench.l1a_rate = 1.0 / 40;
-  bench.run_crossings(5000);
+  bench.run_crossings(crossings);
+  while (bench.l1a_crossings.size() - sent < triggers) bench.run_crossings(100);
+  const size_t measured = bench.l1a_crossings.size() - sent;
 
   // Counters were cleared, so the counter readback of the model is left out
   dky::drain_and_stop(bench, setup.latency);
@@ -235,7 +242,23 @@ DKY_TEST(throughput) {
     return before;
   }());
   const uint32_t high_water = review::read(bench, reg::DR_HIGH_WATER) & 0x1FF;
+  const uint32_t full = review::read(bench, reg::REJECTED_FULL);
+  std::printf("%zu L1As sent in the measured part, %zu frames in it, %u rejected with 16 outstanding\n", measured,
+              bench.frames.size() - first, full);
   std::printf("%zu frames, peak derandomizer fill %u items (DR_HIGH_WATER)\n", bench.frames.size(), high_water);
   if (int(counted) != truncated) bench.error("TRUNCATED_EVENTS differs from the truncated frames");
   target(bench, "truncated_events", truncated, 0, true);
+}
+
+}  // namespace
+
+DKY_TEST(throughput) {
+  bench.budget = 2000000;
+  throughput_run(bench, 5000, 0);
+}
+
+// At least 1,000 L1As; about 42,000 crossings, run outside CI
+DKY_TEST(throughput_long) {
+  bench.budget = 8000000;
+  throughput_run(bench, 40000, 1000);
 }
