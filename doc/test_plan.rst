@@ -48,6 +48,9 @@ and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the ta
 "short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
 give pile-up, and a fifth of them saturate.
 
+Single samples can also be forced by channel and crossing, for saturation and spikes that no
+pulse shape gives.
+
 The strobe comes every 11 cycles, and samples change in the cycle after the capture cycle.
 Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
 minimum spacing, or scripted by crossing, and BCR can be sent at each orbit wrap.
@@ -201,9 +204,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - hit on an edge channel whose neighbour lies on the adjacent chip; kept set and gate
    * - Saturated sample inside a gated pedestal interval
-     - ``pedestal`` unit test
+     - ``pedestal`` unit test, ``saturated_gate``
      - written
-     - saturation, calibration gate, decimation, mask, each alone and together
+     - saturation, calibration gate, decimation, mask, each alone and together; at the top
+       level, saturation inside the gate window of a neighbour in another lane, in another row
+       and on the adjacent chip, its flag in the frame, the pedestal held, an unmask on
+       saturated samples, and CH_STATUS, CH_PEDESTAL and CH_NOISE read back against the model
    * - Acquisition from a large baseline, unmask while running
      - ``acq_reset_unmask``
      - written
@@ -216,6 +222,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``mode_pause``
      - written
      - L1A right after the return; windows reaching into the unwritten crossings of a pause
+   * - Fill count after a pause with nothing outstanding
+     - ``pause_refill``
+     - written
+     - PEDESTAL and OFF pauses, alone and with a rejected L1A in their last crossing; the last
+       partial and the first covered L1A after the return; a short pause between a window and
+       ``T - 7``
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
      - written
@@ -223,7 +235,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
      - written
-     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link
+     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link;
+       ``throughput_long`` repeats the target run over at least 1,000 L1As in ``make long``
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
      - ``ped_accuracy``
      - written
@@ -255,6 +268,17 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - every register's reset value; every counter after known events; mask and threshold
        acting from crossing B; hits right after a reset; one stray strobe at each phase
+   * - Random configurations and traffic
+     - ``random_config``
+     - written
+     - per seed: window and offset, latency (clamped values included), orbit length, k and
+       decimation, thresholds in counts and noise units, peak-only, minimum time over threshold,
+       saturation and pile-up settings, filter sets, masks of single channels and whole lanes,
+       maps of 4 or 8 entries across lanes, to edge bits and to entries that name nothing, edge
+       selects, keep-all, minimum spacing, calibration; occupancy 0 to 40%, Poisson L1As up to
+       1 MHz with bursts, ready patterns and stalls, commits, pauses in PEDESTAL and OFF, ECR,
+       BCR, RESYNC and CAL while running; every frame, counter, sticky bit and lane-resident
+       value against the model. Seeds 1 to 20 of each build in CI, 21 to 60 in ``make long``
    * - Shadow self-test
      - ``shadow``
      - planned
