@@ -167,14 +167,15 @@ DKY_TEST(saturated_gate) {
 // REFILL AFTER A PAUSE
 // With nothing outstanding, a PEDESTAL pause stops the writes from its first crossing up to
 // the sixth before the return, and an OFF pause writes nothing. The first L1A after the
-// return whose window the fill count covers ships in full, the one a crossing earlier ships
-// nothing and is flagged partial.
+// return whose window the fill count covers ships in full. The one a crossing earlier, whose
+// window starts on the last unwritten crossing, ships nothing and is flagged partial.
 DKY_TEST(pause_refill) {
   bench.budget = 400000;
   RunSetup setup;
   setup.latency = 24;
   setup.orbit_length = 64;
-  setup.window = 1 << 8;  // W = 1, keep-all, so a covered lane ships every channel
+  setup.window = 5 | 5 << 4 | 1 << 8;  // W = 6, offset 5, keep-all: a covered lane ships every channel
+  const int offset = 5;
   start(bench, setup, {});
   bench.run_crossings(setup.latency + 20);
 
@@ -192,7 +193,7 @@ DKY_TEST(pause_refill) {
     const int64_t back = bench.captured() + 1;
     if (back != last + 1) throw dky::Failure("pause did not end at crossing " + std::to_string(last));
     const int64_t first_written = mode == dky::MODE_OFF ? back : back - 6;
-    const int64_t covered = first_written + setup.latency;  // fill count L - 6 at P(T)
+    const int64_t covered = first_written + setup.latency + offset;  // fill count L + off - 6 at P(T)
     for (int64_t trigger : {covered - 1, covered}) {
       review::l1a_at(bench, trigger);
       expected.push_back({trigger, trigger >= covered});
