@@ -177,7 +177,9 @@ DKY_TEST(pause_refill) {
   setup.window = 5 | 5 << 4 | 1 << 8;  // W = 6, offset 5, keep-all: a covered lane ships every channel
   const int offset = 5;
   start(bench, setup, {});
-  bench.run_crossings(setup.latency + 20);
+
+  // Past one wrap of the buffer, so that every address has been written before the pauses
+  bench.run_crossings(std::max<int64_t>(setup.latency + 20, bench.params.buffer_crossings() + 10 - bench.captured()));
 
   std::vector<std::pair<int64_t, bool>> expected;  // trigger and whether it is covered
   // Each pause once alone and once with a rejected L1A in its last crossing
