@@ -372,10 +372,11 @@ and ``RN`` keep their values) when any of these holds:
 Acquisition
 ~~~~~~~~~~~
 
-A slot starts an acquisition at crossing ``c`` when the run mode of ``c`` is not OFF and the
-mode of ``c - 1`` was OFF (this includes the first crossing after lock, since the mode before it
-counts as OFF), or when the slot is unmasked for ``c`` and was masked for ``c - 1``. Ungating a
-lane always comes with such an unmask.
+A slot starts an acquisition at crossing ``c`` when the run mode of ``c`` is not OFF, the mode
+of ``c - 1`` was OFF (this includes the first crossing after lock, since the mode before it
+counts as OFF) and the slot's lane is not gated for ``c``, or when the slot is unmasked for ``c``
+and was masked for ``c - 1``. The slots of a gated lane keep their state, and ungating the lane
+always comes with an unmask, which starts an acquisition.
 
 1. From ``c`` on, the first crossing ``t_p`` whose sample is unmasked and not saturated primes
    the filter.
@@ -417,7 +418,7 @@ Then, with ``D`` from the previous section:
 
 ``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing; their reset
 values are zero. When crossing ``t + 1`` is not processed (its run mode is OFF), ``hit(q, t)``
-is 0. The hit counter of the channel (16 bits, saturating) counts one for every
+and ``peak(q, t)`` are 0, because the look-ahead sample does not exist. The hit counter of the channel (16 bits, saturating) counts one for every
 ``peak(q, t)`` while the slot is not acquiring.
 
 Neighbour keep
@@ -698,7 +699,8 @@ the cycle), and the fill count of every lane starts again after the unwritten cr
 event is covered in a lane only when the lane wrote every crossing from the start of its window
 to ``T - 7``. When that span includes an unwritten crossing of a pause, the lane ships nothing,
 and the frame is flagged partial if the lane wrote ``T - 7``. A window that reaches into a pause
-whose crossings were all written ships as usual. Leaving OFF starts an acquisition in every slot.
+whose crossings were all written ships as usual. Leaving OFF starts an acquisition in every slot
+of every lane that is not gated.
 
 Lanes whose used slots are all masked, and unused slots, are clock-gated and do nothing.
 
@@ -1109,8 +1111,9 @@ During crossings ``t_i = t_0 + i`` (``i = 0..15``) shadow channel ``j`` takes
     x(j, t_i) = min(SHADOW_BASELINE + SHAPE[sel_j][i], 16383)
 
 where ``sel_j`` is ``ST_CTRL.SHAPE_j`` and ``SHAPE`` is the table of 4 shapes of 16 samples at
-``ST_SHAPE``. Every value in the formula is the one active for crossing ``t_i``. The stimulus is
-played whether or not the replay is later checked.
+``ST_SHAPE``. Every value in the formula is the one active for crossing ``t_i``. A replay, once
+started, plays all 16 crossings, even when a commit clears ``ENABLE`` during it, and the stimulus
+is played whether or not the replay is later checked.
 
 Check and verdict
 ~~~~~~~~~~~~~~~~~
