@@ -337,6 +337,10 @@ void Model::lane_pass() {
       if (config.st_enable && bcid[n] == uint32_t(config.st_start_bcid) &&
           orbit[n] % uint32_t(config.st_period + 1) == 0)
         replay_start = int64_t(n);
+      // Leaving OFF starts no acquisition in a gated lane
+      std::vector<uint8_t> lane_gated(size_t(params_.lanes()), 1);
+      for (int q = 0; q < slots; q++)
+        if (params_.index_of_slot(q) >= 0 && !config.of_slot(params_, q).mask) lane_gated[size_t(q % params_.lanes())] = 0;
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
         if (index < 0) {
@@ -363,7 +367,8 @@ void Model::lane_pass() {
         masked[n][size_t(q)] = ch.mask;
         if (!processed) continue;
 
-        const bool start = n == 0 || mode[n - 1] == MODE_OFF || (!ch.mask && masked[n - 1][size_t(q)]);
+        const bool leaving_off = (n == 0 || mode[n - 1] == MODE_OFF) && !lane_gated[size_t(q % params_.lanes())];
+        const bool start = leaving_off || (n > 0 && !ch.mask && masked[n - 1][size_t(q)]);
         if (start) {
           slot.wait_prime = true;
           slot.last_start = int64_t(n);
