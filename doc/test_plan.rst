@@ -304,8 +304,6 @@ The model takes these readings where the specification is silent:
 - Reads of global staged registers return the staged value, and undefined bits read as zero.
 - The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
   have the same run mode.
-- A crossing followed by an OFF crossing gets no final hit bits, because the look-ahead of
-  ``P(t+1)`` needs crossing ``t + 1``. It neither hits nor counts a peak.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
