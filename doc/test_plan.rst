@@ -49,6 +49,9 @@ and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the ta
 "short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
 give pile-up, and a fifth of them saturate.
 
+Single samples can also be forced by channel and crossing, for saturation and spikes that no
+pulse shape gives.
+
 The strobe comes every 11 cycles, and samples change in the cycle after the capture cycle.
 Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
 minimum spacing, or scripted by crossing, and BCR can be sent at each orbit wrap.
@@ -192,7 +195,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Kept set holds every hit and its mapped neighbours within t0 - 1 to t0 + 1
      - scoreboard
      - written
-     - checked on every frame that is neither truncated nor behind a pause
+     - checked on every frame that is not truncated, in the lanes it covers
    * - Pedestal never updates on a gated sample
      - scoreboard
      - written
@@ -202,9 +205,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - hit on an edge channel whose neighbour lies on the adjacent chip; kept set and gate
    * - Saturated sample inside a gated pedestal interval
-     - ``pedestal`` unit test
+     - ``pedestal`` unit test, ``saturated_gate``
      - written
-     - saturation, calibration gate, decimation, mask, each alone and together
+     - saturation, calibration gate, decimation, mask, each alone and together; at the top
+       level, saturation inside the gate window of a neighbour in another lane, in another row
+       and on the adjacent chip, its flag in the frame, the pedestal held, an unmask on
+       saturated samples, and CH_STATUS, CH_PEDESTAL and CH_NOISE read back against the model
    * - Acquisition from a large baseline, unmask while running
      - ``acq_reset_unmask``
      - written
@@ -216,7 +222,13 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Run mode RUN, PEDESTAL, RUN with events in flight
      - ``mode_pause``
      - written
-     - L1A right after the return; partial windows; the pause ambiguity
+     - L1A right after the return; windows reaching into the unwritten crossings of a pause
+   * - Fill count after a pause with nothing outstanding
+     - ``pause_refill``
+     - written
+     - PEDESTAL and OFF pauses, alone and with a rejected L1A in their last crossing; the last
+       partial and the first covered L1A after the return; a short pause between a window and
+       ``T - 7``
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
      - written
@@ -224,7 +236,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
      - written
-     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link
+     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link;
+       ``throughput_long`` repeats the target run over at least 1,000 L1As in ``make long``
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
      - ``ped_accuracy``
      - written
@@ -256,6 +269,17 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - every register's reset value; every counter after known events; mask and threshold
        acting from crossing B; hits right after a reset; one stray strobe at each phase
+   * - Random configurations and traffic
+     - ``random_config``
+     - written
+     - per seed: window and offset, latency (clamped values included), orbit length, k and
+       decimation, thresholds in counts and noise units, peak-only, minimum time over threshold,
+       saturation and pile-up settings, filter sets, masks of single channels and whole lanes,
+       maps of 4 or 8 entries across lanes, to edge bits and to entries that name nothing, edge
+       selects, keep-all, minimum spacing, calibration; occupancy 0 to 40%, Poisson L1As up to
+       1 MHz with bursts, ready patterns and stalls, commits, pauses in PEDESTAL and OFF, ECR,
+       BCR, RESYNC and CAL while running; every frame, counter, sticky bit and lane-resident
+       value against the model. Seeds 1 to 20 of each build in CI, 21 to 60 in ``make long``
    * - Shadow self-test: replays checked against expected results from the model
      - ``shadow``
      - written
@@ -296,8 +320,7 @@ The model takes these readings where the specification is silent:
 
 - The first strobe after reset is the capture cycle of crossing 0, and its fast commands count.
 - Pile-up compares the first sample after lock with a previous sample of 0.
-- An APB write that completes in cycle ``w`` applies to captures after ``w``. A frame whose
-  last word is taken in cycle ``w`` stops being outstanding for an L1A captured after ``w``.
+- An APB write that completes in cycle ``w`` applies to captures after ``w``.
 - During acquisition, "16 updates in a row skipped" counts skips for the slot's own
   ``over`` bit; any other update, or a skip for a masked or saturated sample, starts the run
   again, as the specification now says.
@@ -306,12 +329,6 @@ The model takes these readings where the specification is silent:
 - Reads of global staged registers return the staged value, and undefined bits read as zero.
 - The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
   have the same run mode.
-- A crossing followed by an OFF crossing gets no final hit bits, because the look-ahead of
-  ``P(t+1)`` needs crossing ``t + 1``. It neither hits nor counts a peak.
-- The cycle of ``P(T)`` at which the 16-outstanding rule counts the queue is not given. When a
-  frame leaves inside ``P(T)`` the model takes the outcome seen on the link. The block was seen
-  to count frames whose last word left by the cycle after the capture cycle, and not those that
-  left four cycles after it.
 - A ``COUNTER_CLEAR`` or ``STICKY`` write whose effect shows in the same cycle as a self-test
   verdict is applied first. The tests keep the two apart, because the specification does not
   give the order.
@@ -320,9 +337,13 @@ The model takes these readings where the specification is silent:
   does not depend on it: the first replay after the slip comes about 100 crossings later, after
   such an acquisition would have ended at a steady baseline. The model has no realignment, so
   that test follows the replay schedule by crossing count after the slip.
-- An event is taken as depending on the pause ambiguity only when a crossing whose write
-  decision fell in a pause is inside the span that its fill count looks back over, and an
-  event was outstanding within three cycles of that decision.
+
+The outstanding count is taken from the cycle in which the link took each frame's last word,
+at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
+cycle of ``t + 6`` for the buffer write of crossing ``t``. The scoreboard checks every frame
+exactly, pauses included. A truncated frame is checked channel by channel up to the cut, and
+the kept-set invariant is checked on every frame that is not truncated, in the lanes that the
+frame covers.
 
 Results
 -------

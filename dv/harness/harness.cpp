@@ -141,6 +141,8 @@ std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
       i++;
     }
     out[size_t(c)] = uint16_t(std::clamp(std::lround(value), 0L, 16383L));
+    auto found = forced.find({c, crossing});
+    if (found != forced.end()) out[size_t(c)] = found->second;
   }
   return out;
 }
@@ -342,7 +344,6 @@ void Bench::monitor() {
       if (!frame.valid) error("frame " + std::to_string(frames.size()) + ": " + frame.error);
       model.frame_done.push_back(cycle);
       model.frame_start.push_back(link_first_cycle_);
-      model.observed_ids.push_back(frame.valid ? int64_t(frame.decoded.id) : -1);
       frames.push_back(std::move(frame));
       link_words_.clear();
     }
@@ -391,7 +392,6 @@ void Bench::reset(int cycles, bool access_in_reset) {
   model.writes.clear();
   model.frame_done.clear();
   model.frame_start.clear();
-  model.observed_ids.clear();
   frames.clear();
   link_words_.clear();
   link_waiting_ = false;

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "review_util.h"
 #include "tests.h"
 
 namespace dky {
@@ -27,10 +28,8 @@ bool same_channel(const ShippedChannel& a, const ShippedChannel& b) {
   return a.channel == b.channel && a.saturated == b.saturated && a.pileup == b.pileup && a.samples == b.samples;
 }
 
-// Per lane, the shipped channels must be the first ones of the predicted lane list.
-// A lane whose window reached a pause may also be absent as a whole.
-std::string compare_channels(const Params& params, const Event& predicted, const Event& seen,
-                             bool allow_prefix, bool allow_absent_lane) {
+// Per lane, the shipped channels must be the first ones of the predicted lane list
+std::string compare_channels(const Params& params, const Event& predicted, const Event& seen, bool allow_prefix) {
   const int lanes = params.lanes();
   for (int l = 0; l < lanes; l++) {
     std::vector<const ShippedChannel*> want, got;
@@ -38,22 +37,43 @@ std::string compare_channels(const Params& params, const Event& predicted, const
       if (ch.channel % lanes == l) want.push_back(&ch);
     for (const auto& ch : seen.shipped)
       if (ch.channel % lanes == l) got.push_back(&ch);
-    if (got.size() > want.size() && !allow_absent_lane)
+    if (got.size() > want.size() || (got.size() < want.size() && !allow_prefix))
       return "lane " + std::to_string(l) + " shipped " + std::to_string(got.size()) + " channels, expected " +
              std::to_string(want.size());
-    const bool exact_size = got.size() == want.size();
-    if (!exact_size && !allow_prefix && !(allow_absent_lane && got.empty()))
-      return "lane " + std::to_string(l) + " shipped " + std::to_string(got.size()) + " channels, expected " +
-             std::to_string(want.size());
-    if (allow_absent_lane && !want.empty() && got.empty()) continue;
     for (size_t i = 0; i < got.size(); i++) {
-      if (i >= want.size() || !same_channel(*got[i], *want[i]))
+      if (!same_channel(*got[i], *want[i]))
         return "channel " + std::to_string(got[i]->channel) + " of lane " + std::to_string(l) +
-               " differs from the prediction" +
-               (i < want.size() ? " (expected channel " + std::to_string(want[i]->channel) + ")" : "");
+               " differs from the prediction (expected channel " + std::to_string(want[i]->channel) + ")";
     }
   }
   return "";
+}
+
+// Channels of covered lanes that carry a hit, or have a mapped neighbour with a hit, in
+// t0 - 1 .. t0 + 1, each crossing read with its own map
+std::vector<int> needed_channels(const Model& model, const Event& event) {
+  const Params& params = model.params();
+  std::vector<int> needed;
+  const Config at_t0 = model.config_at(event.t0);
+  for (int q = 0; q < params.channels; q++) {
+    if (!event.lane_covered[size_t(q % params.lanes())] || at_t0.of_slot(params, q).mask) continue;
+    bool hit = at_t0.keep_all;
+    for (int64_t t = event.t0 - 1; t <= event.t0 + 1; t++) {
+      if (model.mode[size_t(t)] == MODE_OFF) continue;
+      const auto& hits = model.hit[size_t(t)];
+      const CrossingInput& in = model.crossings[size_t(t)];
+      hit = hit || hits[size_t(q)];
+      const ChannelConfig& ch = model.config_at(t).of_slot(params, q);
+      for (int e = 0; e < params.neighbors; e++) {
+        const int entry = ch.neighbors[e];
+        if (entry < params.channels) hit = hit || hits[size_t(entry)];
+        if (entry >= 0xE0 && entry <= 0xE7) hit = hit || (in.edge_left >> (entry - 0xE0) & 1);
+        if (entry >= 0xE8 && entry <= 0xEF) hit = hit || (in.edge_right >> (entry - 0xE8) & 1);
+      }
+    }
+    if (hit) needed.push_back(q);
+  }
+  return needed;
 }
 }  // namespace
 
@@ -92,49 +112,33 @@ ScoreboardResult check_against_model(Bench& bench) {
     if (seen.dropped_before != want.dropped_before || seen.ecc_uncorrectable || seen.ecc_corrected ||
         seen.selftest != want.selftest)
       bench.error(name + ": status " + hex(frame.words[frame.words.size() - 2] & 0x3F) + " differs from prediction");
-    if (!want.ambiguous_pause && seen.partial != want.partial) bench.error(name + ": partial flag differs");
+    if (seen.partial != want.partial) bench.error(name + ": partial flag differs");
 
     std::string problem;
     if (seen.truncated) {
       result.truncated++;
-      problem = compare_channels(params, want, seen, true, want.ambiguous_pause);
-    } else if (want.ambiguous_pause) {
-      result.ambiguous++;
-      problem = compare_channels(params, want, seen, false, true);
+      problem = compare_channels(params, want, seen, true);
     } else if (frame.words != encode_frame(params, want)) {
-      problem = compare_channels(params, want, seen, false, false);
+      problem = compare_channels(params, want, seen, false);
       if (problem.empty()) problem = "words differ from the predicted frame";
     }
     if (!problem.empty()) bench.error(name + ": " + problem);
     if (want.partial) result.partial++;
     result.frames_checked++;
 
-    // Kept set holds every hit and its mapped neighbours within t0-1 .. t0+1
-    if (!seen.truncated && !want.ambiguous_pause && want.t0 >= 1 &&
-        want.t0 + 1 < int64_t(model.crossings.size())) {
-      const Config config = model.config_at(want.t0);
-      std::vector<bool> shipped(size_t(params.channels), false);
-      for (const auto& ch : seen.shipped) shipped[size_t(ch.channel)] = true;
-      for (int q = 0; q < params.channels; q++) {
-        const int lane = q % params.lanes();
-        if (!want.lane_covered[size_t(lane)] || config.of_slot(params, q).mask) continue;
-        bool needed = false;
-        for (int64_t t = want.t0 - 1; t <= want.t0 + 1; t++) {
-          const auto& hits = model.hit[size_t(t)];
-          needed = needed || hits[size_t(q)] || config.keep_all;
-          for (int e = 0; e < params.neighbors; e++) {
-            const int entry = config.of_slot(params, q).neighbors[e];
-            if (entry < params.channels) needed = needed || hits[size_t(entry)];
-            if (entry >= 0xE0 && entry <= 0xE7) needed = needed || (model.crossings[size_t(t)].edge_left >> (entry - 0xE0) & 1);
-            if (entry >= 0xE8 && entry <= 0xEF) needed = needed || (model.crossings[size_t(t)].edge_right >> (entry - 0xE8) & 1);
-          }
-        }
-        if (needed && !shipped[size_t(q)])
-          bench.error(name + ": channel " + std::to_string(q) + " has a hit nearby but is not kept");
-        kept += shipped[size_t(q)];
-        possible += 1;
-      }
+    // Kept set holds every hit and its mapped neighbours within t0-1 .. t0+1. A truncated
+    // frame is left out, and so are the lanes that a partial frame does not cover.
+    if (seen.truncated || want.t0 < 1 || want.t0 + 1 >= int64_t(model.crossings.size())) continue;
+    std::vector<bool> shipped(size_t(params.channels), false);
+    for (const auto& ch : seen.shipped) shipped[size_t(ch.channel)] = true;
+    for (int q : needed_channels(model, want))
+      if (!shipped[size_t(q)]) bench.error(name + ": channel " + std::to_string(q) + " has a hit nearby but is not kept");
+    for (int q = 0; q < params.channels; q++) {
+      if (!want.lane_covered[size_t(q % params.lanes())]) continue;
+      kept += shipped[size_t(q)];
+      possible += 1;
     }
+    result.kept_set_checked++;
   }
   result.kept_fraction = possible > 0 ? kept / possible : 0;
 
@@ -168,8 +172,8 @@ ScoreboardResult check_against_model(Bench& bench) {
 
   std::printf("scoreboard: model kept fraction %.3f over %.0f channel crossings\n", result.model_kept_fraction,
               running_slots);
-  std::printf("scoreboard: %d frames checked, %d truncated, %d partial, %d with a pause, kept fraction %.3f\n",
-              result.frames_checked, result.truncated, result.partial, result.ambiguous, result.kept_fraction);
+  std::printf("scoreboard: %d frames checked, %d truncated, %d partial, kept set checked in %d, kept fraction %.3f\n",
+              result.frames_checked, result.truncated, result.partial, result.kept_set_checked, result.kept_fraction);
   return result;
 }
 
@@ -212,6 +216,62 @@ void check_lane_values(Bench& bench) {
                   std::to_string(hits));
   }
   if (mismatches > 5) bench.error(std::to_string(mismatches) + " channels differ in pedestal, noise or hit counter");
+}
+
+// FULL READBACK
+// Every channel's lane-resident values and status, shadow channels included, and the status,
+// sticky bits and counters that a run without injected faults fixes. Called like
+// check_lane_values, with the frames of the run already compared.
+void check_readback(Bench& bench) {
+  constexpr uint32_t BCR_MISALIGNED = 0x0130;
+  const Model& model = bench.model;
+  const Params& params = bench.params;
+  const Config last = model.config_at(int64_t(model.crossings.size()) - 1);
+  std::vector<int> indices;
+  for (int c = 0; c < params.channels; c++) indices.push_back(c);
+  for (int j = 0; j < 4; j++) indices.push_back(128 + j);
+  int mismatches = 0;
+  for (int index : indices) {
+    const int slot = params.slot_of_index(index);
+    const uint32_t want[4] = {
+        uint32_t(model.pedestal[size_t(slot)].accumulator) & 0xFFFFFF,
+        uint32_t(model.pedestal[size_t(slot)].noise) & 0xFFFF,
+        model.hit_count[size_t(slot)],
+        uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(params, slot).mask) << 1,
+    };
+    const uint32_t offsets[4] = {reg::CH_PEDESTAL, reg::CH_NOISE, reg::CH_HIT_COUNT, reg::CH_STATUS};
+    const char* names[4] = {"CH_PEDESTAL", "CH_NOISE", "CH_HIT_COUNT", "CH_STATUS"};
+    for (int i = 0; i < 4; i++) {
+      const ApbResult seen = bench.read(reg::lane_value(index, offsets[i]));
+      if ((seen.error || seen.data != want[i]) && ++mismatches <= 8)
+        bench.error("channel " + std::to_string(index) + ": " + names[i] + " reads " + hex(seen.data) +
+                    ", expected " + hex(want[i]));
+    }
+  }
+  if (mismatches > 8) bench.error(std::to_string(mismatches) + " lane-resident values differ from the model");
+
+  int truncated = 0;
+  for (const Frame& frame : bench.frames) truncated += frame.valid && frame.decoded.truncated;
+  const bool rejected = model.rejected_mode + model.rejected_full + model.rejected_spacing > 0;
+  const uint32_t sticky = uint32_t(model.bcr_misaligned > 0) << 6 | uint32_t(truncated > 0) << 7 | uint32_t(rejected) << 8;
+  const std::pair<uint32_t, uint32_t> expected[] = {
+      {reg::STATUS, 1},
+      {reg::STICKY, sticky},
+      {reg::TRUNCATED_EVENTS, uint32_t(truncated)},
+      {review::LB_CORRECTED, 0},
+      {review::LB_UNCORRECTABLE, 0},
+      {review::DR_CORRECTED, 0},
+      {review::DR_UNCORRECTABLE, 0},
+      {review::TMR_CORRECTED, 0},
+      {review::STROBE_PHASE_ERRORS, 0},
+      {review::PHASE_REALIGNS, 0},
+      {BCR_MISALIGNED, model.bcr_misaligned},
+  };
+  for (const auto& [address, value] : expected) {
+    const ApbResult result = bench.read(address);
+    if (result.error || result.data != value)
+      bench.error("register " + hex(address) + " reads " + hex(result.data) + ", expected " + hex(value));
+  }
 }
 
 // COMMON SETUP

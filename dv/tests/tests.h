@@ -24,13 +24,14 @@ struct RegisterTest {
 
 // SCOREBOARD
 struct ScoreboardResult {
-  int frames_checked = 0, truncated = 0, partial = 0, ambiguous = 0;
+  int frames_checked = 0, truncated = 0, partial = 0, kept_set_checked = 0;
   double kept_fraction = 0, model_kept_fraction = 0;
 };
 
 ScoreboardResult check_against_model(Bench& bench);
 void check_counters(Bench& bench);
 void check_lane_values(Bench& bench);
+void check_readback(Bench& bench);
 
 // COMMON SETUP
 struct RunSetup {
