@@ -175,7 +175,8 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   complete before it. Slots ``0`` to ``p - 1`` of crossing ``n`` and slots ``p + 2`` to 10 of
   crossing ``n - 1`` are dropped, and slots ``p`` to 10 of crossing ``n`` are never processed.
   These slots are treated as masked for their crossing: they give no hit bit and no keep bit,
-  and their pedestal and noise do not update. Their filter state stays as it was, and an
+  and their pedestal and noise do not update. This does not count as a mask for the acquisition
+  rules, so the next crossing starts no acquisition. Their filter state stays as it was, and an
   acquisition prime that they carried is taken by the slot's next sample. The hit bits
   ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10, because
   their look-ahead sample was dropped. The time over threshold of every slot restarts.
