@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it and reported faults they could show. A second review of the plan
-added the cases R1 to R6. Each row gives the failing case, its severity, the fix and the test
+added the cases R1 to R6, and the review of the self-test added S1 to S4. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. Tests are named as in ``dv/tests/tests.list`` and the unit test folders
 under ``dv/unit/``; the Status column says whether the covering test has run and passed in
 ``make test``. The row on power has no run yet.
@@ -155,3 +155,36 @@ under ``dv/unit/``; the Status column says whether the covering test has run and
      - While unlocked a commit copies at once.
      - ``commit_unlocked``
      - passes
+   * - S1
+     - The self-test checks the first replay after reset, while the shadow slots still acquire,
+       so their hit bits are forced to zero and every replay after a reset or unmask counts as
+       a mismatch and raises ``alarm``.
+     - high
+     - A shadow check is suppressed, and counted in ``ST_COUNT.SUPPRESSED``, when its slot is
+       acquiring or masked for any crossing of the replay.
+     - ``shadow_acquire_off``
+     - see test plan
+   * - S2
+     - The accumulator of shadow slot 10 takes the update of ``t_15`` only in ``P(t_15 + 8)``,
+       so a verdict formed in ``P(t_15 + 8)`` compares the pedestal of an older crossing.
+     - medium
+     - The verdict is formed in the capture cycle of ``t_15 + 9``; opportunities are skipped
+       until then.
+     - ``shadow``, ``selftest_smoke``
+     - see test plan
+   * - S3
+     - A commit that changes a shape, an expected word or a shadow coefficient inside a replay
+       mixes old and new settings in one verdict and raises a false ``alarm``.
+     - medium
+     - A commit whose crossing ``B`` falls from ``t_0 + 1`` to ``t_15 + 8`` suppresses the
+       replay's checks; every other value is the one active for its crossing.
+     - ``shadow_commit``
+     - see test plan
+   * - S4
+     - A realignment drops slots of the crossings in flight, so the shadow results of a replay
+       that spans it are wrong, and a replay would also be counted by BCID after the slip.
+     - medium
+     - The replay counts crossings, not BCIDs, and a realignment suppresses every check of a
+       replay in progress.
+     - ``shadow_realign``
+     - see test plan
