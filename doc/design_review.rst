@@ -2,12 +2,12 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked
-concrete cases through it and reported faults they could show. A second review of the plan
-added the cases R1 to R6. Cases S1 to S4 came from working the self-test's first description
-through concrete replays before its RTL was written (S2 from the RTL's pipeline timing). Each row gives the failing case, its severity, the fix and the test
-or run that covers it. Tests are named as in ``dv/tests/tests.list`` and the unit test folders
-under ``dv/unit/``; the Status column says whether the covering test has run and passed in
-``make test``. The row on power has no run yet.
+concrete cases through it and reported faults they could show. A second review of the plan added
+the cases R1 to R6. Cases S1 to S4 came from working the self-test's first description through
+concrete replays before its RTL was written (S2 from the RTL's pipeline timing). Each row gives
+the failing case, its severity, the fix and the test or run that covers it. Tests are named as
+in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``; the Status column says
+whether the covering test has run and passed in ``make test``. The row on power has no run yet.
 
 .. list-table::
    :header-rows: 1
