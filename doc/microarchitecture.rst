@@ -81,7 +81,8 @@ its dirty staged values on its stage:
      - Values
    * - 0
      - channel mask, thresholds, filter coefficients (lane banks); saturation, pile-up, shadow
-       baseline, every trigger setting (``cfg_tt_trig``)
+       baseline, every trigger setting (``cfg_tt_trig``); self-test settings and shape table
+       (``cfg_st_cfg``, ``cfg_st_shapes``)
    * - 1
      - peak-only and minimum time over threshold
    * - 2
