@@ -22,17 +22,23 @@ module dky_tmr_reg #(
   (* keep *) logic [WIDTH-1:0] copy_b  /* verilator public_flat_rw */;
   (* keep *) logic [WIDTH-1:0] copy_c  /* verilator public_flat_rw */;
   logic [WIDTH-1:0] copy_next;
+  logic             differ_ab;
+  logic             differ_bc;
+  logic             differ_ac;
 
   // VOTE
   assign tmr_voted = (copy_a & copy_b) | (copy_b & copy_c) | (copy_a & copy_c);
-  assign tmr_mismatch = (copy_a != copy_b) || (copy_b != copy_c);
+  assign differ_ab = copy_a != copy_b;
+  assign differ_bc = copy_b != copy_c;
+  assign differ_ac = copy_a != copy_c;
+  assign tmr_mismatch = differ_ab || differ_bc;
 
   // UPDATE
-  // A scrub rewrites only the copies that differ from the vote, so that it
-  // opens the clock of one copy for a single upset.
-  assign tmr_copy_write[0] = tmr_load || (tmr_scrub && (copy_a != tmr_voted));
-  assign tmr_copy_write[1] = tmr_load || (tmr_scrub && (copy_b != tmr_voted));
-  assign tmr_copy_write[2] = tmr_load || (tmr_scrub && (copy_c != tmr_voted));
+  // A scrub rewrites a copy that differs from both others, which every copy
+  // that differs from the vote does. One upset then opens one copy's clock.
+  assign tmr_copy_write[0] = tmr_load || (tmr_scrub && differ_ab && differ_ac);
+  assign tmr_copy_write[1] = tmr_load || (tmr_scrub && differ_ab && differ_bc);
+  assign tmr_copy_write[2] = tmr_load || (tmr_scrub && differ_ac && differ_bc);
   assign copy_next = tmr_load ? tmr_load_value : tmr_voted;
 
   always_ff @(posedge tmr_copy_clk[0] or negedge rst_n) begin
