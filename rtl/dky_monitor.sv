@@ -8,6 +8,7 @@ module dky_monitor
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
+  input  logic                         test_mode,
   /* verilator lint_off UNUSEDSIGNAL */  // phase events are taken from the phase lock
   input  trig_events_t                 tt_mon_events,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -15,14 +16,16 @@ module dky_monitor
   input  logic [4:0]                   dr_mon_corrected,
   input  logic [4:0]                   dr_mon_uncorrectable,
   input  logic [NUM_LANES-1:0]         lane_mon_tmr_corrected,
-  input  logic                         cfg_mon_tmr_corrected,
+  input  logic [1:0]                   cfg_mon_tmr_corrected,
   input  logic                         pl_mon_phase_error,
   input  logic                         pl_mon_realign,
-  input  logic                         st_mon_mismatch,
+  input  st_events_t                   st_mon_events,
   input  logic                         cfg_mon_counter_clear,
   input  logic [STICKY_W-1:0]          cfg_mon_sticky_clear,
   output logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] mon_cfg_counter,
-  output logic [STICKY_W-1:0]          mon_cfg_sticky
+  output logic [STICKY_W-1:0]          mon_cfg_sticky,
+  output logic [COUNTER_W-1:0]         mon_cfg_st_count,
+  output logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0] mon_cfg_st_mismatch
 );
 
   localparam int STEP_W = 5;  // largest increment per cycle is 31
@@ -60,7 +63,7 @@ module dky_monitor
   logic [STEP_W-1:0]                   tmr_corrections;
 
   always_comb begin
-    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected);
+    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected[0]) + STEP_W'(cfg_mon_tmr_corrected[1]);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       tmr_corrections = tmr_corrections + STEP_W'(lane_mon_tmr_corrected[lane]);
     end
@@ -83,10 +86,23 @@ module dky_monitor
     step[COUNT_BCR_MISALIGNED] = STEP_W'(tt_mon_events.bcr_misaligned);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The stage clocks only while an increment enters or leaves it
+  logic step_enable;
+  logic step_clk;
+
+  assign step_enable = (step != '0) || (step_q != '0);
+
+  dky_clock_gate u_step_gate (
+    .clk       (clk),
+    .cg_enable (step_enable),
+    .test_mode (test_mode),
+    .gated_clk (step_clk)
+  );
+
+  always_ff @(posedge step_clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= '0;
-    end else begin
+    end else if (step_enable) begin
       step_q <= step;
     end
   end
@@ -94,21 +110,34 @@ module dky_monitor
   // COUNTERS
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W:0]   counter_sum;
+  logic [NUM_COUNTERS-1:0]                counter_enable;
 
+  // Each counter clocks only on its own events and on a clear
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
-    assign counter_sum[index] = {1'b0, counter_q[index]} + (COUNTER_W + 1)'(step_q[index]);
+    logic                 counter_clk;
+    logic [COUNTER_W-1:0] value_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    assign counter_sum[index] = {1'b0, counter_q[index]} + (COUNTER_W + 1)'(step_q[index]);
+    assign counter_enable[index] = cfg_mon_counter_clear || (step_q[index] != '0);
+
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (counter_enable[index]),
+      .test_mode (test_mode),
+      .gated_clk (counter_clk)
+    );
+
+    always_ff @(posedge counter_clk or negedge rst_n) begin
       if (!rst_n) begin
-        counter_q[index] <= '0;
+        value_q <= '0;
       end else if (cfg_mon_counter_clear) begin
-        counter_q[index] <= '0;
+        value_q <= '0;
       end else if (step_q[index] != '0) begin
-        counter_q[index] <= counter_sum[index][COUNTER_W]
-            ? COUNTER_FULL
-            : counter_sum[index][COUNTER_W-1:0];
+        value_q <= counter_sum[index][COUNTER_W] ? COUNTER_FULL : counter_sum[index][COUNTER_W-1:0];
       end
     end
+
+    assign counter_q[index] = value_q;
   end
 
   assign mon_cfg_counter = counter_q;
@@ -123,7 +152,7 @@ module dky_monitor
     sticky_set[STICKY_REALIGN] = step_q[COUNT_REALIGN] != '0;
     sticky_set[STICKY_LB_UNCORRECTABLE] = step_q[COUNT_LB_UNCORRECTABLE] != '0;
     sticky_set[STICKY_DR_UNCORRECTABLE] = step_q[COUNT_DR_UNCORRECTABLE] != '0;
-    sticky_set[STICKY_SELFTEST] = st_mon_mismatch;
+    sticky_set[STICKY_SELFTEST] = st_mon_events.mismatch != '0;
     sticky_set[STICKY_TMR_CORRECTED] = step_q[COUNT_TMR_CORRECTED] != '0;
     sticky_set[STICKY_BCR_MISALIGNED] = step_q[COUNT_BCR_MISALIGNED] != '0;
     sticky_set[STICKY_TRUNCATED] = step_q[COUNT_TRUNCATED] != '0;
@@ -132,15 +161,110 @@ module dky_monitor
         || (step_q[COUNT_REJECTED_SPACING] != '0);
   end
 
+  logic sticky_enable;
+  logic sticky_clk;
+
+  assign sticky_enable = (sticky_set != '0) || (cfg_mon_sticky_clear != '0);
+
+  dky_clock_gate u_sticky_gate (
+    .clk       (clk),
+    .cg_enable (sticky_enable),
+    .test_mode (test_mode),
+    .gated_clk (sticky_clk)
+  );
+
   // A new event in the clearing cycle stays set.
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge sticky_clk or negedge rst_n) begin
     if (!rst_n) begin
       sticky_q <= '0;
-    end else if ((sticky_set != '0) || (cfg_mon_sticky_clear != '0)) begin
+    end else if (sticky_enable) begin
       sticky_q <= (sticky_q & ~cfg_mon_sticky_clear) | sticky_set;
     end
   end
 
   assign mon_cfg_sticky = sticky_q;
+
+  // SELF-TEST COUNTERS
+  // They count in the cycle of the verdict pulse, with no increment stage,
+  // because the specification fixes the edge at which they change.
+  localparam int ST_STEP_W = $clog2(NUM_SHADOW + 1);
+  localparam int ST_CHECKED = 0;
+  localparam int ST_SUPPRESSED = 1;
+  localparam logic [ST_COUNT_W-1:0] ST_FULL = '1;
+
+  logic [NUM_SHADOW-1:0] st_checked;
+  logic [1:0][ST_STEP_W-1:0] st_step;
+  logic [1:0][ST_COUNT_W-1:0] st_count_q;
+  logic [1:0] st_count_enable;
+  logic [NUM_SHADOW-1:0] st_mismatch_enable;
+
+  // A mismatch is a checked replay whether or not its checked bit is set
+  assign st_checked = st_mon_events.checked | st_mon_events.mismatch;
+
+  always_comb begin
+    st_step = '0;
+    for (int shadow = 0; shadow < NUM_SHADOW; shadow++) begin
+      st_step[ST_CHECKED] = st_step[ST_CHECKED] + ST_STEP_W'(st_checked[shadow]);
+      st_step[ST_SUPPRESSED] = st_step[ST_SUPPRESSED]
+          + ST_STEP_W'(st_mon_events.suppressed[shadow]);
+    end
+  end
+
+  for (genvar index = 0; index < 2; index++) begin : g_st_count
+    logic [ST_COUNT_W:0] sum;
+
+    logic                  count_clk;
+    logic [ST_COUNT_W-1:0] value_q;
+
+    assign sum = {1'b0, st_count_q[index]} + (ST_COUNT_W + 1)'(st_step[index]);
+    assign st_count_enable[index] = cfg_mon_counter_clear || (st_step[index] != '0);
+
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (st_count_enable[index]),
+      .test_mode (test_mode),
+      .gated_clk (count_clk)
+    );
+
+    always_ff @(posedge count_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        value_q <= '0;
+      end else if (cfg_mon_counter_clear) begin
+        value_q <= '0;
+      end else if (st_step[index] != '0) begin
+        value_q <= sum[ST_COUNT_W] ? ST_FULL : sum[ST_COUNT_W-1:0];
+      end
+    end
+
+    assign st_count_q[index] = value_q;
+  end
+
+  assign mon_cfg_st_count = {st_count_q[ST_SUPPRESSED], st_count_q[ST_CHECKED]};
+
+  for (genvar shadow = 0; shadow < NUM_SHADOW; shadow++) begin : g_st_mismatch
+    logic [ST_COUNT_W-1:0] mismatch_q;
+    logic                  mismatch_clk;
+
+    assign st_mismatch_enable[shadow] = cfg_mon_counter_clear || st_mon_events.mismatch[shadow];
+
+    dky_clock_gate u_gate (
+      .clk       (clk),
+      .cg_enable (st_mismatch_enable[shadow]),
+      .test_mode (test_mode),
+      .gated_clk (mismatch_clk)
+    );
+
+    always_ff @(posedge mismatch_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mismatch_q <= '0;
+      end else if (cfg_mon_counter_clear) begin
+        mismatch_q <= '0;
+      end else if (st_mon_events.mismatch[shadow] && mismatch_q != ST_FULL) begin
+        mismatch_q <= mismatch_q + 1'b1;
+      end
+    end
+
+    assign mon_cfg_st_mismatch[shadow] = mismatch_q;
+  end
 
 endmodule
