@@ -17,6 +17,7 @@ module dky_hit_finder
   input  logic [THR_MULT_W-1:0]   hf_in_thr_mult,
   input  logic                    hf_in_peak_only,
   input  logic [MIN_TOT_W-1:0]    hf_in_min_tot,
+  input  logic                    hf_in_look_ahead,  // the previous crossing was processed
   output logic                    hf_out_valid,
   output logic [SLOT_W-1:0]       hf_out_slot,
   output logic                    hf_out_over,
@@ -81,6 +82,7 @@ module dky_hit_finder
   logic [SIGMA_W-1:0]         noise_low_h1;
   logic                       peak_only_h1;
   logic [MIN_TOT_W-1:0]       min_tot_h1;
+  logic                       look_ahead_h1;
   logic                       rising_prev_h1;
   logic                       over_prev_h1;
   logic [TOT_W-1:0]           tot_prev_h1;
@@ -106,6 +108,7 @@ module dky_hit_finder
       noise_low_h1 <= '0;
       peak_only_h1 <= 1'b0;
       min_tot_h1 <= '0;
+      look_ahead_h1 <= 1'b0;
       rising_prev_h1 <= 1'b0;
       over_prev_h1 <= 1'b0;
       tot_prev_h1 <= '0;
@@ -121,6 +124,7 @@ module dky_hit_finder
       noise_low_h1 <= noise_low_h0[NOISE_PART_W-1:MULT_LOW_W];
       peak_only_h1 <= hf_in_peak_only;
       min_tot_h1 <= hf_in_min_tot;
+      look_ahead_h1 <= hf_in_look_ahead;
       rising_prev_h1 <= rising_prev_q[hf_in_slot];
       over_prev_h1 <= over_prev_q[hf_in_slot];
       tot_prev_h1 <= tot_prev_q[hf_in_slot];
@@ -157,7 +161,7 @@ module dky_hit_finder
   // HIT COUNT REQUEST
   // The count lands a cycle after its decision, so that the flush, which comes
   // late in the cycle from the strobe, meets only this register and not the
-  // counter enables.
+  // counter enables. A crossing followed by an unprocessed one has no peak.
   logic              count_valid_h2;
   logic [SLOT_W-1:0] count_slot_h2;
 
@@ -165,7 +169,8 @@ module dky_hit_finder
     if (!rst_n) begin
       count_valid_h2 <= 1'b0;
     end else begin
-      count_valid_h2 <= valid_h1 && !hf_flush && peak_prev_h1 && !acquiring_prev_h1;
+      count_valid_h2 <= valid_h1 && !hf_flush && peak_prev_h1 && !acquiring_prev_h1
+                     && look_ahead_h1;
     end
   end
 

@@ -147,6 +147,7 @@ module dky_lane
     logic [THR_COUNTS_W-1:0] threshold;  // THR_MULT in noise mode, else THR_COUNTS
     logic                    peak_only;
     logic [MIN_TOT_W-1:0]    min_tot;
+    logic                    look_ahead;  // the crossing before this sample was processed
   } hit_settings_t;
 
   chan_cfg_t                 l0_cfg;
@@ -199,6 +200,7 @@ module dky_lane
                                                   : l0_cfg.thr_counts;
     l0_settings.peak_only = cfg_lane_global.peak_only;
     l0_settings.min_tot = cfg_lane_global.min_tot;
+    l0_settings.look_ahead = (pl_lane_phase == '0) ? live_past[1] : live_past[0];
   end
 
   logic                pz_read_valid;
@@ -337,6 +339,7 @@ module dky_lane
     .hf_in_thr_mult   (hf_settings.threshold[THR_MULT_W-1:0]),
     .hf_in_peak_only  (hf_settings.peak_only),
     .hf_in_min_tot    (hf_settings.min_tot),
+    .hf_in_look_ahead (hf_settings.look_ahead),
     .hf_out_valid     (hf_out_valid),
     .hf_out_slot      (hf_out_slot),
     .hf_out_over      (hf_out_over),
