@@ -93,10 +93,43 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| Cells, registers, area | 809,818 cells, 187,883 flops and latches, 213,907 um2 (36 macros) | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -209 ps (277 failing ends: the pole-zero filter's multiply stages, the link framer's channel walker, the hit counter enable); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
+| Cells, registers, area | 941,499 cells, 194,298 flops and latches, 231,948 um2 (36 macros); by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -41.4 ps (420 failing ends, all in the pedestal tracker's accumulator step of one lane); the synthesis estimate with layout effects meets 2272 ps by 8 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
 | Deliberate one-line faults (mutants) killed | 25 of 29 (one row left the table when its line stopped being unique) | all but two, each waived with a reason | `make mutants` |
+
+### Size by unit
+
+Flops, cells and area of each unit from `make synth` (`units.txt`), summed over its copies;
+the lane units have twelve copies.
+
+| Unit | Copies | Flops | Cells | Area (um2) |
+|---|---|---|---|---|
+| `top` | 1 | 0 | 15,746 | 997 |
+| `u_apb_regs` | 1 | 52 | 112 | 26 |
+| `u_cfg_regs` | 1 | 97 | 6,677 | 574 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 26 | 4 |
+| `u_cfg_regs.u_global` | 1 | 1,072 | 4,955 | 789 |
+| `u_cfg_regs.u_monitor` | 1 | 452 | 4,573 | 623 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 21,248 | 3,360 |
+| `u_derandomizer` | 1 | 9,520 | 22,506 | 8,417 |
+| `u_event_builder` | 1 | 7,917 | 31,830 | 4,655 |
+| `u_input_capture` | 1 | 4,868 | 17,702 | 3,061 |
+| `u_lane` | 12 | 3,395 | 39,219 | 5,609 |
+| `u_lane.u_channel_bank` | 12 | 73,453 | 411,077 | 62,298 |
+| `u_lane.u_hit_finder` | 12 | 7,488 | 34,721 | 5,460 |
+| `u_lane.u_lane_history` | 12 | 45,132 | 147,892 | 25,991 |
+| `u_lane.u_pedestal_tracker` | 12 | 14,364 | 60,827 | 10,085 |
+| `u_lane.u_pz_filter` | 12 | 15,444 | 78,201 | 12,904 |
+| `u_latency_buffer` | 1 | 1,728 | 10,492 | 82,018 |
+| `u_link_framer` | 1 | 564 | 6,125 | 915 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,134 | 440 |
+| `u_link_framer.u_walker` | 1 | 186 | 1,966 | 237 |
+| `u_neighbor_keep` | 1 | 1,363 | 15,821 | 2,257 |
+| `u_phase_lock` | 1 | 12 | 32 | 6 |
+| `u_reset_sync` | 1 | 2 | 3 | 1 |
+| `u_trigger_timing` | 1 | 2,482 | 6,614 | 1,219 |
+| total | | 194,298 | 941,499 | 231,948 |
 
 ## Known issues
 
@@ -104,9 +137,9 @@ figures come from `make test` (the test named in the last column); the synthesis
 |---|---|
 | Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared. The self-test registers are staged, triplicated and counted, but the verdict input of their counters is tied to zero, so `ST_COUNT` and `ST_MISMATCH` read zero. |
 | Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Setup timing in the synthesized netlist | After three rounds of RTL fixes (-386, -247, -209 ps) the netlist's timing check still misses 2272 ps by 209 ps: the filter's partial-product stages, the link framer's channel walker and the hit counter's strobe-driven enable. Synthesis sizes the multipliers against its own layout estimate, which it reports as met by 3 ps. |
+| Setup timing in the synthesized netlist | The netlist's timing check misses 2272 ps by 41 ps in one path of the pedestal tracker, in one lane: the registered slot select of the accumulator step, through the accumulator read, the add and the clamp, back into the accumulator. The filter, the framer's channel walker and flag section, and the hit counter enable, which missed by up to 209 ps, now meet the clock. |
 | Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
 | Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
-| Mutants | Four survive. m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state), m15 and m25 (hit-finder pipeline reset values) look equivalent but are not proved so and need a test or a proof. `make mutants`, `make formal` and `make coverage` are not in CI. |
+| Mutants | Four survive. m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state) and m15 (a hit-finder pipeline reset value) look equivalent but are not proved so and need a test or a proof. m25 left the table when its line went with the move of the hit finder's neighbour compares; the figure above was measured before. `make mutants`, `make formal` and `make coverage` are not in CI. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Simulation speed | With every checker bound, the simulator runs about 1,000 cycles a second on the default build, so `make test` spends most of its time in the long traffic and target runs. |
