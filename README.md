@@ -94,7 +94,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
 | Cells, registers, area | 941,499 cells, 194,298 flops and latches, 231,948 um2 (36 macros); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -41.4 ps (420 failing ends, all in the pedestal tracker's accumulator step of one lane); the synthesis estimate with layout effects meets 2272 ps by 8 ps | 0 | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -41.4 ps (420 failing ends, all in the pedestal tracker's accumulator step of lanes 2 to 5); the synthesis estimate with layout effects meets 2272 ps by 8 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
 | Deliberate one-line faults (mutants) killed | 25 of 29 (one row left the table when its line stopped being unique) | all but two, each waived with a reason | `make mutants` |
 
@@ -137,7 +137,7 @@ the lane units have twelve copies.
 |---|---|
 | Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared. The self-test registers are staged, triplicated and counted, but the verdict input of their counters is tied to zero, so `ST_COUNT` and `ST_MISMATCH` read zero. |
 | Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Setup timing in the synthesized netlist | The netlist's timing check misses 2272 ps by 41 ps in one path of the pedestal tracker, in one lane: the registered slot select of the accumulator step, through the accumulator read, the add and the clamp, back into the accumulator. The filter, the framer's channel walker and flag section, and the hit counter enable, which missed by up to 209 ps, now meet the clock. |
+| Setup timing in the synthesized netlist | The netlist's timing check misses 2272 ps by 41 ps in one path of the pedestal tracker, in lanes 2 to 5: the registered slot select of the accumulator step, through the accumulator read, the add and the clamp, back into the accumulator. The filter, the framer's channel walker and flag section, and the hit counter enable, which missed by up to 209 ps, now meet the clock. |
 | Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
 | Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
 | Mutants | Four survive. m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state) and m15 (a hit-finder pipeline reset value) look equivalent but are not proved so and need a test or a proof. m25 left the table when its line went with the move of the hit finder's neighbour compares; the figure above was measured before. `make mutants`, `make formal` and `make coverage` are not in CI. |
