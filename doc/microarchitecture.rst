@@ -188,7 +188,8 @@ returns the dropped primes, which the lane arms again. The hit finder clears eve
 
 Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
 lane and travel with it to the hit finder, because they apply to the previous crossing's hit
-bit. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
+bit. So does a bit that says whether the previous crossing was processed; without
+it the previous crossing has no look-ahead, and the hit counter does not count its peak. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
 cycle it presents the slot, since stage-0 values change at the end of phase 0.
 
 Buffer words
