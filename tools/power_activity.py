@@ -7,6 +7,11 @@ bit, and whether the pin holds the bit or its complement. This script writes
 set_power_activity commands for those pins, for the gated clock outputs (from the
 duty of the gate enable) and for the macro read ports and the input ports. OpenSTA
 propagates the rest from them.
+
+The SAIF writer numbers the bits of a vector from 0 whatever its declared range, so
+a register declared with a low index above 0 finds its top bits missing and its
+other bits shifted. Such names are listed, and the run fails if fewer than
+MIN_ANNOTATED of the kept flops, or any gate, macro or input, found their activity.
 """
 
 import argparse
@@ -16,6 +21,7 @@ from collections import defaultdict
 
 ICG_CELL = re.compile(r"^\s*(ICG\w+)\s+\\?(\S+)\s*\($")
 MACRO_CELL = re.compile(r"^\s*(fakeram\w+)\s+\\?(\S+)\s*\($")
+MIN_ANNOTATED = 0.999
 INPUT_PORT = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
 
 
@@ -75,6 +81,11 @@ def main():
     args = parser.parse_args()
 
     duration, nets = read_saif(args.saif)
+    read_ports = defaultdict(list)
+    for key in nets:
+        scope, _, bit = key.rpartition("/")
+        if bit.startswith("rd_out["):
+            read_ports[scope].append(key)
     commands = []
     counts = defaultdict(int)
     missing = []
@@ -125,7 +136,7 @@ def main():
             elif macro:
                 counts["macros"] += 1
                 instance = macro.group(2)
-                bits = [key for key in nets if key.startswith(canonical(instance) + "/rd_out[")]
+                bits = read_ports.get(canonical(instance), [])
                 if not bits:
                     missing.append(instance + "/rd_out")
                     continue
@@ -168,10 +179,12 @@ def main():
     print("input port bits annotated: %d of %d" % (counts["input bits annotated"], counts["input bits"]))
     for name in missing[:20]:
         print("not in the activity file: " + name)
-    if missing:
-        print("%d names not in the activity file" % len(missing))
-        return 1
-    return 0
+    print("%d names not in the activity file" % len(missing))
+    complete = (counts["annotated"] >= MIN_ANNOTATED * counts["kept"]
+                and counts["clock gates annotated"] == counts["clock gates"]
+                and counts["macros annotated"] == counts["macros"]
+                and counts["input bits annotated"] == counts["input bits"])
+    return 0 if complete else 1
 
 
 if __name__ == "__main__":
