@@ -208,11 +208,13 @@ module dky_pedestal_tracker
   // SLOT CLOCKS
   // A slot's state is clocked only for its start, an update that moves its
   // acquisition, and the writes of an applied update, so a decimated or gated
-  // update leaves its registers without a clock edge
+  // update leaves its registers without a clock edge. The gates decode slot_u3,
+  // not the one-hot select, which is kept for the accumulator's critical path.
   logic [SLOTS_PER_LANE-1:0] slot_clock_enable;
   logic [SLOTS_PER_LANE-1:0] slot_clk;
   logic [SLOTS_PER_LANE-1:0] slot_select_u3;  // one-hot slot_u3
   logic [SLOT_W-1:0]         slot_u2;
+  logic [SLOT_W-1:0]         slot_u3;
   logic [SLOT_W-1:0]         slot_u4;
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_clock
@@ -221,7 +223,7 @@ module dky_pedestal_tracker
       || (pt_upd_valid && pt_upd_slot == SLOT_W'(slot)
           && (pt_upd_prime || phase_u0 != ACQ_DONE))
       || (valid_u2 && slot_u2 == SLOT_W'(slot))
-      || (valid_u3 && slot_select_u3[slot])
+      || (valid_u3 && slot_u3 == SLOT_W'(slot))
       || (valid_u4 && slot_u4 == SLOT_W'(slot));
 
     dky_clock_gate u_slot_gate (
@@ -379,7 +381,6 @@ module dky_pedestal_tracker
   // realignment can cause, forms its error from the accumulator before the
   // first update and adds its step to the accumulator after it.
   logic                        load_u3;
-  logic [SLOT_W-1:0]           slot_u3;
   logic [K_W-1:0]              k_u3;
   logic [ACC_W-1:0]            y_scaled_u3;
   logic signed [U_W-1:0]       step_u3;
