@@ -28,12 +28,13 @@ power: $(POWER_SIM)
 	    --netlist $(SYNTH_DIR)/$(TOP).v --saif $(POWER_DIR)/$$name.saif \
 	    --out $(POWER_DIR)/$$name.activity.tcl > $(POWER_DIR)/$$name.mapping.txt || \
 	    { echo "power: activity mapping of $$name failed"; cat $(POWER_DIR)/$$name.mapping.txt; exit 1; }; \
-	  POWER_NETLIST=$(SYNTH_DIR)/$(TOP).v POWER_TOP=$(TOP) POWER_SDC=syn/dky.sdc \
-	    POWER_LIBS="$(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS)) $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)" \
-	    POWER_ACTIVITY=$(POWER_DIR)/$$name.activity.tcl POWER_REPORT=$(POWER_DIR)/$$name.power.txt \
-	    $(POWER_STA) -no_splash -exit syn/power.tcl > $(POWER_DIR)/$$name.sta.log 2>&1 && \
-	    test -s $(POWER_DIR)/$$name.power.txt || \
-	    { echo "power: power report of $$name failed"; tail -n 20 $(POWER_DIR)/$$name.sta.log; exit 1; }; \
 	done
+	@POWER_NETLIST=$(SYNTH_DIR)/$(TOP).v POWER_TOP=$(TOP) POWER_SDC=syn/dky.sdc \
+	  POWER_LIBS="$(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS)) $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)" \
+	  POWER_ACTIVITY="$(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(firstword $(subst :, ,$(run))).activity.tcl)" \
+	  POWER_REPORT="$(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(firstword $(subst :, ,$(run))).power.txt)" \
+	  $(POWER_STA) -no_splash -exit syn/power.tcl > $(POWER_DIR)/sta.log 2>&1 || \
+	  { echo "power: the power report failed"; tail -n 20 $(POWER_DIR)/sta.log; exit 1; }
 	@for run in $(POWER_RUNS); do name=$${run%%:*}; echo; echo "== $$name"; \
+	  test -s $(POWER_DIR)/$$name.power.txt || { echo "power: no report for $$name"; exit 1; }; \
 	  cat $(POWER_DIR)/$$name.mapping.txt $(POWER_DIR)/$$name.power.txt; done

@@ -140,11 +140,12 @@ def main():
                 if not bits:
                     missing.append(instance + "/rd_out")
                     continue
+                # A bit of a bus pin is named plainly; only the instance name is escaped
                 for key in bits:
                     duty, toggles = nets[key]
                     bit = key.rsplit("/", 1)[1]
                     commands.append("set_power_activity -pins [get_pins {%s/%s}] -activity %.6g -duty %.6g"
-                                    % (tcl_name(instance), tcl_name(bit), toggles / duration, duty))
+                                    % (tcl_name(instance), bit, toggles / duration, duty))
                 counts["macros annotated"] += 1
             elif port:
                 msb, lsb, name = port.groups()
@@ -164,7 +165,7 @@ def main():
             continue
         duty, toggles = found
         commands.append("set_power_activity -input_ports [get_ports {%s}] -activity %.6g -duty %.6g"
-                        % (tcl_name(name), toggles / duration, duty))
+                        % (name, toggles / duration, duty))
         counts["input bits annotated"] += 1
 
     with open(args.out, "w") as out:
