@@ -105,7 +105,8 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared. The self-test registers are staged, triplicated and counted, but the verdict input of their counters is tied to zero, so `ST_COUNT` and `ST_MISMATCH` read zero. |
 | Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Setup timing in the synthesized netlist | After three rounds of RTL fixes (-386, -247, -209 ps) the netlist's timing check still misses 2272 ps by 209 ps: the filter's partial-product stages, the link framer's channel walker and the hit counter's strobe-driven enable. Synthesis sizes the multipliers against its own layout estimate, which it reports as met by 3 ps. |
-| Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
+| Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
+| Power | `make power` exists (see `tools/README.rst`): two runs of the default build (`power_run`, `power_pedestal` in `dv/tests/power.list`) write SAIF activity over 2,200 crossings after the pedestals settle, and 191,282 of the 191,283 flop outputs, all 811 clock gate outputs, the 36 macro read ports and the 1,875 input bits of the synthesized netlist take it from the runs; OpenSTA propagates the rest. The OpenSTA report of both runs had not finished when this was written, so the 120 mW and 45% targets are not yet measured. The requirements ask for routed power; until layout runs, the figure will be from the synthesized netlist. |
 | Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
 | Mutants | Four survive. m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state), m15 and m25 (hit-finder pipeline reset values) look equivalent but are not proved so and need a test or a proof. `make mutants`, `make formal` and `make coverage` are not in CI. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
