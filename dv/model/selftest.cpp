@@ -70,13 +70,13 @@ void SelfTestModel::judge(const Model& model) {
 
   for (size_t r = 0; r < replays.size(); r++) {
     Replay& replay = replays[r];
-    const int64_t t0 = replay.start, t15 = t0 + REPLAY_LENGTH - 1, verdict = t0 + VERDICT_AFTER;
-    replay.verdict_cycle = capture(verdict) + 3;
+    const int64_t t0 = replay.start, t15 = t0 + REPLAY_LENGTH - 1;
+    replay.verdict_cycle = capture(t0 + VERDICT_AFTER) + VERDICT_SHOWS;
 
     // Rule 3 settles every shadow as soon as one OFF crossing is recorded
     bool off = false;
     for (int64_t t = t0; t <= t15 + 1 && t < count; t++) off = off || model.mode[size_t(t)] == MODE_OFF;
-    replay.decided = off || verdict < count;
+    replay.decided = off || t15 + 8 < count;
     if (!replay.decided) continue;
 
     bool committed = false;

@@ -15,7 +15,8 @@ struct Params;
 constexpr int SHADOWS = 4;
 constexpr int REPLAY_LENGTH = 16;  // crossings of stimulus
 constexpr int REPLAY_SPAN = 24;    // later opportunities skipped from t_0 to t_0 + 23
-constexpr int VERDICT_AFTER = 23;  // verdict in P(t_15 + 8)
+constexpr int VERDICT_AFTER = 24;  // verdict in the capture cycle of t_15 + 9
+constexpr int VERDICT_SHOWS = 2;   // cycles from that capture cycle to the first that shows it
 
 // REPLAY SCHEDULE
 // One crossing as the schedule sees it, with the values active for it

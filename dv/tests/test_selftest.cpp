@@ -44,7 +44,7 @@ void cluster_stimulus(Bench& bench) {
 // SHADOW SETTINGS
 // Samples over SHADOW_BASELINE. Every pulse rises and falls strictly, so that a pedestal
 // that differs by a few LSB between replays cannot move a peak.
-const int kShapes[4][16] = {
+const int shape_table[4][16] = {
     {0, 0, 44, 80, 70, 61, 53, 47, 41, 36, 31, 27, 24, 21, 18, 16},
     {0, 0, 0, 25, 60, 35, 12, 4, 0, 0, 0, 0, 0, 0, 0, 0},
     {0, 55, 22, 6, 0, 0, 0, 0, 0, 48, 95, 40, 10, 0, 0, 0},
@@ -73,14 +73,14 @@ uint32_t entries(const std::vector<int>& list) {
   return word;
 }
 
-// Shadow 0 runs the short filter; shadow 2 has a higher threshold; shadows 0 and 3 list each
-// other, so that shadow 3 keeps around the hits of shadow 0. Shadows 1 and 2 are named by no
-// list, so a fault in either shows on that shadow alone.
+// Shadow 0 runs the short filter and shadow 2 has a higher threshold. Shadows 0 and 3 list each
+// other, so shadow 3 keeps around the hits of shadow 0. No list names shadow 1 or 2, so a fault
+// in either shows on that shadow alone.
 void write_shadow_settings(Bench& bench, const ShadowPlan& plan) {
   const dky::Params& params = bench.params;
   bench.write(reg::ST_CTRL, st_ctrl(plan));
   for (int s = 0; s < 4; s++)
-    for (int i = 0; i < 16; i++) bench.write(reg::ST_SHAPE + 4 * uint32_t(16 * s + i), uint32_t(kShapes[s][i]));
+    for (int i = 0; i < 16; i++) bench.write(reg::ST_SHAPE + 4 * uint32_t(16 * s + i), uint32_t(shape_table[s][i]));
   bench.write(reg::channel(128, reg::CH_COEF_A), 57344);
   bench.write(reg::channel(128, reg::CH_COEF_B), 32768);
   bench.write(reg::channel(128, reg::CH_COEF_G), 4096);
@@ -119,7 +119,7 @@ std::map<uint32_t, uint32_t> staged_registers(const Bench& bench) {
   return staged;
 }
 
-// Expected words and band from the model for the staged registers, written but not committed
+// Expected words and band from the model for the staged registers, written but not committed.
 // The band is two counts wider than the pedestals seen, because the pedestal after a replay
 // still creeps by a fraction of a count over the first replays after the acquisition.
 SelfTestExpectation arm(Bench& bench, int64_t margin = 2048) {
@@ -263,7 +263,7 @@ std::vector<uint32_t> physics_readback(Bench& bench) {
 
 // COMMON FLOW
 // Physics settings, then the shadow settings and expected results, both committed before the
-// first strobe; the lanes start in PEDESTAL at crossing 1.
+// first strobe. The lanes start in PEDESTAL at crossing 1.
 SelfTestExpectation begin(Bench& bench, const RunSetup& setup, const ShadowPlan& plan, AlarmTrace& trace,
                           int64_t margin = 2048) {
   bench.reset();
@@ -627,7 +627,8 @@ DKY_TEST(shadow_realign) {
     uint64_t cycle;
     bool suppressed;
   };
-  std::vector<Verdict> verdicts = {{bench.capture_cycle(cut + dky::VERDICT_AFTER - (last + 1)) + 3, true}};
+  std::vector<Verdict> verdicts = {
+      {bench.capture_cycle(cut + dky::VERDICT_AFTER - (last + 1)) + dky::VERDICT_SHOWS, true}};
   for (int64_t k = 0; k <= span; k++) {
     const int64_t crossing = last + 1 + k;
     dky::ScheduleInput input;
@@ -635,7 +636,8 @@ DKY_TEST(shadow_realign) {
     input.running = true;
     input.bcid = int((bcid_last + uint32_t(k + 1)) % uint32_t(setup.orbit_length));
     input.start_bcid = plan.start_bcid;
-    if (state.step(crossing, input)) verdicts.push_back({bench.capture_cycle(k + dky::VERDICT_AFTER) + 3, false});
+    if (state.step(crossing, input))
+      verdicts.push_back({bench.capture_cycle(k + dky::VERDICT_AFTER) + dky::VERDICT_SHOWS, false});
   }
   while (true) {
     bool near = false;
