@@ -287,6 +287,22 @@ SelfTestStatus finish(Bench& bench, const AlarmTrace& trace, int latency, const 
   return check_selftest(bench, trace, "end of run");
 }
 
+// Frames whose status bit 4 differs from the model, with the changes of SELFTEST near them
+void report_status_bits(const Bench& bench) {
+  const dky::Model& model = bench.model;
+  const auto changes = model.selftest.sticky_changes();
+  for (size_t i = 0; i < bench.frames.size() && i < model.events.size(); i++) {
+    const dky::Frame& frame = bench.frames[i];
+    if (!frame.valid || frame.decoded.selftest == model.events[i].selftest) continue;
+    std::printf("  frame %zu: H0 taken in cycle %llu, last word in cycle %llu, status bit 4 %d\n", i,
+                (unsigned long long)model.frame_start[i], (unsigned long long)frame.done_cycle,
+                int(frame.decoded.selftest));
+    for (const auto& [cycle, level] : changes)
+      if (cycle + 200 >= model.frame_start[i] && cycle <= model.frame_start[i] + 200)
+        std::printf("    SELFTEST to %d from cycle %llu\n", int(level), (unsigned long long)cycle);
+  }
+}
+
 RunSetup short_setup() {
   RunSetup setup;
   setup.orbit_length = 100;
@@ -360,6 +376,7 @@ DKY_TEST(shadow) {
   bench.run_crossings(150);
   dky::drain_and_stop(bench, setup.latency);
   dky::check_against_model(bench);
+  report_status_bits(bench);
   for (uint32_t address : {reg::ACCEPTED, reg::REJECTED_MODE, reg::REJECTED_FULL, reg::REJECTED_SPACING,
                            reg::OUTSTANDING}) {
     const uint32_t seen = bench.read(address).data;
