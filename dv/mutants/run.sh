@@ -3,11 +3,17 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-out=$root/build/mutants
+out=${MUTANT_DIR:-$root/build/mutants}
 results=$out/results.tsv
 parallel=${JOBS:-3}
 limit=${MUTANT_TIMEOUT:-1800}
+eqy=${EQY:-eqy}
+max_waived=2
 mkdir -p "$out"
+
+# Each copy builds with its own settings, not those given to the make that called this
+unset MAKEFLAGS MFLAGS MAKELEVEL
+rm -f "$out"/*.result "$out"/*.status
 
 # COPIES OF THE SOURCES
 # Untracked files are taken too, so the snapshot matches the working tree. Every
@@ -16,13 +22,14 @@ mkdir -p "$out"
 snapshot() {
   rm -rf "$1"
   mkdir -p "$1"
-  (cd "$root" && git ls-files -z --cached --others --exclude-standard) |
-    rsync -a --from0 --files-from=- "$root/" "$1/"
+  (cd "$root" && git ls-files -z --cached --others --exclude-standard |
+    tar --null --files-from=- --ignore-failed-read -cf -) | tar -C "$1" -xf -
 }
 
 copy_tree() {
   rm -rf "$1"
-  rsync -a --exclude /build "$out/baseline/" "$1/"
+  mkdir -p "$1"
+  tar -C "$out/baseline" --exclude=./build -cf - . | tar -C "$1" -xf -
 }
 
 # TARGETS OF A TEST
@@ -51,14 +58,14 @@ run_test() {
   if [ -e "$tree/$binary" ]; then
     : > "$log"
   else
-    timeout "$limit" make -C "$tree" --no-print-directory JOBS=1 "$binary" > "$log" 2>&1
+    timeout "$limit" make -C "$tree" --no-print-directory BUILD_DIR=build JOBS=1 "$binary" > "$log" 2>&1
     case $? in
       0) ;;
       124) echo "timeout build"; return;;
       *) echo "invalid build failed, see $log"; return;;
     esac
   fi
-  timeout "$limit" make -C "$tree" --no-print-directory JOBS=1 -o "$binary" "$result" >> "$log" 2>&1
+  timeout "$limit" make -C "$tree" --no-print-directory BUILD_DIR=build JOBS=1 -o "$binary" "$result" >> "$log" 2>&1
   case $? in
     0) ;;
     124) echo "timeout run"; return;;
@@ -70,6 +77,24 @@ run_test() {
   case $status in
     pass|known-pass) echo "pass ${detail:-ok}";;
     *) echo "fail ${detail:-nonzero exit}";;
+  esac
+}
+
+# EQUIVALENCE PROOF
+# The proof reads the unmodified snapshot as gold and the mutant's copy as gate.
+# Prints proved, unproved or timeout, followed by a detail.
+prove() {
+  local id=$1 proof=$2 work=$out/$id.proof
+  rm -rf "$work"
+  mkdir -p "$work"
+  ln -s "$out/baseline" "$work/gold"
+  ln -s "$out/$id" "$work/gate"
+  cp "$out/baseline/$proof" "$work/proof.eqy"
+  (cd "$work" && timeout "$limit" "$eqy" -f -j 1 proof.eqy > eqy.log 2>&1)
+  case $? in
+    0) echo "proved $proof";;
+    124) echo "timeout proof, see $work/eqy.log";;
+    *) echo "unproved $(grep -m1 -E 'Failed to prove|ERROR' "$work/eqy.log" | cut -c1-100), see $work/eqy.log";;
   esac
 }
 
@@ -97,22 +122,28 @@ apply_mutant() {
 }
 
 # ONE MUTANT
+# A row whose status names a proof is judged by the proof alone, because a
+# proved mutant cannot fail any test. A waived row still runs its test.
 mutant() {
-  local id=$1 file=$2 number=$3 old=$4 new=$5 test=$6 result verdict
+  local id=$1 file=$2 number=$3 old=$4 new=$5 test=$6 status=$7 result verdict
   copy_tree "$out/$id"
-  if apply_mutant "$out/$id" "$file" "$number" "$old" "$new"; then
+  if ! apply_mutant "$out/$id" "$file" "$number" "$old" "$new"; then
+    verdict=invalid
+    result="- line gone from $file:$number"
+  elif [[ $status == equivalent:* ]]; then
+    result=$(prove "$id" "$(echo "${status#equivalent:}" | awk '{print $1}')")
+    verdict=${result%% *}
+  else
     result=$(run_test "$out/$id" "$test")
     case ${result%% *} in
       fail) verdict=killed;;
-      pass) verdict=survived;;
+      pass) verdict=survived; [[ $status == waived* ]] && verdict=waived;;
       *) verdict=${result%% *};;
     esac
-  else
-    verdict=invalid
-    result="- line gone from $file:$number"
   fi
   rm -rf "$out/$id/build/sim_"* "$out/$id/build/unit"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "${result#* }" | tee "$out/$id.result"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "${result#* }" > "$out/$id.result"
+  cat "$out/$id.result"
 }
 
 throttle() {
@@ -129,45 +160,61 @@ for row in "${rows[@]}"; do
     selected+=("$row")
   fi
 done
-tests=$(printf '%s\n' "${selected[@]}" | cut -f7 | sort -u)
+tests=$(printf '%s\n' "${selected[@]}" | awk -F '\t' '$8 !~ /^equivalent:/ {print $7}' | sort -u)
 
 # BASELINES
-# Each binary is built once before the tests that share it run side by side
+# Each binary is built once, then the unmodified tests run in the same pool as
+# the mutants and are judged at the end
 snapshot "$out/baseline"
 for test in $tests; do
   read -r binary result <<< "$(targets "$test")"
   [ -z "$binary" ] || [ -e "$out/baseline/$binary" ] ||
-    make -C "$out/baseline" --no-print-directory JOBS="$parallel" "$binary" > /dev/null 2>&1
+    make -C "$out/baseline" --no-print-directory BUILD_DIR=build JOBS="$parallel" "$binary" >> "$out/baseline.log" 2>&1
 done
 for test in $tests; do
   throttle
-  run_test "$out/baseline" "$test" > "$out/baseline/$test.status" &
-done
-wait
-declare -A baseline
-for test in $tests; do
-  baseline[$test]=$(cat "$out/baseline/$test.status")
-  printf 'baseline\t%s\t%s\n' "$test" "${baseline[$test]}"
+  run_test "$out/baseline" "$test" > "$out/$test.status" &
 done
 
 # MUTANTS
 for row in "${selected[@]}"; do
   IFS=$'\t' read -r id file number class old new test status <<< "$row"
-  if [ "${baseline[$test]%% *}" != pass ]; then
-    printf '%s\t%s\tbaseline fails\t%s\n' "$id" "$test" "${baseline[$test]#* }" | tee "$out/$id.result"
-    continue
-  fi
   throttle
-  mutant "$id" "$file" "$number" "$old" "$new" "$test" &
+  mutant "$id" "$file" "$number" "$old" "$new" "$test" "$status" &
 done
 wait
 rm -rf "$out/baseline/build/sim_"* "$out/baseline/build/unit"
 
 # RESULTS
-cat "$out"/*.result | sort > "$results"
+# A mutant counts only where its test passes unmodified. Every row must be
+# killed, proved, or waived with a reason, and no more than two are waived.
 failed=0
+for test in $tests; do
+  baseline=$(cat "$out/$test.status")
+  printf 'baseline\t%s\t%s\n' "$test" "$baseline"
+  if [ "${baseline%% *}" != pass ]; then
+    failed=1
+    for row in "${selected[@]}"; do
+      IFS=$'\t' read -r id _ _ _ _ _ row_test status <<< "$row"
+      if [ "$row_test" == "$test" ] && [[ $status != equivalent:* ]]; then
+        printf '%s\t%s\tbaseline fails\t%s\n' "$id" "$test" "${baseline#* }" > "$out/$id.result"
+      fi
+    done
+  fi
+done
+sort "$out"/*.result > "$results"
 for row in "${selected[@]}"; do
   id=${row%%$'\t'*}
-  [ "$(cut -f3 "$out/$id.result")" == killed ] || failed=1
+  case $(cut -f3 "$out/$id.result") in
+    killed|proved|waived) ;;
+    *) failed=1;;
+  esac
 done
+waived=$(printf '%s\n' "${rows[@]}" | awk -F '\t' '$8 ~ /^waived/' | wc -l)
+if [ "$waived" -gt "$max_waived" ]; then
+  echo "$waived rows waived, at most $max_waived allowed"
+  failed=1
+fi
+awk -F '\t' '{count[$3]++} END {for (verdict in count) printf "%s %d\n", verdict, count[verdict]}' "$results" |
+  sort | paste -sd ' ' | sed 's/^/mutants: /'
 exit $failed
