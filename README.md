@@ -103,7 +103,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Item | Reason |
 |---|---|
 | Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared. The self-test registers are staged, triplicated and counted, but the verdict input of their counters is tied to zero, so `ST_COUNT` and `ST_MISMATCH` read zero. |
-| Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
+| Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Setup timing in the synthesized netlist | After three rounds of RTL fixes (-386, -247, -209 ps) the netlist's timing check still misses 2272 ps by 209 ps: the filter's partial-product stages, the link framer's channel walker and the hit counter's strobe-driven enable. Synthesis sizes the multipliers against its own layout estimate, which it reports as met by 3 ps. |
 | Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
 | Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
