@@ -160,6 +160,27 @@ for row in "${rows[@]}"; do
     selected+=("$row")
   fi
 done
+
+# A unit's mutants wait while its test is listed as a known issue, because only
+# the units whose own tests pass have their mutants judged
+known=$(sed -e 's/#.*//' "$root/dv/tests/known_issues.list" | awk 'NF >= 3 {print $1}' | sort -u)
+judged=()
+for row in "${selected[@]}"; do
+  IFS=$'\t' read -r id _ _ _ _ _ test status <<< "$row"
+  if [[ $status != equivalent:* ]] && grep -qx -- "$test" <<< "$known"; then
+    printf '%s\t%s\tpending\ttest listed as a known issue\n' "$id" "$test" > "$out/$id.result"
+    cat "$out/$id.result"
+  else
+    judged+=("$row")
+  fi
+done
+
+# Proofs and the rows of the most shared tests start first, since they take longest
+[ ${#judged[@]} -eq 0 ] || mapfile -t judged < <(printf '%s\n' "${judged[@]}" | awk -F '\t' '
+  {rows[NR] = $0; test[NR] = $7; count[$7]++; proof[NR] = ($8 ~ /^equivalent:/)}
+  END {for (i = 1; i <= NR; i++) printf "%d\t%05d\t%s\n", !proof[i], 99999 - count[test[i]], rows[i]}' |
+  sort -s -t $'\t' -k1,1n -k2,2n | cut -f3-)
+selected=("${judged[@]}")
 tests=$(printf '%s\n' "${selected[@]}" | awk -F '\t' '$8 !~ /^equivalent:/ {print $7}' | sort -u)
 
 # BASELINES
@@ -206,7 +227,7 @@ sort "$out"/*.result > "$results"
 for row in "${selected[@]}"; do
   id=${row%%$'\t'*}
   case $(cut -f3 "$out/$id.result") in
-    killed|proved|waived) ;;
+    killed|proved|waived|pending) ;;
     *) failed=1;;
   esac
 done
