@@ -96,7 +96,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Cells, registers, area | 809,818 cells, 187,883 flops and latches, 213,907 um2 (36 macros) | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -209 ps (277 failing ends: the pole-zero filter's multiply stages, the link framer's channel walker, the hit counter enable); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
-| Deliberate one-line faults (mutants) killed | 25 of 29 (one row left the table when its line stopped being unique) | all but two, each waived with a reason | `make mutants` |
+| Deliberate one-line faults (mutants) | 25 of 29 killed in the last full run. Since then m08, m15 and m25 are proved equivalent by eqy and m16 is waived with its reason. A full run on the current tree did not finish on a loaded machine | all but two, each waived with a reason | `make mutants` |
 
 ## Known issues
 
@@ -107,6 +107,6 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Setup timing in the synthesized netlist | After three rounds of RTL fixes (-386, -247, -209 ps) the netlist's timing check still misses 2272 ps by 209 ps: the filter's partial-product stages, the link framer's channel walker and the hit counter's strobe-driven enable. Synthesis sizes the multipliers against its own layout estimate, which it reports as met by 3 ps. |
 | Place and route, power, equivalence | Not run: `make pnr`, the power runs and the equivalence check do not exist yet. The 120 mW and 45% power targets are not measured. |
 | Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
-| Mutants | Four survive. m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state), m15 and m25 (hit-finder pipeline reset values) look equivalent but are not proved so and need a test or a proof. `make mutants`, `make formal` and `make coverage` are not in CI. |
+| Mutants | m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state), m15 and m25 (hit-finder pipeline reset values) are proved equivalent by eqy, and `make mutants` runs those proofs. `apb_regs`, the test of m19, m24 and m26, fails on the current tree (0x008C reads without PSLVERR), so those three rows have no verdict. `make formal` and `make coverage` are not in CI. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Simulation speed | With every checker bound, the simulator runs about 1,000 cycles a second on the default build, so `make test` spends most of its time in the long traffic and target runs. |
