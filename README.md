@@ -96,7 +96,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Cells, registers, area | 941,499 cells, 194,298 flops and latches, 231,948 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -41.4 ps (420 failing ends, all in the pedestal tracker's accumulator step of lanes 2 to 5); the synthesis estimate with layout effects meets 2272 ps by 8 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
-| Deliberate one-line faults (mutants) killed | 25 of 29 (one row left the table when its line stopped being unique) | all but two, each waived with a reason | `make mutants` |
+| Deliberate one-line faults (mutants) | 25 of 29 killed in the last full run. Since then m08, m15 and m25 are proved equivalent by eqy and m16 is waived with its reason. A full run on the current tree did not finish on a loaded machine | all but two, each waived with a reason | `make mutants` |
 
 ### Size by unit
 
@@ -136,11 +136,11 @@ the lane units have twelve copies.
 | Item | Reason |
 |---|---|
 | Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared. The self-test registers are staged, triplicated and counted, but the verdict input of their counters is tied to zero, so `ST_COUNT` and `ST_MISMATCH` read zero. |
-| Pedestal accuracy at k = 12 under the fast drift | The average lags a drift of 1.5 counts over 20,000 crossings by about the drift rate times 2^k; the double-precision average lags the same. Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
+| Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Setup timing in the synthesized netlist | The netlist's timing check misses 2272 ps by 41 ps in one path of the pedestal tracker, in lanes 2 to 5: the registered slot select of the accumulator step, through the accumulator read, the add and the clamp, back into the accumulator. The filter, the framer's channel walker and flag section, and the hit counter enable, which missed by up to 209 ps, now meet the clock. |
 | Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
 | Power | `make power` exists (see `tools/README.rst`): two runs of the default build (`power_run`, `power_pedestal` in `dv/tests/power.list`) write SAIF activity over 2,200 crossings after the pedestals settle, and 191,282 of the 191,283 flop outputs, all 811 clock gate outputs, the 36 macro read ports and the 1,875 input bits of the synthesized netlist take it from the runs; OpenSTA propagates the rest. The OpenSTA report of both runs had not finished when this was written, so the 120 mW and 45% targets are not yet measured. The requirements ask for routed power; until layout runs, the figure will be from the synthesized netlist. |
 | Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
-| Mutants | Four survive. m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state) and m15 (a hit-finder pipeline reset value) look equivalent but are not proved so and need a test or a proof. m25 left the table when its line went with the move of the hit finder's neighbour compares; the figure above was measured before. `make mutants`, `make formal` and `make coverage` are not in CI. |
+| Mutants | m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state), m15 and m25 (hit-finder pipeline reset values) are proved equivalent by eqy, and `make mutants` runs those proofs. `apb_regs`, the test of m19, m24 and m26, fails on the current tree (0x008C reads without PSLVERR), so those three rows have no verdict. `make formal` and `make coverage` are not in CI. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Simulation speed | With every checker bound, the simulator runs about 1,000 cycles a second on the default build, so `make test` spends most of its time in the long traffic and target runs. |
