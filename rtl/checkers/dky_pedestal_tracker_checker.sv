@@ -57,34 +57,32 @@ module dky_pedestal_tracker_checker
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
     logic update_here;
     logic held_here;
-    logic [ACC_W-1:0] acc_here;
-    logic [NOISE_W-1:0] noise_here;
 
     assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
     assign held_here = update_here && !pt_upd_prime
                     && (pt_upd_saturated || pt_upd_masked
                         || (!fast_acquiring[slot] && (pt_upd_gate || pt_upd_skip)));
-    assign acc_here = acc_q[slot];
-    assign noise_here = noise_q[slot];
 
+    // The arrays are sampled by element. Plain Verilator gives $stable of a net assigned
+    // from an element of an unpacked array port the value after the edge.
     acc_changes_only_on_update: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(acc_here) |-> $past(update_here, ACC_DELAY)
+      !$stable(acc_q[slot]) |-> $past(update_here, ACC_DELAY)
     );
 
     noise_changes_only_on_update: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(noise_here) |-> $past(update_here, NOISE_DELAY)
+      !$stable(noise_q[slot]) |-> $past(update_here, NOISE_DELAY)
     );
 
     gated_update_keeps_acc: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(acc_here) |-> !$past(held_here, ACC_DELAY)
+      !$stable(acc_q[slot]) |-> !$past(held_here, ACC_DELAY)
     );
 
     gated_update_keeps_noise: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(noise_here) |-> !$past(held_here, NOISE_DELAY)
+      !$stable(noise_q[slot]) |-> !$past(held_here, NOISE_DELAY)
     );
   end
 
