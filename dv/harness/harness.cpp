@@ -15,7 +15,7 @@ namespace dky {
 
 // BUILD PARAMETERS
 // Taken from -DDKY_NUM_CHANNELS and friends when given, else from the sample port width,
-// which tells the two shipped builds apart.
+// which tells the default and minimum builds apart.
 Params build_params() {
   Params params;
   constexpr int sample_bits = int(sizeof(std::declval<Vdky_top&>().adc_sample)) * 8;
@@ -43,10 +43,11 @@ Params build_params() {
 // TOWER MAP
 TowerMap::TowerMap(const Params& params) {
   rows = params.channels >= 64 ? 8 : 4;
-  columns = params.channels / rows;
+  // A channel count that does not fill the map leaves the end of the last row empty
+  columns = (params.channels + rows - 1) / rows;
   entries.assign(size_t(params.channels), std::vector<uint8_t>(8, 0xFF));
   physics_neighbors.assign(size_t(params.channels), {});
-  for (int channel = 0; channel < rows * columns; channel++) {
+  for (int channel = 0; channel < params.channels; channel++) {
     const int row = channel / columns, column = channel % columns;
     int used = 0;
     for (int dr = -1; dr <= 1; dr++) {
@@ -55,6 +56,7 @@ TowerMap::TowerMap(const Params& params) {
         const int r = row + dr, c = column + dc;
         if (r < 0 || r >= rows) continue;
         uint8_t entry;
+        if (c >= 0 && c < columns && r * columns + c >= params.channels) continue;
         if (c < 0) {
           entry = uint8_t(0xE0 + r);
         } else if (c >= columns) {
@@ -82,6 +84,7 @@ uint32_t TowerMap::edge_word(bool left, int word) const {
     const int row = 4 * word + i;
     if (row >= rows) continue;
     const int channel = row * columns + (left ? 0 : columns - 1);
+    if (channel >= int(entries.size())) continue;
     value |= (0x80u | uint32_t(channel)) << (8 * i);
   }
   return value;
@@ -163,10 +166,15 @@ Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
   top->edge_left_in = top->edge_right_in = 0;
   for (int w = 0; w < int(sizeof(top->adc_sample) / 4); w++) top->adc_sample[w] = 0;
 
-  // A falling edge on rst_n, so that the asynchronous reset takes effect before the first clock
+  // A falling edge on rst_n, so that the asynchronous reset takes effect before the first clock.
+  // Test mode passes the pin to the synchronised reset, whose random start value may already
+  // be low and would then give the flops behind it no edge.
+  top->test_mode = 1;
   top->rst_n = 1;
   top->eval();
   top->rst_n = 0;
+  top->eval();
+  top->test_mode = 0;
   top->eval();
 }
 
