@@ -12,7 +12,12 @@ WAIVERS = -Wno-SYNCASYNCNET
 
 # Options shared by the simulator and plain Verilator builds
 VERILATE_FLAGS = --cc --exe --build --build-jobs $(JOBS) -Wall --assert \
-  --x-initial unique --x-assign unique -CFLAGS -O2 $(WAIVERS)
+  --x-initial unique --x-assign unique $(WAIVERS) $(OPT_FLAGS)
+OPT_FLAGS = -CFLAGS -O2
+
+# Plain Verilator builds compile every output file on its own, with functions split
+# and light optimisation; at -O2 its two grouped files took over half an hour
+PLAIN_OPT_FLAGS = --output-groups 0 --output-split-cfuncs 3000 -CFLAGS -O1
 RUN_FLAGS = +verilator+rand+reset+2
 
 LINT_CMD = $(VERILATOR) --lint-only -Wall --assert $(WAIVERS)
