@@ -10,7 +10,7 @@ SHELL := /bin/bash
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 TOP := dky_top
-BUILDS := default min
+BUILDS := default min c100
 RTL_LIST := rtl/dky_rtl.f
 SIM_LIST := rtl/dky_sim.f
 HARNESS_CPP = $(abspath $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp))
@@ -20,7 +20,7 @@ TEST_LIST := dv/tests/tests.list
 KNOWN_LIST := dv/tests/known_issues.list
 RESULTS := $(BUILD_DIR)/results
 
-.PHONY: all lint elab test coverage clean FORCE
+.PHONY: all lint elab test test-plain coverage clean FORCE
 all: lint elab test
 
 # LINT
@@ -67,15 +67,19 @@ $(RESULTS)/unit/%.result: $(BUILD_DIR)/unit/%.bin
 TOP_RUNS := $(shell sed -e 's/\#.*//' $(TEST_LIST) 2>/dev/null | awk 'NF >= 3 {print $$3 "/" $$1 "/" $$2}')
 run_field = $(word $(1),$(subst /, ,$*))
 
+# The parameters of a build file reach the testbench as -DDKY_NAME=VALUE
+build_defines = $(shell sed -n -e 's/^-G\(NUM_CHANNELS\|NUM_NEIGHBORS\|LATENCY_DEPTH\)=\([0-9]*\).*/-CFLAGS -DDKY_\1=\2/p' rtl/build_$(1).f)
+
 $(BUILD_DIR)/sim_%/V$(TOP): FORCE
 	@mkdir -p $(@D)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --top-module $(TOP) -Mdir $(@D) $(HARNESS_INCLUDE) \
-	  -f $(SIM_LIST) -f rtl/build_$*.f $(HARNESS_CPP)
+	  $(call build_defines,$*) -f $(SIM_LIST) -f rtl/build_$*.f $(HARNESS_CPP)
 
 $(RESULTS)/top/%.result: $(BUILD_DIR)/sim_$$(call run_field,1)/V$(TOP)
 	@mkdir -p $(@D)
 	@log=$(@:.result=.log); \
-	if $< +test=$(call run_field,2) +seed=$(call run_field,3) $(RUN_FLAGS) > $$log 2>&1 \
+	if $< +test=$(call run_field,2) +seed=$(call run_field,3) $(RUN_FLAGS) \
+	  $(if $(COVERAGE_RUN),+verilator+coverage+file+$(@:.result=.dat)) > $$log 2>&1 \
 	  && grep -qw PASS $$log && ! grep -qw FAIL $$log; then status=pass; else status=fail; fi; \
 	if sed -e 's/#.*//' $(KNOWN_LIST) 2>/dev/null | \
 	  awk '$$1 == "$(call run_field,2)" && $$2 == "$(call run_field,3)" && $$3 == "$(call run_field,1)" {found = 1} END {exit !found}'; \
@@ -107,36 +111,34 @@ test:
 	if [ -n "$$fixed" ]; then echo "known issues that now pass, to be taken off the list:$$fixed"; fi; \
 	[ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
 
-# COVERAGE
-# Bound checkers and the behavioural macro models are left out of the figures,
-# because they are testbench code, not part of the design.
+# PLAIN VERILATOR AND COVERAGE
+# The same units and runs, built with plain Verilator. Coverage data come from the
+# top-level runs; bound checkers and the behavioural macro models are left out of the
+# figures, because they are testbench code, not part of the design.
+PLAIN_DIR := $(BUILD_DIR)/plain
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_EXCLUDE := --exclude rtl/checkers/ --exclude rtl/wrappers/macros/
 
-$(COVERAGE_DIR)/sim_%/V$(TOP): FORCE
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) --top-module $(TOP) -Mdir $(@D) \
-	  $(HARNESS_INCLUDE) -f $(SIM_LIST) -f rtl/build_$*.f $(HARNESS_CPP)
+test-plain:
+	@$(MAKE) --no-print-directory test BUILD_DIR=$(PLAIN_DIR) SIM_VERILATE="$(VERILATOR)" \
+	  OPT_FLAGS="$(PLAIN_OPT_FLAGS)"
 
-coverage: $(addprefix $(COVERAGE_DIR)/sim_,$(addsuffix /V$(TOP),$(BUILDS)))
-	@rm -f $(COVERAGE_DIR)/*.dat
-	@missing=0; \
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) SIM_VERILATE="$(VERILATOR)" \
+	  OPT_FLAGS="$(PLAIN_OPT_FLAGS) $(COVERAGE_FLAGS)" COVERAGE_RUN=1 || status=1; \
 	for run in $(TOP_RUNS); do \
-	  set -- $${run//\// }; \
-	  data=$(COVERAGE_DIR)/$$1_$$2_$$3.dat; log=$${data%.dat}.log; status=FAIL; \
-	  $(COVERAGE_DIR)/sim_$$1/V$(TOP) +test=$$2 +seed=$$3 $(RUN_FLAGS) \
-	    +verilator+coverage+file+$$data > $$log 2>&1 \
-	    && grep -qw PASS $$log && ! grep -qw FAIL $$log && status=PASS; \
-	  echo "$$status $$2 seed $$3 build $$1 ($$log)"; \
-	  if [ ! -s $$data ]; then echo "no coverage data from $$2 seed $$3 build $$1"; missing=1; fi; \
+	  if [ ! -s $(COVERAGE_DIR)/results/top/$$run.dat ]; then echo "no coverage data from $$run"; status=1; fi; \
 	done; \
-	[ $$missing -eq 0 ]
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*_*.dat
-	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	data=$$(find $(COVERAGE_DIR)/results/top -name '*.dat'); \
+	[ -n "$$data" ] || { echo "no coverage data"; exit 1; }; \
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$data && \
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat && \
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
-	  $(COVERAGE_DIR)/merged.dat
+	  $(COVERAGE_DIR)/merged.dat && \
 	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.info $(COVERAGE_EXCLUDE) \
-	  | tee $(COVERAGE_DIR)/summary.txt
+	  | tee $(COVERAGE_DIR)/summary.txt || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
