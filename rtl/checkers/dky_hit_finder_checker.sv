@@ -53,26 +53,29 @@ module dky_hit_finder_checker
   );
 
   // HIT COUNTERS
-  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
-    logic [HIT_COUNT_W-1:0] count_here;
-    logic clear_here;
+  // Module-level vectors, as in the pedestal tracker checker
+  logic [SLOTS_PER_LANE-1:0][HIT_COUNT_W-1:0] count_slots;
+  logic [SLOTS_PER_LANE-1:0]                  clear_slots;
 
-    assign count_here = hit_count_q[slot];
-    assign clear_here = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
+    assign count_slots[slot] = hit_count_q[slot];
+    assign clear_slots[slot] = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
 
     count_steps_by_one: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(count_here) && !$past(clear_here) |-> count_here == $past(count_here) + 1'b1
+      !$stable(count_slots[slot]) && !$past(clear_slots[slot])
+          |-> count_slots[slot] == $past(count_slots[slot]) + 1'b1
     );
 
     count_saturates: assert property (
       @(posedge clk) disable iff (!rst_n)
-      $past(count_here) == HIT_COUNT_MAX && !$past(clear_here) |-> count_here == HIT_COUNT_MAX
+      $past(count_slots[slot]) == HIT_COUNT_MAX && !$past(clear_slots[slot])
+          |-> count_slots[slot] == HIT_COUNT_MAX
     );
 
     clear_empties_count: assert property (
       @(posedge clk) disable iff (!rst_n)
-      clear_here |=> count_here == '0
+      clear_slots[slot] |=> count_slots[slot] == '0
     );
   end
 

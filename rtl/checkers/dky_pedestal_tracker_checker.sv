@@ -54,35 +54,40 @@ module dky_pedestal_tracker_checker
   // GATED UPDATES
   // Each write lands a fixed number of cycles after its update, so a change of
   // a slot's accumulator or noise is traced back to the update that made it.
+  // Per-slot values are module-level vectors, because plain Verilator gives $past and
+  // $stable of a net declared inside a generate block wrong values in all but the first
+  // iteration.
+  logic [SLOTS_PER_LANE-1:0]              update_slots;
+  logic [SLOTS_PER_LANE-1:0]              held_slots;
+  logic [SLOTS_PER_LANE-1:0][ACC_W-1:0]   acc_slots;
+  logic [SLOTS_PER_LANE-1:0][NOISE_W-1:0] noise_slots;
+
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
-    logic update_here;
-    logic held_here;
+    assign update_slots[slot] = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
+    assign held_slots[slot] = update_slots[slot] && !pt_upd_prime
+                           && (pt_upd_saturated || pt_upd_masked
+                               || (!fast_acquiring[slot] && (pt_upd_gate || pt_upd_skip)));
+    assign acc_slots[slot] = acc_q[slot];
+    assign noise_slots[slot] = noise_q[slot];
 
-    assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
-    assign held_here = update_here && !pt_upd_prime
-                    && (pt_upd_saturated || pt_upd_masked
-                        || (!fast_acquiring[slot] && (pt_upd_gate || pt_upd_skip)));
-
-    // The arrays are sampled by element. Plain Verilator gives $stable of a net assigned
-    // from an element of an unpacked array port the value after the edge.
     acc_changes_only_on_update: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(acc_q[slot]) |-> $past(update_here, ACC_DELAY)
+      !$stable(acc_slots[slot]) |-> $past(update_slots[slot], ACC_DELAY)
     );
 
     noise_changes_only_on_update: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(noise_q[slot]) |-> $past(update_here, NOISE_DELAY)
+      !$stable(noise_slots[slot]) |-> $past(update_slots[slot], NOISE_DELAY)
     );
 
     gated_update_keeps_acc: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(acc_q[slot]) |-> !$past(held_here, ACC_DELAY)
+      !$stable(acc_slots[slot]) |-> !$past(held_slots[slot], ACC_DELAY)
     );
 
     gated_update_keeps_noise: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !$stable(noise_q[slot]) |-> !$past(held_here, NOISE_DELAY)
+      !$stable(noise_slots[slot]) |-> !$past(held_slots[slot], NOISE_DELAY)
     );
   end
 
