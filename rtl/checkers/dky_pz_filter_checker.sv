@@ -16,12 +16,17 @@ module dky_pz_filter_checker
 
   // Bit k is high when a flush came k + 1 cycles ago
   logic [STATE_DELAY-1:0] flush_seen;
+  // Bit k is high when an input came k + 1 cycles ago. It is reset, unlike the
+  // history of $past, which a gated lane clock may not have filled since reset.
+  logic [STATE_DELAY-1:0] valid_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_seen <= '0;
+      valid_seen <= '0;
     end else begin
       flush_seen <= {flush_seen[STATE_DELAY-2:0], pz_flush};
+      valid_seen <= {valid_seen[STATE_DELAY-2:0], pz_in_valid};
     end
   end
 
@@ -36,7 +41,7 @@ module dky_pz_filter_checker
   for (genvar distance = 1; distance <= STATE_DELAY; distance++) begin : g_spacing
     slot_reentry_spacing: assert property (
       @(posedge clk) disable iff (!rst_n)
-      pz_in_valid && $past(pz_in_valid, distance) && pz_in_slot == $past(pz_in_slot, distance)
+      pz_in_valid && valid_seen[distance-1] && pz_in_slot == $past(pz_in_slot, distance)
         |-> |flush_seen[distance-1:0]
     );
   end
@@ -50,7 +55,7 @@ module dky_pz_filter_checker
 
   output_only_for_input: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pz_out_valid |-> $past(pz_in_valid, PZ_LATENCY) && flush_seen[PZ_LATENCY-1:0] == '0
+    pz_out_valid |-> valid_seen[PZ_LATENCY-1] && flush_seen[PZ_LATENCY-1:0] == '0
   );
 
   output_known: assert property (
