@@ -315,11 +315,9 @@ The model takes these readings where the specification is silent:
 - A ``COUNTER_CLEAR`` or ``STICKY`` write whose effect shows in the same cycle as a self-test
   verdict is applied first. The tests keep the two apart, because the specification does not
   give the order.
-- The specification does not say whether a slot dropped by a realignment, which is treated as
-  masked for its crossing, starts an acquisition when it is next unmasked. The realignment test
-  does not depend on it: the first replay after the slip comes about 100 crossings later, after
-  such an acquisition would have ended at a steady baseline. The model has no realignment, so
-  that test follows the replay schedule by crossing count after the slip.
+- The model has no realignment, so the realignment test follows the replay schedule by
+  crossing count after the slip, and its first replay after the slip comes about 100 crossings
+  later.
 - An event is taken as depending on the pause ambiguity only when a crossing whose write
   decision fell in a pause is inside the span that its fill count looks back over, and an
   event was outstanding within three cycles of that decision.
