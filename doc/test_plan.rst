@@ -332,11 +332,9 @@ The model takes these readings where the specification is silent:
 - A ``COUNTER_CLEAR`` or ``STICKY`` write whose effect shows in the same cycle as a self-test
   verdict is applied first. The tests keep the two apart, because the specification does not
   give the order.
-- The specification does not say whether a slot dropped by a realignment, which is treated as
-  masked for its crossing, starts an acquisition when it is next unmasked. The realignment test
-  does not depend on it: the first replay after the slip comes about 100 crossings later, after
-  such an acquisition would have ended at a steady baseline. The model has no realignment, so
-  that test follows the replay schedule by crossing count after the slip.
+- The model has no realignment, so the realignment test follows the replay schedule by
+  crossing count after the slip, and its first replay after the slip comes about 100 crossings
+  later.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
