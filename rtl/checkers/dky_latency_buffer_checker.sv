@@ -148,9 +148,11 @@ module dky_latency_buffer_checker
     eb_lb_read.valid |-> read_written
   );
 
+  // A request that selects no lane, as for an event that no lane covers, reads no memory
   read_within_buffer: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (eb_lb_read.valid && read_written && written_q[eb_lb_read.addr]) |-> read_age >= WRITE_DELAY &&
+    (eb_lb_read.valid && (|eb_lb_read.lanes) && read_written && written_q[eb_lb_read.addr])
+      |-> read_age >= WRITE_DELAY &&
       read_age <= BUFFER_CROSSINGS
   );
 
