@@ -15,9 +15,11 @@ VERILATE_FLAGS = --cc --exe --build --build-jobs $(JOBS) -Wall --assert \
   --x-initial unique --x-assign unique $(WAIVERS) $(OPT_FLAGS)
 OPT_FLAGS = -CFLAGS -O2
 
-# Plain Verilator builds compile every output file on its own, with functions split
-# and light optimisation; at -O2 its two grouped files took over half an hour
-PLAIN_OPT_FLAGS = --output-groups 0 --output-split-cfuncs 3000 -CFLAGS -O1
+# Plain Verilator builds compile every output file on its own, with functions split,
+# the evaluation code at -O1 and the setup code, which holds the coverage points, at -O0.
+# At -O2 its two grouped files took over half an hour.
+PLAIN_OPT_FLAGS = --output-groups 0 --output-split-cfuncs 3000 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 RUN_FLAGS = +verilator+rand+reset+2
 
 LINT_CMD = $(VERILATOR) --lint-only -Wall --assert $(WAIVERS)
