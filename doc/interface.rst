@@ -42,8 +42,11 @@ Derived values:
 - ``BUFFER_CROSSINGS = LATENCY_DEPTH + 160``.
 - ``BITMAP_WORDS = ceil(NUM_CHANNELS / 32)``.
 
-Two builds are shipped and tested: the default build and the minimum build
-(``NUM_CHANNELS = 32``, ``NUM_NEIGHBORS = 4``, ``LATENCY_DEPTH = 128``).
+Three builds are shipped and tested: the default build, the minimum build (``NUM_CHANNELS =
+32``, ``NUM_NEIGHBORS = 4``, ``LATENCY_DEPTH = 128``) and the partial build (``NUM_CHANNELS =
+100``, ``NUM_NEIGHBORS = 8``, ``LATENCY_DEPTH = 256``). In the partial build ``NUM_LANES = 10``,
+and slots 100 to 105 are unused between the physics slots 0 to 99 and the shadow slots 106 to
+109.
 
 Ports
 -----
@@ -1140,7 +1143,8 @@ The check of shadow ``j`` is *suppressed*, and counts in ``ST_COUNT.SUPPRESSED``
 2. slot ``q_j`` is masked for any crossing ``t_0`` to ``t_15``;
 3. the run mode of any crossing ``t_0`` to ``t_15 + 1`` is OFF;
 4. a commit takes effect (its crossing ``B``) at any crossing ``t_0 + 1`` to ``t_15 + 8``;
-5. a realignment happens between the capture cycle of ``t_0`` and the verdict.
+5. a realignment happens in any capture cycle from that of ``t_0`` to that of ``t_15 + 9``,
+   both included.
 
 Rule 1 is the answer to acquisition after reset: a shadow slot acquires like any slot after
 reset, after leaving OFF and after an unmask, and its replays are not judged until the

@@ -432,7 +432,7 @@ active copies are checked through their vote, because a testbench may upset one 
 
 The self-test counters change at the edge that ends the cycle of the verdict pulse on
 ``st_cfg_events``, with no increment stage, and ``SELFTEST`` is set at the same edge. The
-self-test unit therefore pulses in phase 1 of ``P(t_15 + 8)``. A pulse in ``mismatch`` counts in
+self-test unit therefore pulses in phase 0 of ``P(t_15 + 9)``. A pulse in ``mismatch`` counts in
 ``CHECKED`` as well, whether ``checked`` is set with it or not.
 
 Configuration bus
