@@ -411,30 +411,6 @@ The expected words and the band are read at the verdict. A commit with ``B`` fro
 ``t_15 + 8`` suppresses the check, and any other commit changes them before ``P(t_0 + 8)`` or
 after the verdict, so the values read are those active for ``t_15`` whenever they count.
 
-Configuration clocks
---------------------
-
-Every table of configuration copies runs on clocks of its own, so that an idle table does not
-clock. In each channel bank, in ``dky_cfg_global`` and in ``dky_cfg_selftest`` there are five
-gates:
-
-- the staged copy, open in the cycle of a staged write;
-- the dirty bits, open for a staged write and for the commit stage or completion that clears
-  them;
-- one gate for each of the three active copies, open when any group of the table loads or when
-  the scrubber rewrites that copy.
-
-A scrub rewrites only the copies that differ from the vote, so a single upset costs one copy's
-clock for one cycle. A commit load opens all three copies, and it wins over a scrub in the same
-cycle. Each counter of ``dky_monitor`` and its increment stage clock only on their events and on
-``COUNTER_CLEAR``. The checkers check that the gated values hold while their gate is closed. The
-active copies are checked through their vote, because a testbench may upset one copy.
-
-The self-test counters change at the edge that ends the cycle of the verdict pulse on
-``st_cfg_events``, with no increment stage, and ``SELFTEST`` is set at the same edge. The
-self-test unit therefore pulses in phase 0 of ``P(t_15 + 9)``. A pulse in ``mismatch`` counts in
-``CHECKED`` as well, whether ``checked`` is set with it or not.
-
 Configuration bus
 -----------------
 
