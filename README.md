@@ -18,8 +18,11 @@ triplicated with scrubbing.
                (BCID, accept queue) neighbour keep ◄─► edge_left/right_in/out   link framer
                                       (spatial OR, S history)                 (CRC-32, skid)
  APB4 ──► apb regs ──► cfg regs (staged, TMR, commit, counters) ──► lane banks    │
-                                                                                   ▼
-                                                                  link_data/valid/last/ready
+                            │          ▲ verdicts                                 ▼
+                            ▼          │                          link_data/valid/last/ready
+                       shadow self-test ──► shadow slots of the last four lanes
+                       (schedule, shapes,   (hit, keep and pedestal taps back)
+                        verdict)
 ```
 
 ## Features
@@ -37,6 +40,13 @@ triplicated with scrubbing.
 - Frames with header, bitmap, flag section, packed samples, status and Ethernet CRC-32.
 - APB4 register file with staged registers committed at an orbit boundary, triplicated active
   copies, scrubbing, SEU and trigger counters.
+- Shadow self-test: four stored pulse shapes replayed through the four shadow slots on a
+  programmed schedule, with their hit bits, keep bits and pedestal checked against stored
+  expected results, mismatch counters, `alarm` and a frame status bit. Shadow slots never reach
+  a physics result.
+- Clock gates on every configuration table copy, the monitor counters, the capture register,
+  the tracker's update stages, the histories, the neighbour keep, the buffer control, the
+  derandomizer and the framer, each opened only on its events.
 
 The ports and registers are specified in the interface specification (`doc/interface.rst`),
 the unit boundaries and internal timing in the microarchitecture notes
@@ -49,7 +59,7 @@ The C register header is `sw/dky_regs.h`.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `dky_rtl.f` (synthesis list), `dky_sim.f` (with memory models and checkers), `build_default.f` and `build_min.f` |
+| `rtl/` | SystemVerilog RTL, `dky_rtl.f` (synthesis list), `dky_sim.f` (with memory models and checkers), and the shipped builds `build_default.f`, `build_min.f` and `build_c100.f` |
 | `rtl/wrappers/` | RAM, clock gate, reset synchroniser, TMR register, SECDED, CRC-32 step, FIFO |
 | `rtl/checkers/` | bound checker modules with concurrent assertions |
 | `dv/` | C++ harness, reference model, top-level tests, unit testbenches |
@@ -67,16 +77,29 @@ The test command, which CI runs through `.ci/run`, is
 make lint elab test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the default build and the minimum build
-(32 channels, 4 neighbours, 128 crossings of latency). `make elab` runs the synthesis tool's
-lint on both builds and refuses latches outside the clock gate, loops, and undriven or multiply
-driven nets. `make test` runs the unit testbenches under `dv/unit/` and the top-level tests of
-`dv/tests/tests.list` in the simulator, with assertions on and a random initial state. It ends
-with a line `test: N passed, N failed`; the tests that fail for a listed reason are counted
-apart and named in `dv/tests/known_issues.list`. Outside CI, `make formal` runs the proofs,
-`make synth` synthesizes the default build, `make mutants` runs the deliberate test faults and
-`make coverage` builds the coverage model. The tools behind each step are listed in
-`tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
+the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build
+(100 channels, 8 neighbours, 256 crossings, with unused slots between the physics and shadow
+slots). `make elab` runs the synthesis tool's lint on the same builds and refuses latches
+outside the clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit
+testbenches under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator,
+with assertions on and a random initial state. It ends with a line `test: N passed, N failed`;
+the tests that fail for a listed reason are counted apart and named in
+`dv/tests/known_issues.list`.
+
+Outside CI:
+
+| Target | What it runs |
+|---|---|
+| `make test-plain` | the same suite built with plain Verilator |
+| `make coverage` | the same suite in plain Verilator with line and branch coverage, and a per-file summary |
+| `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
+| `make formal` | the proofs of `formal/` |
+| `make synth` | synthesis of the default build, with cells, flops and area by unit |
+| `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
+| `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv` and the proofs named there |
+
+The tools behind each step are listed in `tools/README.rst`.
 
 ## Measured results
 
