@@ -164,7 +164,7 @@ whether the covering test has run and passed in ``make test``. The row on power 
      - A shadow check is suppressed, and counted in ``ST_COUNT.SUPPRESSED``, when its slot is
        acquiring or masked for any crossing of the replay.
      - ``shadow_acquire_off``
-     - see test plan
+     - passes
    * - S2
      - The accumulator of shadow slot 10 takes the update of ``t_15`` only in ``P(t_15 + 8)``,
        so a verdict formed in ``P(t_15 + 8)`` compares the pedestal of an older crossing.
@@ -172,7 +172,7 @@ whether the covering test has run and passed in ``make test``. The row on power 
      - The verdict is formed in the capture cycle of ``t_15 + 9``; opportunities are skipped
        until then.
      - ``shadow``, ``selftest_smoke``
-     - see test plan
+     - passes
    * - S3
      - A commit that changes a shape, an expected word or a shadow coefficient inside a replay
        mixes old and new settings in one verdict and raises a false ``alarm``.
@@ -180,7 +180,7 @@ whether the covering test has run and passed in ``make test``. The row on power 
      - A commit whose crossing ``B`` falls from ``t_0 + 1`` to ``t_15 + 8`` suppresses the
        replay's checks; every other value is the one active for its crossing.
      - ``shadow_commit``
-     - see test plan
+     - passes
    * - S4
      - A realignment drops slots of the crossings in flight, so the shadow results of a replay
        that spans it are wrong, and a replay would also be counted by BCID after the slip.
@@ -188,4 +188,4 @@ whether the covering test has run and passed in ``make test``. The row on power 
      - The replay counts crossings, not BCIDs, and a realignment suppresses every check of a
        replay in progress.
      - ``shadow_realign``
-     - see test plan
+     - passes

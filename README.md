@@ -110,16 +110,18 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
 | Pedestal error, 1.2 counts RMS noise, slow drift, k = 4 / 8 / 12 | 0.222 / 0.054 / 0.016 counts RMS | at most 0.3 | `pedestal` unit test |
-| Pedestal error, 1.2 counts RMS noise, fast drift (1.5 counts over 20,000 crossings), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.94 counts RMS | at most 0.3 | `ped_accuracy` |
+| Pedestal error, 1.2 counts RMS noise, fast drift (a sine of 1.5 counts amplitude and 20,000 crossings period), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.935 counts RMS | at most 0.3 | `ped_accuracy` |
 | Pedestal bias at 20% occupancy | 0.068 counts | under 0.2 | `ped_accuracy` |
 | Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| Cells, registers, area | 941,499 cells, 194,298 flops and latches, 231,948 um2 (36 macros); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -41.4 ps (420 failing ends, all in the pedestal tracker's accumulator step of lanes 2 to 5); the synthesis estimate with layout effects meets 2272 ps by 8 ps | 0 | `make synth` |
-| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive | all | `make formal` |
-| Deliberate one-line faults (mutants) | 25 of 29 killed in the last full run. Since then m08, m15 and m25 are proved equivalent by eqy and m16 is waived with its reason. A full run on the current tree did not finish on a loaded machine | all but two, each waived with a reason | `make mutants` |
+| The same over 1,007 triggers | 0; peak derandomizer fill 123 items | none truncated | `throughput_long` in `make long` |
+| Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
+| Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
+| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | TMR vote and scrub proved on the current tree; the other three last proved before this release's changes | all | `make formal` |
+| Deliberate one-line faults (mutants) | 25 of 29 killed in the last full run, before this release's changes. m08 and m15 are proved equivalent by eqy on the units before their rework, m16 is waived with its reason, and m25 left the table with its line. A full run on the current tree has not finished | all but two, each waived with a reason | `make mutants` |
 
 ### Size by unit
 
@@ -128,42 +130,47 @@ the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 15,746 | 997 |
-| `u_apb_regs` | 1 | 52 | 112 | 26 |
-| `u_cfg_regs` | 1 | 97 | 6,677 | 574 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 26 | 4 |
-| `u_cfg_regs.u_global` | 1 | 1,072 | 4,955 | 789 |
-| `u_cfg_regs.u_monitor` | 1 | 452 | 4,573 | 623 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 21,248 | 3,360 |
-| `u_derandomizer` | 1 | 9,520 | 22,506 | 8,417 |
-| `u_event_builder` | 1 | 7,917 | 31,830 | 4,655 |
-| `u_input_capture` | 1 | 4,868 | 17,702 | 3,061 |
-| `u_lane` | 12 | 3,395 | 39,219 | 5,609 |
-| `u_lane.u_channel_bank` | 12 | 73,453 | 411,077 | 62,298 |
-| `u_lane.u_hit_finder` | 12 | 7,488 | 34,721 | 5,460 |
-| `u_lane.u_lane_history` | 12 | 45,132 | 147,892 | 25,991 |
-| `u_lane.u_pedestal_tracker` | 12 | 14,364 | 60,827 | 10,085 |
-| `u_lane.u_pz_filter` | 12 | 15,444 | 78,201 | 12,904 |
-| `u_latency_buffer` | 1 | 1,728 | 10,492 | 82,018 |
-| `u_link_framer` | 1 | 564 | 6,125 | 915 |
-| `u_link_framer.u_packer` | 1 | 218 | 3,134 | 440 |
-| `u_link_framer.u_walker` | 1 | 186 | 1,966 | 237 |
-| `u_neighbor_keep` | 1 | 1,363 | 15,821 | 2,257 |
-| `u_phase_lock` | 1 | 12 | 32 | 6 |
+| `top` | 1 | 0 | 15,471 | 1,093 |
+| `u_apb_regs` | 1 | 52 | 108 | 26 |
+| `u_cfg_regs` | 1 | 97 | 8,208 | 840 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 27 | 5 |
+| `u_cfg_regs.u_global` | 1 | 1,072 | 4,417 | 704 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 2,975 | 435 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,505 | 2,851 |
+| `u_derandomizer` | 1 | 9,537 | 24,308 | 8,552 |
+| `u_event_builder` | 1 | 7,917 | 31,786 | 4,658 |
+| `u_input_capture` | 1 | 4,868 | 18,199 | 3,101 |
+| `u_lane` | 12 | 3,388 | 53,737 | 6,336 |
+| `u_lane.u_channel_bank` | 12 | 73,453 | 357,441 | 55,778 |
+| `u_lane.u_hit_finder` | 12 | 7,488 | 34,817 | 5,469 |
+| `u_lane.u_lane_history` | 12 | 45,132 | 148,458 | 26,024 |
+| `u_lane.u_pedestal_tracker` | 12 | 14,364 | 61,263 | 10,155 |
+| `u_lane.u_pz_filter` | 12 | 15,444 | 79,158 | 12,947 |
+| `u_latency_buffer` | 1 | 1,728 | 10,505 | 82,023 |
+| `u_link_framer` | 1 | 566 | 6,256 | 931 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,123 | 443 |
+| `u_link_framer.u_walker` | 1 | 186 | 2,012 | 238 |
+| `u_neighbor_keep` | 1 | 1,363 | 16,904 | 2,302 |
+| `u_phase_lock` | 1 | 12 | 33 | 6 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_trigger_timing` | 1 | 2,482 | 6,614 | 1,219 |
-| total | | 194,298 | 941,499 | 231,948 |
+| `u_self_test` | 1 | 224 | 1,880 | 278 |
+| `u_trigger_timing` | 1 | 2,482 | 6,754 | 1,233 |
+| total | | 194,631 | 905,348 | 226,429 |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Shadow self-test not built | The shadow slots take `SHADOW_BASELINE` and run through every lane step, but no pulse is replayed and nothing is compared. The self-test registers are staged, triplicated and counted, but the verdict input of their counters is tied to zero, so `ST_COUNT` and `ST_MISMATCH` read zero. |
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Setup timing in the synthesized netlist | The netlist's timing check misses 2272 ps by 41 ps in one path of the pedestal tracker, in lanes 2 to 5: the registered slot select of the accumulator step, through the accumulator read, the add and the clamp, back into the accumulator. The filter, the framer's channel walker and flag section, and the hit counter enable, which missed by up to 209 ps, now meet the clock. |
+| Setup timing in the synthesized netlist | After two rounds of pipeline changes the filter, the framer's channel walker and flag section and the hit counter enable, which missed by up to 209 ps, meet the clock. The pedestal tracker's accumulator step still misses: the one-hot slot select drives about 48 loads into the accumulator read, the 27-bit add and the clamp, back into the accumulator. The best figure was -39.1 ps; with the tracker's per-slot clock gates it is -55.0 ps (549 ends, `make synth`). Reading the accumulator a stage earlier, with a forward for a back-to-back update of one slot, is the planned fix. |
+| Flop count | 194,631 flops, of which 73,453 are in the channel banks and 45,132 in the lane histories. Candidates not yet acted on: the channel banks' staged copies (17,688 bits, read only by APB and the commit) and the lane histories' `y` store (23,232 bits) belong in RAM macros; the `over` history keeps 16 entries where 9 are needed (about 790 flops); the derandomizer's descriptor queue could be a RAM. |
+| Drive of the buffer address | The latency buffer's shared address meets timing by 1,083 ps but has a slew of 1,844 ps against the 227 ps limit in the synthesis report (`drv.txt`); a registered copy per macro group is not yet made. |
+| Power | Not measured. `make power` (see `tools/README.rst`) maps the activity of `power_run` and `power_pedestal` over 2,200 crossings onto 194,630 of the 194,631 flops, all 821 clock gates, the 36 macro read ports and every input bit of the synthesized netlist, but its OpenSTA report has not completed on this netlist, so the 120 mW and 45% targets have no figure. The requirements ask for routed power, which needs the layout flow. |
 | Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
-| Power | `make power` exists (see `tools/README.rst`): two runs of the default build (`power_run`, `power_pedestal` in `dv/tests/power.list`) write SAIF activity over 2,200 crossings after the pedestals settle, and 191,282 of the 191,283 flop outputs, all 811 clock gate outputs, the 36 macro read ports and the 1,875 input bits of the synthesized netlist take it from the runs; OpenSTA propagates the rest. The OpenSTA report of both runs had not finished when this was written, so the 120 mW and 45% targets are not yet measured. The requirements ask for routed power; until layout runs, the figure will be from the synthesized netlist. |
-| Coverage | No figure: the plain Verilator build that counts coverage fires the pedestal tracker checker's `acc_changes_only_on_update` early in most tests (cycle 7948 of `e2e_basic`), with the clock gates working or held open, while the simulator of `make test` passes the same tests. The cause is not established; until it is, the two simulators disagree on this design. Built with optimisation, the coverage model's generated setup code also takes over half an hour to compile. |
-| Mutants | m16 (a clamp compare whose two branches agree when the values are equal) is waived in the table with that reason. m08 (framer chunk push in the idle state), m15 and m25 (hit-finder pipeline reset values) are proved equivalent by eqy, and `make mutants` runs those proofs. `apb_regs`, the test of m19, m24 and m26, fails on the current tree (0x008C reads without PSLVERR), so those three rows have no verdict. `make formal` and `make coverage` are not in CI. |
+| Second simulator | Plain Verilator disagreed with the simulator of `make test` because it gives `$past` and `$stable` of a net declared inside a generate block wrong values (a standalone case is in `tools/README.rst`); the checkers now sample module-level vectors. `make test-plain` passed 34 default-build runs, 7 of the partial build and both public-build runs before the last merges, and has not been run in full on the current tree. |
+| Coverage | First figure only, from two runs (`reset_smoke` and `apb_regs`, default build): 79.2% of lines and 78.3% of branches. A `make coverage` run over the whole suite has not been made. |
+| Mutants in CI | `make mutants` runs the table and the proofs it names in parallel, but no full run has finished on the current tree, and the proofs of m08 and m15 were made on the units before their rework. The target is not yet in CI. |
+| Simulation speed | With every checker bound the simulator runs about 1,100 cycles a second on the default build, against about 110,000 without checkers. No single checker accounts for it; its cause is not found. `make test` takes about half an hour on 8 cores. |
+| `lane_gating` seed 1 of the partial build | No frame of this seed has its trigger between the unmask and full coverage, so the test finds no partial frame to check; seeds 2 and 3 pass. The test needs an L1A scripted in that window. |
+| Self-test counters and clears | The specification does not order a `COUNTER_CLEAR` or a `STICKY` write that lands on the edge of a self-test verdict; the tests keep the two apart. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
-| Simulation speed | With every checker bound, the simulator runs about 1,000 cycles a second on the default build, so `make test` spends most of its time in the long traffic and target runs. |
