@@ -20,6 +20,7 @@ TESTS = {
     "dky_monitor": "apb_regs", "dky_tmr_reg": "apb_regs", "dky_reset_sync": "reset_smoke",
     "dky_trigger_timing": "bcid_wrap", "dky_latency_buffer": "latency_edges",
     "dky_event_builder": "windows", "dky_derandomizer": "overlap",
+    "dky_self_test": "shadow", "dky_cfg_selftest": "shadow",
 }
 DEFAULT_TEST = "e2e_basic"
 
@@ -234,6 +235,8 @@ def main():
     parser.add_argument("--seed", default="2026")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
+    parser.add_argument("--unit", action="append", default=[],
+                        help="draw only from these files, for the share of a unit added later")
     arguments = parser.parse_args()
 
     lines = TABLE.read_text().splitlines() if TABLE.exists() else []
@@ -241,7 +244,8 @@ def main():
     taken = {(row[1], row[2]) for row in rows} | {(row[1], row[4]) for row in rows}
     last = max((int(row[0][1:]) for row in rows), default=0)
     wanted = {"control": arguments.control, "datapath": arguments.datapath}
-    pool = [f"{path}:{number}" for path in units() for path, number in candidates(path)]
+    files = [path for path in units() if not arguments.unit or path in arguments.unit]
+    pool = [f"{path}:{number}" for path in files for path, number in candidates(path)]
 
     for entry in shuffled(pool, arguments.seed):
         path, number = entry.rsplit(":", 1)
