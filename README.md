@@ -120,7 +120,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
 | Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
-| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | TMR vote and scrub proved on the current tree; the other three last proved before this release's changes | all | `make formal` |
+| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive (the TMR proof with two new properties on the per-copy clocks) | all | `make formal` |
 | Deliberate one-line faults (mutants) | 25 of 29 killed in the last full run, before this release's changes. m08 and m15 are proved equivalent by eqy on the units before their rework, m16 is waived with its reason, and m25 left the table with its line. A full run on the current tree has not finished | all but two, each waived with a reason | `make mutants` |
 
 ### Size by unit
