@@ -32,9 +32,9 @@ At the end of a test the model replays this record and predicts every frame, the
 of every crossing, the calibration pulses, the trigger counters, and the pedestal, noise and
 hit counter of every channel.
 
-The build parameters reach the testbench as ``-DDKY_NUM_CHANNELS``, ``-DDKY_NUM_NEIGHBORS``
-and ``-DDKY_LATENCY_DEPTH``. Without them the two shipped builds are told apart by the width
-of ``adc_sample``. ``reset_smoke`` checks the ``BUILD`` register against them.
+The Makefile passes the parameters of each build file to the testbench as
+``-DDKY_NUM_CHANNELS``, ``-DDKY_NUM_NEIGHBORS`` and ``-DDKY_LATENCY_DEPTH``. ``reset_smoke``
+checks the ``BUILD`` register against them.
 
 Stimulus
 --------
@@ -67,7 +67,8 @@ own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip.
 Cluster model
 ~~~~~~~~~~~~~
 
-Channels are laid over a tower map of 8 rows by 16 columns (4 by 8 in the minimum build),
+Channels are laid over a tower map of 8 rows by 16 columns (4 by 8 in the minimum build, and 8
+rows by 13 columns with a short last row in the partial build),
 channel ``c`` at row ``c / columns`` and column ``c mod columns``. Each channel lists its
 8 surrounding towers (4 in the minimum build). The first and last columns list towers of the
 left and right chips through ``edge_left_in`` and ``edge_right_in``, one bit per row, and
