@@ -118,6 +118,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
 | The same over 1,007 triggers | 0; peak derandomizer fill 123 items | none truncated | `throughput_long` in `make long` |
 | Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 61.8 mW (latency-buffer macros 32.2, lanes 18.4, derandomizer 2.6, channel banks 2.2); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,646 of 924,286 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive (the TMR proof with two new properties on the per-copy clocks) | all | `make formal` |
@@ -165,7 +166,7 @@ the lane units have twelve copies.
 | Setup timing in the synthesized netlist | After two rounds of pipeline changes the filter, the framer's channel walker and flag section and the hit counter enable, which missed by up to 209 ps, meet the clock. The pedestal tracker's accumulator step still misses: the one-hot slot select drives about 48 loads into the accumulator read, the 27-bit add and the clamp, back into the accumulator. The best figure was -39.1 ps; with the tracker's per-slot clock gates it is -55.0 ps (549 ends, `make synth`). Reading the accumulator a stage earlier, with a forward for a back-to-back update of one slot, is the planned fix. |
 | Flop count | 194,631 flops, of which 73,453 are in the channel banks and 45,132 in the lane histories. Candidates not yet acted on: the channel banks' staged copies (17,688 bits, read only by APB and the commit) and the lane histories' `y` store (23,232 bits) belong in RAM macros; the `over` history keeps 16 entries where 9 are needed (about 790 flops); the derandomizer's descriptor queue could be a RAM. |
 | Drive of the buffer address | The latency buffer's shared address meets timing by 1,083 ps but has a slew of 1,844 ps against the 227 ps limit in the synthesis report (`drv.txt`); a registered copy per macro group is not yet made. |
-| Power | Not measured. `make power` (see `tools/README.rst`) maps the activity of `power_run` and `power_pedestal` over 2,200 crossings onto 194,630 of the 194,631 flops, all 821 clock gates, the 36 macro read ports and every input bit of the synthesized netlist, but its OpenSTA report has not completed on this netlist, so the 120 mW and 45% targets have no figure. The requirements ask for routed power, which needs the layout flow. |
+| Power | The PEDESTAL-mode run's report had not completed when this was written (one OpenSTA session takes about 40 minutes a run on this netlist), so the 45% target has no figure. The 120 mW figure above is from the synthesized netlist with ideal clocks; the requirements ask for routed power, which needs the layout flow. |
 | Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
 | Second simulator | Plain Verilator disagreed with the simulator of `make test` because it gives `$past` and `$stable` of a net declared inside a generate block wrong values (a standalone case is in `tools/README.rst`); the checkers now sample module-level vectors. `make test-plain` passed 34 default-build runs, 7 of the partial build and both public-build runs before the last merges, and has not been run in full on the current tree. |
 | Coverage | First figure only, from two runs (`reset_smoke` and `apb_regs`, default build): 79.2% of lines and 78.3% of branches. A `make coverage` run over the whole suite has not been made. |
