@@ -116,7 +116,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| The same over 1,007 triggers | 0; peak derandomizer fill 123 items | none truncated | `throughput_long` in `make long` |
+| The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run before the last merges of this release) | none truncated | `throughput_long` in `make long` |
 | Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 61.8 mW (latency-buffer macros 32.2, lanes 18.4, derandomizer 2.6, channel banks 2.2); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,646 of 924,286 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
