@@ -1005,6 +1005,11 @@ effect when written; a staged register's column gives which crossing the new val
 Counters at 0x0100 to 0x0130 are 32 bits, saturate at 0xFFFFFFFF and are cleared by
 ``COUNTER_CLEAR``.
 
+A write to ``COUNTER_CLEAR`` or ``STICKY`` takes effect at the rising edge that ends its access
+phase. When a counted event changes a counter at that same edge (the self-test verdict
+included), the clear wins and the counter reads 0 afterwards. When an event sets a sticky bit
+at the edge of a ``STICKY`` write that clears the bit, the bit stays set.
+
 Per-channel registers sit at ``0x1000 + 0x20 * ch`` and lane-resident values at ``0x3000 +
 0x10 * ch``, for channel index ``ch`` (physics 0 to ``NUM_CHANNELS - 1``, shadow 128 to 131).
 Reads of staged registers, global and per-channel, return the staged value.
