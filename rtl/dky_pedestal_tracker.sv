@@ -2,37 +2,37 @@
 module dky_pedestal_tracker
   import dky_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic                test_mode,
-  // acquisition start of a slot, with the sample that enters the filter
-  input  logic                pt_start_valid,
-  input  logic [SLOT_W-1:0]   pt_start_slot,
-  // read for D(t), in the cycle the slot's y(t) leaves the filter
-  input  logic                pt_rd_valid,
-  input  logic [SLOT_W-1:0]   pt_rd_slot,
-  output logic [ACC_W-1:0]    pt_rd_acc,
-  output logic [NOISE_W-1:0]  pt_rd_noise,
-  output logic                pt_rd_acquiring,
-  // update of crossing t-7 for a slot, same cycle as a read of that slot
-  input  logic                pt_upd_valid,
-  input  logic [SLOT_W-1:0]   pt_upd_slot,
-  input  logic [Y_W-1:0]      pt_upd_y,
-  input  logic                pt_upd_prime,
-  input  logic                pt_upd_gate,
-  input  logic                pt_upd_over,
-  input  logic                pt_upd_saturated,
-  input  logic                pt_upd_masked,
-  input  logic                pt_upd_skip,
-  input  logic [K_W-1:0]      pt_upd_k,
-  input  logic [NOISE_W-1:0]  pt_upd_noise_default,
-  // readback, combinational from the slot storage
-  input  logic [SLOT_W-1:0]   pt_rb_slot,
-  output logic [ACC_W-1:0]    pt_rb_acc,
-  output logic [NOISE_W-1:0]  pt_rb_noise,
-  output logic                pt_rb_acquiring,
-  // accumulator of the last slot, for the shadow self-test
-  output logic [ACC_W-1:0]    pt_last_acc
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               test_mode,
+    // acquisition start of a slot, with the sample that enters the filter
+    input  logic               pt_start_valid,
+    input  logic [ SLOT_W-1:0] pt_start_slot,
+    // read for D(t), in the cycle the slot's y(t) leaves the filter
+    input  logic               pt_rd_valid,
+    input  logic [ SLOT_W-1:0] pt_rd_slot,
+    output logic [  ACC_W-1:0] pt_rd_acc,
+    output logic [NOISE_W-1:0] pt_rd_noise,
+    output logic               pt_rd_acquiring,
+    // update of crossing t-7 for a slot, same cycle as a read of that slot
+    input  logic               pt_upd_valid,
+    input  logic [ SLOT_W-1:0] pt_upd_slot,
+    input  logic [    Y_W-1:0] pt_upd_y,
+    input  logic               pt_upd_prime,
+    input  logic               pt_upd_gate,
+    input  logic               pt_upd_over,
+    input  logic               pt_upd_saturated,
+    input  logic               pt_upd_masked,
+    input  logic               pt_upd_skip,
+    input  logic [    K_W-1:0] pt_upd_k,
+    input  logic [NOISE_W-1:0] pt_upd_noise_default,
+    // readback, combinational from the slot storage
+    input  logic [ SLOT_W-1:0] pt_rb_slot,
+    output logic [  ACC_W-1:0] pt_rb_acc,
+    output logic [NOISE_W-1:0] pt_rb_noise,
+    output logic               pt_rb_acquiring,
+    // accumulator of the last slot, for the shadow self-test
+    output logic [  ACC_W-1:0] pt_last_acc
 );
 
   // WIDTHS AND CONSTANTS
@@ -55,7 +55,7 @@ module dky_pedestal_tracker
   typedef enum logic [1:0] {
     ACQ_DONE   = 2'd0,
     ACQ_FAST   = 2'd1,
-    ACQ_RELOAD = 2'd2  // stuck on own over, next clean sample loads
+    ACQ_RELOAD = 2'd2   // stuck on own over, next clean sample loads
   } acq_phase_e;
 
   typedef enum logic [1:0] {
@@ -68,14 +68,14 @@ module dky_pedestal_tracker
   // Entries past the last slot read as zero, so any slot index reads a known value
   localparam int SLOT_ENTRIES = 2 ** SLOT_W;
 
-  logic [ACC_W-1:0]   acc_q [SLOT_ENTRIES];
-  logic [REM_W-1:0]   acc_rem_q [SLOT_ENTRIES];
-  logic [NOISE_W-1:0] noise_q [SLOT_ENTRIES];
-  logic [REM_W-1:0]   noise_rem_q [SLOT_ENTRIES];
-  logic               acq_pending_q [SLOT_ENTRIES];  // started, load not yet seen
-  acq_phase_e         acq_phase_q [SLOT_ENTRIES];
-  logic [COUNT_W-1:0] acq_count_q [SLOT_ENTRIES];
-  logic [RUN_W-1:0]   acq_run_q [SLOT_ENTRIES];
+  logic       [  ACC_W-1:0] acc_q        [SLOT_ENTRIES];
+  logic       [  REM_W-1:0] acc_rem_q    [SLOT_ENTRIES];
+  logic       [NOISE_W-1:0] noise_q      [SLOT_ENTRIES];
+  logic       [  REM_W-1:0] noise_rem_q  [SLOT_ENTRIES];
+  logic                     acq_pending_q[SLOT_ENTRIES];  // started, load not yet seen
+  acq_phase_e               acq_phase_q  [SLOT_ENTRIES];
+  logic       [COUNT_W-1:0] acq_count_q  [SLOT_ENTRIES];
+  logic       [  RUN_W-1:0] acq_run_q    [SLOT_ENTRIES];
 
   for (genvar slot = SLOTS_PER_LANE; slot < SLOT_ENTRIES; slot++) begin : g_unused
     assign acc_q[slot] = '0;
@@ -97,29 +97,29 @@ module dky_pedestal_tracker
   end
 
   // Stage valids, used ahead of their stages by the clock enables
-  logic valid_u1;
-  logic valid_u2;
-  logic valid_u3;
-  logic valid_u4;
+  logic                      valid_u1;
+  logic                      valid_u2;
+  logic                      valid_u3;
+  logic                      valid_u4;
 
   // STAGE 0: DECISION AND ERROR
   // Updates of crossings from before a start keep the phase of the acquisition
   // they belong to. Only the load of the primed crossing clears a pending start.
-  acq_phase_e          phase_u0;
-  logic [COUNT_W-1:0]  count_u0;
-  logic [RUN_W-1:0]    run_u0;
-  logic                clean_u0;
-  action_e             action_u0;
-  acq_phase_e          next_phase_u0;
-  logic [COUNT_W-1:0]  next_count_u0;
-  logic [RUN_W-1:0]    next_run_u0;
-  logic [K_W-1:0]      k_u0;
-  logic [ACC_W-1:0]    y_scaled_u0;
+  acq_phase_e                phase_u0;
+  logic        [COUNT_W-1:0] count_u0;
+  logic        [  RUN_W-1:0] run_u0;
+  logic                      clean_u0;
+  action_e                   action_u0;
+  acq_phase_e                next_phase_u0;
+  logic        [COUNT_W-1:0] next_count_u0;
+  logic        [  RUN_W-1:0] next_run_u0;
+  logic        [    K_W-1:0] k_u0;
+  logic        [  ACC_W-1:0] y_scaled_u0;
   logic signed [ERROR_W-1:0] error_u0;
 
   assign phase_u0 = acq_phase_q[pt_upd_slot];
   assign count_u0 = acq_count_q[pt_upd_slot];
-  assign run_u0 = acq_run_q[pt_upd_slot];
+  assign run_u0   = acq_run_q[pt_upd_slot];
   assign clean_u0 = !pt_upd_masked && !pt_upd_saturated;
 
   always_comb begin
@@ -140,12 +140,12 @@ module dky_pedestal_tracker
           end else if (pt_upd_over) begin
             if (run_u0 == RUN_LAST) begin
               next_phase_u0 = ACQ_RELOAD;
-              next_run_u0 = '0;
+              next_run_u0   = '0;
             end else begin
               next_run_u0 = run_u0 + 1'b1;
             end
           end else begin
-            action_u0 = ACTION_UPDATE;
+            action_u0   = ACTION_UPDATE;
             next_run_u0 = '0;
             if (count_u0 == COUNT_LAST) begin
               next_phase_u0 = ACQ_DONE;
@@ -201,10 +201,10 @@ module dky_pedestal_tracker
   assign pipe_clock_enable = apply_u0 || valid_u1 || valid_u2 || valid_u3 || valid_u4;
 
   dky_clock_gate u_pipe_gate (
-    .clk       (clk),
-    .cg_enable (pipe_clock_enable),
-    .test_mode (test_mode),
-    .gated_clk (pipe_clk)
+      .clk      (clk),
+      .cg_enable(pipe_clock_enable),
+      .test_mode(test_mode),
+      .gated_clk(pipe_clk)
   );
 
   // SLOT CLOCKS
@@ -215,9 +215,9 @@ module dky_pedestal_tracker
   logic [SLOTS_PER_LANE-1:0] slot_clock_enable;
   logic [SLOTS_PER_LANE-1:0] slot_clk;
   logic [SLOTS_PER_LANE-1:0] slot_select_u3;  // one-hot slot_u3
-  logic [SLOT_W-1:0]         slot_u2;
-  logic [SLOT_W-1:0]         slot_u3;
-  logic [SLOT_W-1:0]         slot_u4;
+  logic [        SLOT_W-1:0] slot_u2;
+  logic [        SLOT_W-1:0] slot_u3;
+  logic [        SLOT_W-1:0] slot_u4;
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_clock
     assign slot_clock_enable[slot] =
@@ -229,21 +229,21 @@ module dky_pedestal_tracker
       || (valid_u4 && slot_u4 == SLOT_W'(slot));
 
     dky_clock_gate u_slot_gate (
-      .clk       (clk),
-      .cg_enable (slot_clock_enable[slot]),
-      .test_mode (test_mode),
-      .gated_clk (slot_clk[slot])
+        .clk      (clk),
+        .cg_enable(slot_clock_enable[slot]),
+        .test_mode(test_mode),
+        .gated_clk(slot_clk[slot])
     );
   end
 
   // ACQUISITION STATE
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acquisition
-    logic               slot_acq_pending_q;
-    acq_phase_e         slot_acq_phase_q;
-    logic [COUNT_W-1:0] slot_acq_count_q;
-    logic [RUN_W-1:0]   slot_acq_run_q;
-    logic               start_here;
-    logic               update_here;
+    logic                     slot_acq_pending_q;
+    acq_phase_e               slot_acq_phase_q;
+    logic       [COUNT_W-1:0] slot_acq_count_q;
+    logic       [  RUN_W-1:0] slot_acq_run_q;
+    logic                     start_here;
+    logic                     update_here;
 
     assign acq_pending_q[slot] = slot_acq_pending_q;
     assign acq_phase_q[slot] = slot_acq_phase_q;
@@ -267,25 +267,25 @@ module dky_pedestal_tracker
       if (!rst_n) begin
         slot_acq_phase_q <= ACQ_DONE;
         slot_acq_count_q <= '0;
-        slot_acq_run_q <= '0;
+        slot_acq_run_q   <= '0;
       end else if (update_here) begin
         slot_acq_phase_q <= next_phase_u0;
         slot_acq_count_q <= next_count_u0;
-        slot_acq_run_q <= next_run_u0;
+        slot_acq_run_q   <= next_run_u0;
       end
     end
   end
 
   // STAGE 1: REMAINDER SUM AND MAGNITUDE
   logic                      load_u1;
-  logic [SLOT_W-1:0]         slot_u1;
-  logic [K_W-1:0]            k_u1;
-  logic [ACC_W-1:0]          y_scaled_u1;
-  logic [NOISE_W-1:0]        noise_default_u1;
+  logic        [ SLOT_W-1:0] slot_u1;
+  logic        [    K_W-1:0] k_u1;
+  logic        [  ACC_W-1:0] y_scaled_u1;
+  logic        [NOISE_W-1:0] noise_default_u1;
   logic signed [ERROR_W-1:0] error_u1;
-  logic signed [U_W-1:0]     sum_u1;
-  logic [ERROR_W-1:0]        magnitude_u1;
-  logic [NOISE_W-1:0]        deviation_u1;
+  logic signed [    U_W-1:0] sum_u1;
+  logic        [ERROR_W-1:0] magnitude_u1;
+  logic        [NOISE_W-1:0] deviation_u1;
 
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,20 +315,19 @@ module dky_pedestal_tracker
 
   assign sum_u1 = U_W'(error_u1) + $signed({{(U_W - REM_W) {1'b0}}, acc_rem_q[slot_u1]});
   assign magnitude_u1 = error_u1[ERROR_W-1] ? ERROR_W'(-error_u1) : ERROR_W'(error_u1);
-  assign deviation_u1 = (|magnitude_u1[ERROR_W-1:NOISE_W]) ? NOISE_MAX
-                                                           : magnitude_u1[NOISE_W-1:0];
+  assign deviation_u1 = (|magnitude_u1[ERROR_W-1:NOISE_W]) ? NOISE_MAX : magnitude_u1[NOISE_W-1:0];
 
   // STAGE 2: ACCUMULATOR STEP AND NOISE DIFFERENCE
   logic                      load_u2;
-  logic [K_W-1:0]            k_u2;
-  logic [ACC_W-1:0]          y_scaled_u2;
-  logic [NOISE_W-1:0]        noise_default_u2;
-  logic signed [U_W-1:0]     sum_u2;
-  logic [NOISE_W-1:0]        deviation_u2;
-  logic [REM_W-1:0]          k_mask_u2;
-  logic signed [U_W-1:0]     step_u2;
-  logic [REM_W-1:0]          acc_rem_next_u2;
-  logic signed [UN_W-1:0]    noise_diff_u2;
+  logic        [    K_W-1:0] k_u2;
+  logic        [  ACC_W-1:0] y_scaled_u2;
+  logic        [NOISE_W-1:0] noise_default_u2;
+  logic signed [    U_W-1:0] sum_u2;
+  logic        [NOISE_W-1:0] deviation_u2;
+  logic        [  REM_W-1:0] k_mask_u2;
+  logic signed [    U_W-1:0] step_u2;
+  logic        [  REM_W-1:0] acc_rem_next_u2;
+  logic signed [   UN_W-1:0] noise_diff_u2;
 
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,15 +382,15 @@ module dky_pedestal_tracker
   // realignment can cause, forms its error from the accumulator before the
   // first update and adds its step to the accumulator after it.
   logic                        load_u3;
-  logic [K_W-1:0]              k_u3;
-  logic [ACC_W-1:0]            y_scaled_u3;
-  logic signed [U_W-1:0]       step_u3;
-  logic [NOISE_W-1:0]          noise_default_u3;
-  logic signed [UN_W-1:0]      noise_diff_u3;
-  logic signed [UN_W-1:0]      noise_sum_u3;
-  logic [ACC_W-1:0]            acc_read_u3;
+  logic        [      K_W-1:0] k_u3;
+  logic        [    ACC_W-1:0] y_scaled_u3;
+  logic signed [      U_W-1:0] step_u3;
+  logic        [  NOISE_W-1:0] noise_default_u3;
+  logic signed [     UN_W-1:0] noise_diff_u3;
+  logic signed [     UN_W-1:0] noise_sum_u3;
+  logic        [    ACC_W-1:0] acc_read_u3;
   logic signed [ACC_SUM_W-1:0] acc_sum_u3;
-  logic [ACC_W-1:0]            acc_next_u3;
+  logic        [    ACC_W-1:0] acc_next_u3;
 
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,15 +460,15 @@ module dky_pedestal_tracker
   end
 
   // STAGE 4: NOISE ESTIMATE
-  logic                         load_u4;
-  logic [K_W-1:0]               k_u4;
-  logic [NOISE_W-1:0]           noise_default_u4;
-  logic signed [UN_W-1:0]       noise_sum_u4;
-  logic [REM_W-1:0]             k_mask_u4;
-  logic signed [UN_W-1:0]       noise_step_u4;
+  logic                          load_u4;
+  logic        [        K_W-1:0] k_u4;
+  logic        [    NOISE_W-1:0] noise_default_u4;
+  logic signed [       UN_W-1:0] noise_sum_u4;
+  logic        [      REM_W-1:0] k_mask_u4;
+  logic signed [       UN_W-1:0] noise_step_u4;
   logic signed [NOISE_SUM_W-1:0] noise_total_u4;
-  logic [NOISE_W-1:0]           noise_next_u4;
-  logic [REM_W-1:0]             noise_rem_next_u4;
+  logic        [    NOISE_W-1:0] noise_next_u4;
+  logic        [      REM_W-1:0] noise_rem_next_u4;
 
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,7 +511,7 @@ module dky_pedestal_tracker
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_noise
     logic [NOISE_W-1:0] slot_noise_q;
-    logic [REM_W-1:0]   slot_noise_rem_q;
+    logic [  REM_W-1:0] slot_noise_rem_q;
 
     assign noise_q[slot] = slot_noise_q;
     assign noise_rem_q[slot] = slot_noise_rem_q;

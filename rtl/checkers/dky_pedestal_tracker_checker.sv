@@ -2,41 +2,42 @@
 module dky_pedestal_tracker_checker
   import dky_pkg::*;
 (
-  input logic                      clk,
-  input logic                      rst_n,
-  input logic                      test_mode,
-  input logic                      pt_start_valid,
-  input logic [SLOT_W-1:0]         pt_start_slot,
-  input logic                      pt_rd_valid,
-  input logic [SLOT_W-1:0]         pt_rd_slot,
-  input logic                      pt_upd_valid,
-  input logic [SLOT_W-1:0]         pt_upd_slot,
-  input logic                      pt_upd_prime,
-  input logic                      pt_upd_gate,
-  input logic                      pt_upd_saturated,
-  input logic                      pt_upd_masked,
-  input logic                      pt_upd_skip,
-  input logic [ACC_W-1:0]          acc_q [2**SLOT_W],
-  input logic [NOISE_W-1:0]        noise_q [2**SLOT_W],
-  input logic                      acq_pending_q [2**SLOT_W],
-  input logic [2**SLOT_W-1:0]      fast_acquiring,
-  input logic [SLOTS_PER_LANE-1:0] slot_clock_enable,
-  input logic                      pipe_clock_enable,
-  input logic                      apply_u0,
-  input logic                      valid_u1,
-  input logic                      valid_u2,
-  input logic                      valid_u3,
-  input logic                      valid_u4,
-  input logic signed [ACC_W:0]     error_u1,
-  input logic signed [ACC_W+1:0]   sum_u2,
-  input logic signed [ACC_W+1:0]   step_u3,
-  input logic signed [NOISE_W+1:0] noise_sum_u4
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             test_mode,
+    input logic                             pt_start_valid,
+    input logic        [        SLOT_W-1:0] pt_start_slot,
+    input logic                             pt_rd_valid,
+    input logic        [        SLOT_W-1:0] pt_rd_slot,
+    input logic                             pt_upd_valid,
+    input logic        [        SLOT_W-1:0] pt_upd_slot,
+    input logic                             pt_upd_prime,
+    input logic                             pt_upd_gate,
+    input logic                             pt_upd_saturated,
+    input logic                             pt_upd_masked,
+    input logic                             pt_upd_skip,
+    input logic        [         ACC_W-1:0] acc_q            [2**SLOT_W],
+    input logic        [       NOISE_W-1:0] noise_q          [2**SLOT_W],
+    input logic                             acq_pending_q    [2**SLOT_W],
+    input logic        [     2**SLOT_W-1:0] fast_acquiring,
+    input logic        [SLOTS_PER_LANE-1:0] slot_clock_enable,
+    input logic                             pipe_clock_enable,
+    input logic                             apply_u0,
+    input logic                             valid_u1,
+    input logic                             valid_u2,
+    input logic                             valid_u3,
+    input logic                             valid_u4,
+    input logic signed [           ACC_W:0] error_u1,
+    input logic signed [         ACC_W+1:0] sum_u2,
+    input logic signed [         ACC_W+1:0] step_u3,
+    input logic signed [       NOISE_W+1:0] noise_sum_u4
 );
 
   // Cycles from an update to its written accumulator and noise
   localparam int ACC_DELAY = 4;
   localparam int NOISE_DELAY = 5;
 
+  // verilog_format: off
   // SLOT INDICES
   start_slot_in_range: assert property (
     @(posedge clk) disable iff (!rst_n)
@@ -126,6 +127,7 @@ module dky_pedestal_tracker_checker
       !$stable(noise_slots[slot]) |-> !$past(held_slots[slot], NOISE_DELAY)
     );
   end
+  // verilog_format: on
 
 endmodule
 
