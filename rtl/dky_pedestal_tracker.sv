@@ -211,7 +211,7 @@ module dky_pedestal_tracker
   // A slot's state is clocked only for its start, an update that moves its
   // acquisition, and the writes of an applied update, so a decimated or gated
   // update leaves its registers without a clock edge. The gates decode slot_u3,
-  // not the one-hot select, which is kept for the accumulator's critical path.
+  // not the one-hot select, which is kept for the accumulator's write enables.
   logic [SLOTS_PER_LANE-1:0] slot_clock_enable;
   logic [SLOTS_PER_LANE-1:0] slot_clk;
   logic [SLOTS_PER_LANE-1:0] slot_select_u3;  // one-hot slot_u3
@@ -328,6 +328,7 @@ module dky_pedestal_tracker
   logic signed [    U_W-1:0] step_u2;
   logic        [  REM_W-1:0] acc_rem_next_u2;
   logic signed [   UN_W-1:0] noise_diff_u2;
+  logic        [  ACC_W-1:0] acc_read_u2;
 
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,6 +362,11 @@ module dky_pedestal_tracker
   assign step_u2 = sum_u2 >>> k_u2;
   assign noise_diff_u2 = $signed({2'b00, deviation_u2}) - $signed({2'b00, noise_q[slot_u2]});
   assign acc_rem_next_u2 = load_u2 ? LOAD_REMAINDER : sum_u2[REM_W-1:0] & k_mask_u2;
+
+  // The add of stage 3 takes the accumulator read here, out of its path. Two
+  // updates of a slot are at least two cycles apart, even across a realignment,
+  // so this read always follows the slot's last write and needs no forward.
+  assign acc_read_u2 = acc_q[slot_u2];
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc_rem
     logic [REM_W-1:0] slot_acc_rem_q;
@@ -410,6 +416,7 @@ module dky_pedestal_tracker
       slot_select_u3 <= '0;
       noise_default_u3 <= '0;
       noise_diff_u3 <= '0;
+      acc_read_u3 <= '0;
     end else if (valid_u2) begin
       load_u3 <= load_u2;
       slot_u3 <= slot_u2;
@@ -421,19 +428,13 @@ module dky_pedestal_tracker
       end
       noise_default_u3 <= noise_default_u2;
       noise_diff_u3 <= noise_diff_u2;
+      acc_read_u3 <= acc_read_u2;
     end
   end
 
   assign noise_sum_u3 = noise_diff_u3 + $signed({{(UN_W - REM_W) {1'b0}}, noise_rem_q[slot_u3]});
-  // The slot is decoded a stage early to keep it out of the add
-  always_comb begin
-    acc_read_u3 = '0;
-    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
-      acc_read_u3 = acc_read_u3 | (acc_q[slot] & {ACC_W{slot_select_u3[slot]}});
-    end
-  end
 
-  assign acc_sum_u3 = $signed({3'b000, acc_read_u3}) + ACC_SUM_W'(step_u3);
+  assign acc_sum_u3   = $signed({3'b000, acc_read_u3}) + ACC_SUM_W'(step_u3);
 
   // A remainder left by a larger k can push the sum past full scale once k
   // drops, so the top is clamped. The sum never goes negative.

@@ -30,6 +30,7 @@ module dky_pedestal_tracker_checker
     input logic signed [           ACC_W:0] error_u1,
     input logic signed [         ACC_W+1:0] sum_u2,
     input logic signed [         ACC_W+1:0] step_u3,
+    input logic        [         ACC_W-1:0] acc_read_u3,
     input logic signed [       NOISE_W+1:0] noise_sum_u4
 );
 
@@ -59,6 +60,12 @@ module dky_pedestal_tracker_checker
     pt_upd_valid && pt_rd_valid |-> pt_upd_slot == pt_rd_slot
   );
 
+  // The stage-2 accumulator read has no forward
+  no_update_of_same_slot_next_cycle: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_upd_valid |=> !(pt_upd_valid && pt_upd_slot == $past(pt_upd_slot))
+  );
+
   prime_only_in_acquisition: assert property (
     @(posedge clk) disable iff (!rst_n)
     pt_upd_valid && pt_upd_prime |-> acq_pending_q[pt_upd_slot] || fast_acquiring[pt_upd_slot]
@@ -75,7 +82,8 @@ module dky_pedestal_tracker_checker
   pipe_still_while_gated: assert property (
     @(posedge clk) disable iff (!rst_n)
     !pipe_clock_enable && !test_mode
-      |=> $stable(error_u1) && $stable(sum_u2) && $stable(step_u3) && $stable(noise_sum_u4)
+      |=> $stable(error_u1) && $stable(sum_u2) && $stable(step_u3) && $stable(acc_read_u3)
+          && $stable(noise_sum_u4)
           && !valid_u1 && !valid_u2 && !valid_u3 && !valid_u4
   );
 
