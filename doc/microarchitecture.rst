@@ -195,6 +195,40 @@ bit. So does a bit that says whether the previous crossing was processed; withou
 it the previous crossing has no look-ahead, and the hit counter does not count its peak. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
 cycle it presents the slot, since stage-0 values change at the end of phase 0.
 
+Tracker stages
+~~~~~~~~~~~~~~
+
+An update enters ``dky_pedestal_tracker`` in the cycle of its slot's read. There it takes its
+action from the slot's acquisition state and forms ``e`` from ``A``. An applied update then
+passes four more stages, and a skipped one loads none of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - action, next acquisition state, ``k`` and ``e``; acquisition state written
+   * - 1
+     - ``u = e + R`` and ``m``
+   * - 2
+     - ``u >>> k`` and ``m - N``; ``R`` written, ``A`` of the slot read into a register
+   * - 3
+     - ``A + (u >>> k)`` clamped and ``un``; ``A`` written
+   * - 4
+     - ``N + (un >>> k)`` clamped; ``N`` and ``RN`` written
+
+The add of stage 3 starts from the register loaded in stage 2, so the eleven-way select of
+``A`` lies in stage 2 and not in front of the 27-bit add and its clamp. That register needs no
+forward, because two updates of one slot are never closer than two cycles. Outside a
+realignment a slot comes back after eleven cycles. A realigning strobe at phase ``p`` repeats
+the updates of the ``p`` slots prepared just before it after ``p + 1`` cycles, and ``p = 0``
+repeats none. The tracker's checker asserts the spacing.
+
+An update that follows one of the same slot within four cycles, which only a realignment
+gives, forms ``e`` from ``A`` before the earlier update lands and adds its step to ``A`` after
+it.
+
 Buffer words
 ~~~~~~~~~~~~
 
