@@ -7,8 +7,9 @@ parser = argparse.ArgumentParser()
 parser.add_argument("info", help="lcov file written by verilator_coverage --write-info")
 parser.add_argument("--root", default="rtl/")
 parser.add_argument("--exclude", action="append", default=[], help="path prefix left out of the figures")
+parser.add_argument("--files", action="append", default=[], help="file list (.f) of the design, to name the files with no coverage point")
 parser.add_argument("--target", type=float, default=90.0)
-parser.add_argument("--uncovered", action="store_true", help="also list the uncovered lines of each file")
+parser.add_argument("--uncovered", metavar="FILE", help="write the lines and branches not hit to FILE, least covered file first")
 args = parser.parse_args()
 
 # READ LCOV RECORDS
@@ -33,9 +34,27 @@ with open(args.info) as info:
             hits = 0 if hits == "-" else int(hits)
             branches[source][key] = max(branches[source].get(key, 0), hits)
 
-files = sorted(f for f in set(lines) | set(branches) if not any(f.startswith(e) for e in args.exclude))
+
+def excluded(name):
+    return any(name.startswith(prefix) for prefix in args.exclude)
+
+
+files = sorted(f for f in set(lines) | set(branches) if not excluded(f))
 if not files:
     sys.exit(f"no coverage points under {args.root}")
+
+# FILES WITHOUT POINTS
+# Verilator places line points in procedural code only, so a file of instances and
+# continuous assignments has none and would otherwise drop out of the table unseen.
+listed = []
+for list_name in args.files:
+    with open(list_name) as file_list:
+        for entry in file_list:
+            entry = entry.split("//")[0].strip()
+            if entry.endswith(".sv") and entry.startswith(args.root) and not excluded(entry):
+                if entry not in listed:
+                    listed.append(entry)
+unseen = [name for name in listed if name not in lines and name not in branches]
 
 
 def percent(hit, total):
@@ -53,7 +72,7 @@ def runs(numbers):
     return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
 
 
-# TABLE BY FILE
+# TABLE BY UNIT
 rows = []
 totals = [0, 0, 0, 0]
 for name in files:
@@ -71,14 +90,29 @@ for name, (line_hit, line_total, branch_hit, branch_total) in rows:
           f"  {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
 if args.exclude:
     print("left out: " + ", ".join(args.exclude))
+if unseen:
+    print("no coverage points: " + ", ".join(unseen))
 
-# UNCOVERED LINES
+# NOT HIT
 if args.uncovered:
-    for name in files:
-        missed = {line for line, hits in lines[name].items() if not hits}
-        missed |= {key[0] for key, hits in branches[name].items() if not hits}
-        if missed:
-            print(f"{name}: {runs(missed)}")
+    def least(row):
+        line_hit, line_total, branch_hit, branch_total = row[1]
+        return min(percent(line_hit, line_total), percent(branch_hit, branch_total))
+
+    listing = open(args.uncovered, "w")
+    for name, _ in sorted(rows[:-1], key=least):
+        missed_lines = [line for line, hits in lines[name].items() if not hits]
+        missed_branches = collections.defaultdict(list)
+        for (line, block, branch), hits in branches[name].items():
+            if not hits:
+                missed_branches[line].append(branch)
+        if missed_lines or missed_branches:
+            print(f"{name}:", file=listing)
+            if missed_lines:
+                print(f"  lines {runs(missed_lines)}", file=listing)
+            if missed_branches:
+                print("  branches " + ", ".join(f"{line} ({' '.join(sorted(kinds))})"
+                                             for line, kinds in sorted(missed_branches.items())), file=listing)
 
 line_percent = percent(totals[0], totals[1])
 branch_percent = percent(totals[2], totals[3])
