@@ -142,7 +142,7 @@ coverage:
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat && \
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat && \
-	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.info $(COVERAGE_EXCLUDE) \
+	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUDE) \
 	  --files $(RTL_LIST) --uncovered $(COVERAGE_DIR)/uncovered.txt \
 	  | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	exit $$status

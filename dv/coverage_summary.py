@@ -4,7 +4,7 @@ import collections
 import sys
 
 parser = argparse.ArgumentParser()
-parser.add_argument("info", help="lcov file written by verilator_coverage --write-info")
+parser.add_argument("data", help="coverage data merged by verilator_coverage --write")
 parser.add_argument("--root", default="rtl/")
 parser.add_argument("--exclude", action="append", default=[], help="path prefix left out of the figures")
 parser.add_argument("--files", action="append", default=[], help="file list (.f) of the design, to name the files with no coverage point")
@@ -12,27 +12,39 @@ parser.add_argument("--target", type=float, default=90.0)
 parser.add_argument("--uncovered", metavar="FILE", help="write the lines and branches not hit to FILE, least covered file first")
 args = parser.parse_args()
 
-# READ LCOV RECORDS
+# READ COVERAGE POINTS
+# Each build names its own copy of a module, so a point comes once per build and is
+# keyed here by file, line, column and arm, without module or instance. A line is hit
+# when a point on it, or whose statement span holds it, is hit, as in the lcov export.
+# Branches are the arms of if and of the conditional operator (points of type branch);
+# case items and else-if arms are line points. The lcov export cannot tell the two
+# apart, and counts every line with points from two builds as a branch.
 lines = collections.defaultdict(dict)  # file -> line -> hits
-branches = collections.defaultdict(dict)  # file -> (line, block, branch) -> hits
-source = None
-with open(args.info) as info:
-    for record in info:
-        record = record.strip()
-        if record.startswith("SF:"):
-            source = record[3:]
-            marker = source.find(args.root)
-            source = source[marker:] if marker >= 0 else None
-        elif source is None:
+branches = collections.defaultdict(dict)  # file -> (line, column, arm) -> hits
+with open(args.data, errors="replace") as data:
+    for record in data:
+        if record.startswith("#"):
             continue
-        elif record.startswith("DA:"):
-            line, hits = record[3:].split(",")[:2]
-            lines[source][int(line)] = max(lines[source].get(int(line), 0), int(hits))
-        elif record.startswith("BRDA:"):
-            line, block, branch, hits = record[5:].split(",")
-            key = (int(line), block, branch)
-            hits = 0 if hits == "-" else int(hits)
-            branches[source][key] = max(branches[source].get(key, 0), hits)
+        if not record.startswith("C '"):
+            sys.exit(f"unparsed line in {args.data}: {record.strip()}")
+        body, count = record.rstrip("\n").rsplit("' ", 1)
+        keys = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
+        source = keys.get("f", "")
+        marker = source.find(args.root)
+        if marker < 0:
+            continue
+        source = source[marker:]
+        line = int(keys["l"])
+        hits = int(count)
+        covered = {line}
+        for span in keys.get("S", keys["l"]).split(","):
+            first, _, last = span.partition("-")
+            covered.update(range(int(first), int(last or first) + 1))
+        for number in covered:
+            lines[source][number] = lines[source].get(number, 0) + hits
+        if keys.get("t") == "branch":
+            key = (line, int(keys.get("n", 0)), keys.get("o", ""))
+            branches[source][key] = branches[source].get(key, 0) + hits
 
 
 def excluded(name):
@@ -103,7 +115,7 @@ if args.uncovered:
     for name, _ in sorted(rows[:-1], key=least):
         missed_lines = [line for line, hits in lines[name].items() if not hits]
         missed_branches = collections.defaultdict(list)
-        for (line, block, branch), hits in branches[name].items():
+        for (line, column, branch), hits in branches[name].items():
             if not hits:
                 missed_branches[line].append(branch)
         if missed_lines or missed_branches:
