@@ -10,6 +10,10 @@ PYTHON ?= python3
 # synchronous use of an asynchronous reset
 WAIVERS = -Wno-SYNCASYNCNET
 
+# A unit bench reads the whole package for one unit, so most package parameters
+# go unused there, and plain Verilator stops on the warning
+UNIT_WAIVERS = -Wno-UNUSEDPARAM
+
 # Options shared by the simulator and plain Verilator builds
 VERILATE_FLAGS = --cc --exe --build --build-jobs $(JOBS) -Wall --assert \
   --x-initial unique --x-assign unique $(WAIVERS) $(OPT_FLAGS)
