@@ -47,7 +47,8 @@ $(foreach unit,$(UNITS),$(eval $(unit)_BIN = $(BUILD_DIR)/unit/$(unit)/V$$($(uni
 include $(wildcard dv/unit/*/test.mk)
 
 $(BUILD_DIR)/unit/%.bin: FORCE
-	$(SIM_VERILATE) $(VERILATE_FLAGS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/unit/$* \
+	@mkdir -p $(BUILD_DIR)/unit/$*
+	$(SIM_VERILATE) $(VERILATE_FLAGS) $(UNIT_WAIVERS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/unit/$* \
 	  $($*_FLAGS) $($*_SV) $(abspath $($*_CPP))
 	touch $@
 
