@@ -314,6 +314,152 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - single and double errors per memory; scrub rewrite; commit in the scrub's cycle
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the default, minimum, partial and public builds with plain Verilator
+and line coverage, runs every unit test and top-level run of ``make test`` on them and merges
+the coverage data of the top-level runs. It fails when a run fails or leaves no data. The
+figures count the RTL under ``rtl/``. The bound checkers and the macro models are testbench
+code and are left out, and no other line is excluded.
+
+A line is hit when any instance of its module executed it in any build. A branch is one arm
+of an ``if`` or of a conditional operator. Case items and ``else if`` arms count as lines.
+Verilator places its points in procedural code only, so ``dky_top``, the RAM and SECDED
+wrappers and the two packages, which hold instances, continuous assignments and types, have
+no points and are named apart in the summary.
+
+Over the 132 top-level runs of the four builds, 2,709 of 2,813 lines (96.3%) and 760 of 780
+branches (97.4%) were hit. The partial and public builds hit no line or branch that the
+default and minimum builds miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``dky_apb_regs``
+     - 19 of 19 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``dky_cfg_global``
+     - 87 of 119 (73.1%)
+     - 8 of 8 (100.0%)
+   * - ``dky_cfg_regs``
+     - 174 of 188 (92.6%)
+     - 26 of 28 (92.9%)
+   * - ``dky_cfg_selftest``
+     - 52 of 64 (81.2%)
+     - 12 of 12 (100.0%)
+   * - ``dky_channel_bank``
+     - 167 of 171 (97.7%)
+     - 66 of 66 (100.0%)
+   * - ``dky_commit_ctrl``
+     - 41 of 43 (95.3%)
+     - 16 of 16 (100.0%)
+   * - ``dky_derandomizer``
+     - 95 of 95 (100.0%)
+     - 36 of 36 (100.0%)
+   * - ``dky_event_builder``
+     - 156 of 158 (98.7%)
+     - 41 of 42 (97.6%)
+   * - ``dky_event_builder_lane``
+     - 114 of 120 (95.0%)
+     - 46 of 46 (100.0%)
+   * - ``dky_hit_finder``
+     - 92 of 92 (100.0%)
+     - 24 of 24 (100.0%)
+   * - ``dky_input_capture``
+     - 68 of 77 (88.3%)
+     - 14 of 18 (77.8%)
+   * - ``dky_lane``
+     - 113 of 121 (93.4%)
+     - 46 of 46 (100.0%)
+   * - ``dky_lane_history``
+     - 82 of 82 (100.0%)
+     - 22 of 22 (100.0%)
+   * - ``dky_latency_buffer``
+     - 69 of 69 (100.0%)
+     - 28 of 28 (100.0%)
+   * - ``dky_link_framer``
+     - 215 of 217 (99.1%)
+     - 51 of 52 (98.1%)
+   * - ``dky_link_packer``
+     - 67 of 67 (100.0%)
+     - 22 of 22 (100.0%)
+   * - ``dky_link_walker``
+     - 75 of 82 (91.5%)
+     - 16 of 18 (88.9%)
+   * - ``dky_monitor``
+     - 69 of 69 (100.0%)
+     - 7 of 14 (50.0%)
+   * - ``dky_neighbor_keep``
+     - 112 of 117 (95.7%)
+     - 33 of 34 (97.1%)
+   * - ``dky_pedestal_tracker``
+     - 199 of 199 (100.0%)
+     - 52 of 52 (100.0%)
+   * - ``dky_phase_lock``
+     - 34 of 34 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``dky_pz_filter``
+     - 210 of 210 (100.0%)
+     - 36 of 36 (100.0%)
+   * - ``dky_self_test``
+     - 107 of 107 (100.0%)
+     - 35 of 36 (97.2%)
+   * - ``dky_trigger_timing``
+     - 240 of 241 (99.6%)
+     - 75 of 76 (98.7%)
+   * - ``dky_clock_gate``
+     - 3 of 3 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``dky_crc32_step``
+     - 9 of 9 (100.0%)
+     - none
+   * - ``dky_fifo``
+     - 18 of 18 (100.0%)
+     - 14 of 14 (100.0%)
+   * - ``dky_reset_sync``
+     - 6 of 6 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``dky_tmr_reg``
+     - 16 of 16 (100.0%)
+     - 8 of 8 (100.0%)
+   * - Total
+     - 2,709 of 2,813 (96.3%)
+     - 760 of 780 (97.4%)
+
+The 104 lines and 20 branches not hit, by reason:
+
+- Tied-off parameter: 94 lines and 4 branches are the bodies of constant functions that
+  compute parameters and tables (used-slot masks, register field masks and reset values,
+  channel routes, the lane of each channel) and run only at elaboration. They are all of the
+  lines missed in ``dky_cfg_global`` (32), ``dky_cfg_regs`` (14 lines, 2 branches),
+  ``dky_cfg_selftest`` (12), ``dky_link_walker`` (7 lines, 2 branches), ``dky_channel_bank``
+  (4), nine of ``dky_input_capture``, six of ``dky_lane``, five of ``dky_event_builder_lane``
+  and five of ``dky_neighbor_keep``. They are not excluded. Without them the same data give
+  99.6% of lines and 97.9% of branches.
+- Unreachable: 6 lines are the default arms of state machines whose case lists every state,
+  in ``dky_commit_ctrl`` (2), ``dky_link_framer`` (2), ``dky_event_builder`` (1) and
+  ``dky_event_builder_lane`` (1).
+- No test drives it, ``test_mode``: 10 branches are the ``else`` arms of flop enables whose
+  clock gate opens on the same condition, in ``dky_monitor`` (5), ``dky_input_capture`` (4)
+  and ``dky_neighbor_keep`` (1). Only ``test_mode`` opens the gate without the enable, and
+  every test holds it at 0. One of the monitor arms is also taken by a self-test mismatch
+  with its ``ST_MISMATCH`` count saturated.
+- No test drives it, saturation: 2 branches in ``dky_monitor`` saturate the 32-bit event
+  counters and ``ST_COUNT``.
+- No test drives it, window offset: 1 line and 2 branches in ``dky_event_builder`` and
+  ``dky_link_framer`` limit ``off`` to ``W - 1``. No test writes a ``WINDOW.OFFSET`` larger
+  than ``W_MINUS_1``.
+- No test drives it, realignment: 2 lines in ``dky_lane`` arm again an acquisition prime that
+  a realigning strobe dropped. No run realigns while a dropped slot carries a prime.
+- No test drives it, trigger spacing: 1 line and 1 branch in ``dky_trigger_timing`` clear the
+  spacing history for an L1A accepted while the look-ahead flag of a RESYNC is set.
+- Not classified: 1 branch in ``dky_self_test`` starts a replay in a capture cycle. Whether a
+  replay can start there is a question for the unit's designer.
+
 Model readings
 --------------
 

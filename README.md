@@ -118,6 +118,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
 | The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run before the last merges of this release) | none truncated | `throughput_long` in `make long` |
 | Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
+| Line and branch coverage of the RTL, all 132 top-level runs of the four builds merged, checkers and macro models left out | 96.3% of lines (2,709 of 2,813), 97.4% of branches (760 of 780); by unit and by reason in the test plan | 90% each | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 61.8 mW (latency-buffer macros 32.2, lanes 18.4, derandomizer 2.6, channel banks 2.2); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,646 of 924,286 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
@@ -169,7 +170,7 @@ the lane units have twelve copies.
 | Power | The PEDESTAL-mode run's report had not completed when this was written (one OpenSTA session takes about 40 minutes a run on this netlist), so the 45% target has no figure. The 120 mW figure above is from the synthesized netlist with ideal clocks; the requirements ask for routed power, which needs the layout flow. |
 | Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
 | Second simulator | Plain Verilator disagreed with the simulator of `make test` because it gives `$past` and `$stable` of a net declared inside a generate block wrong values (a standalone case is in `tools/README.rst`); the checkers now sample module-level vectors. `make test-plain` passed 34 default-build runs, 7 of the partial build and both public-build runs before the last merges, and has not been run in full on the current tree. |
-| Coverage | First figure only, from two runs (`reset_smoke` and `apb_regs`, default build): 79.2% of lines and 78.3% of branches. A `make coverage` run over the whole suite has not been made. |
+| Coverage | 94 of the 104 lines not hit are constant functions that run only at elaboration. Of the rest, no test drives `test_mode`, counter saturation, a `WINDOW.OFFSET` above `W_MINUS_1`, a realignment that drops an acquisition prime, or the spacing of an L1A accepted with a RESYNC look-ahead, and six lines are default arms of state machines. The cover points of the test plan are not yet counted, since no cover property or covergroup exists. `make coverage` fails while the `fifo` unit bench fails in plain Verilator. The bench releases reset before its first clock edge, where the two simulators give `$past` different first values (`tools/README.rst`). |
 | Mutants in CI | `make mutants` runs the table and the proofs it names in parallel, but no full run has finished on the current tree, and the proofs of m08 and m15 were made on the units before their rework. The target is not yet in CI. m32 is waived without a proof. |
 | Simulation speed | With every checker bound the simulator runs about 1,100 cycles a second on the default build, against about 110,000 without checkers. No single checker accounts for it; its cause is not found. `make test` takes about half an hour on 8 cores. |
 | `lane_gating` seed 1 of the partial build | No frame of this seed has its trigger between the unmask and full coverage, so the test finds no partial frame to check; seeds 2 and 3 pass. The test needs an L1A scripted in that window. |
