@@ -430,35 +430,63 @@ default and minimum builds miss.
      - 2,709 of 2,813 (96.3%)
      - 760 of 780 (97.4%)
 
-The 104 lines and 20 branches not hit, by reason:
+The 104 lines and 20 branches that were not hit are these. None of them is excluded.
 
-- Tied-off parameter: 94 lines and 4 branches are the bodies of constant functions that
-  compute parameters and tables (used-slot masks, register field masks and reset values,
-  channel routes, the lane of each channel) and run only at elaboration. They are all of the
-  lines missed in ``dky_cfg_global`` (32), ``dky_cfg_regs`` (14 lines, 2 branches),
-  ``dky_cfg_selftest`` (12), ``dky_link_walker`` (7 lines, 2 branches), ``dky_channel_bank``
-  (4), nine of ``dky_input_capture``, six of ``dky_lane``, five of ``dky_event_builder_lane``
-  and five of ``dky_neighbor_keep``. They are not excluded. Without them the same data give
-  99.6% of lines and 97.9% of branches.
-- Unreachable: 6 lines are the default arms of state machines whose case lists every state,
-  in ``dky_commit_ctrl`` (2), ``dky_link_framer`` (2), ``dky_event_builder`` (1) and
-  ``dky_event_builder_lane`` (1).
-- No test drives it, ``test_mode``: 10 branches are the ``else`` arms of flop enables whose
-  clock gate opens on the same condition, in ``dky_monitor`` (5), ``dky_input_capture`` (4)
-  and ``dky_neighbor_keep`` (1). Only ``test_mode`` opens the gate without the enable, and
-  every test holds it at 0. One of the monitor arms is also taken by a self-test mismatch
-  with its ``ST_MISMATCH`` count saturated.
-- No test drives it, saturation: 2 branches in ``dky_monitor`` saturate the 32-bit event
-  counters and ``ST_COUNT``.
-- No test drives it, window offset: 1 line and 2 branches in ``dky_event_builder`` and
-  ``dky_link_framer`` limit ``off`` to ``W - 1``. No test writes a ``WINDOW.OFFSET`` larger
-  than ``W_MINUS_1``.
-- No test drives it, realignment: 2 lines in ``dky_lane`` arm again an acquisition prime that
-  a realigning strobe dropped. No run realigns while a dropped slot carries a prime.
-- No test drives it, trigger spacing: 1 line and 1 branch in ``dky_trigger_timing`` clear the
-  spacing history for an L1A accepted while the look-ahead flag of a RESYNC is set.
-- Not classified: 1 branch in ``dky_self_test`` starts a replay in a capture cycle. Whether a
-  replay can start there is a question for the unit's designer.
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Lines
+     - Branches
+     - Where and what
+   * - Tied-off parameter
+     - 94
+     - 4
+     - Bodies of constant functions that compute parameters and tables (used-slot masks,
+       register field masks and reset values, channel routes, the lane of each channel), which
+       run only at elaboration. They are every line missed in ``dky_cfg_global`` (32),
+       ``dky_cfg_regs`` (14 and 2 branches), ``dky_cfg_selftest`` (12), ``dky_link_walker`` (7
+       and 2 branches) and ``dky_channel_bank`` (4), and 9 lines of ``dky_input_capture``, 6
+       of ``dky_lane``, 5 of ``dky_event_builder_lane`` and 5 of ``dky_neighbor_keep``.
+       Without them the same data give 99.6% of lines and 97.9% of branches.
+   * - Unreachable
+     - 6
+     - 0
+     - Default arms of state machines whose case lists every state, in ``dky_commit_ctrl``
+       (2), ``dky_link_framer`` (2), ``dky_event_builder`` (1) and ``dky_event_builder_lane``
+       (1).
+   * - No test drives ``test_mode``
+     - 0
+     - 10
+     - The ``else`` arms of flop enables whose clock gate opens on the same condition, in
+       ``dky_monitor`` (5), ``dky_input_capture`` (4) and ``dky_neighbor_keep`` (1). Only
+       ``test_mode`` opens such a gate without the enable, and every test holds it at 0. One
+       monitor arm is also taken by a self-test mismatch with its ``ST_MISMATCH`` count
+       saturated.
+   * - No test drives counter saturation
+     - 0
+     - 2
+     - Saturation of the 32-bit event counters and of ``ST_COUNT`` in ``dky_monitor``.
+   * - No test drives a large window offset
+     - 1
+     - 2
+     - The limit of ``off`` to ``W - 1`` in ``dky_event_builder`` and ``dky_link_framer``. No
+       test writes a ``WINDOW.OFFSET`` larger than ``W_MINUS_1``.
+   * - No test drives a realignment that drops a prime
+     - 2
+     - 0
+     - ``dky_lane`` arms again an acquisition prime that a realigning strobe dropped. No run
+       realigns while a dropped slot carries a prime.
+   * - No test drives an L1A with the RESYNC look-ahead
+     - 1
+     - 1
+     - ``dky_trigger_timing`` clears the spacing history for an L1A accepted while the
+       look-ahead flag of a RESYNC is set.
+   * - Not classified
+     - 0
+     - 1
+     - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
+       is a question for the unit's designer.
 
 Model readings
 --------------

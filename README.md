@@ -118,7 +118,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
 | The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run before the last merges of this release) | none truncated | `throughput_long` in `make long` |
 | Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
-| Line and branch coverage of the RTL, all 132 top-level runs of the four builds merged, checkers and macro models left out | 96.3% of lines (2,709 of 2,813), 97.4% of branches (760 of 780); by unit and by reason in the test plan | 90% each | `make coverage` |
+| Line and branch coverage of the RTL, all 132 top-level runs of the four builds merged, checkers and macro models left out | 96.3% of lines (2,709 of 2,813), 97.4% of branches (760 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 61.8 mW (latency-buffer macros 32.2, lanes 18.4, derandomizer 2.6, channel banks 2.2); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,646 of 924,286 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
