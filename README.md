@@ -92,7 +92,7 @@ Outside CI:
 | Target | What it runs |
 |---|---|
 | `make test-plain` | the same suite built with plain Verilator |
-| `make coverage` | the same suite in plain Verilator with line and branch coverage, and a per-file summary |
+| `make coverage` | the same suite in plain Verilator with line and branch coverage, a summary by file and a list of the lines and branches not hit |
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
 | `make formal` | the proofs of `formal/` |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
