@@ -170,7 +170,7 @@ the lane units have twelve copies.
 | Power | The PEDESTAL-mode run's report had not completed when this was written (one OpenSTA session takes about 40 minutes a run on this netlist), so the 45% target has no figure. The 120 mW figure above is from the synthesized netlist with ideal clocks; the requirements ask for routed power, which needs the layout flow. |
 | Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
 | Second simulator | Plain Verilator disagreed with the simulator of `make test` because it gives `$past` and `$stable` of a net declared inside a generate block wrong values (a standalone case is in `tools/README.rst`); the checkers now sample module-level vectors. `make test-plain` passed 34 default-build runs, 7 of the partial build and both public-build runs before the last merges, and has not been run in full on the current tree. |
-| Coverage | 94 of the 104 lines not hit are constant functions that run only at elaboration. Of the rest, no test drives `test_mode`, counter saturation, a `WINDOW.OFFSET` above `W_MINUS_1`, a realignment that drops an acquisition prime, or the spacing of an L1A accepted with a RESYNC look-ahead, and six lines are default arms of state machines. The cover points of the test plan are not yet counted, since no cover property or covergroup exists. `make coverage` fails while the `fifo` unit bench fails in plain Verilator. The bench releases reset before its first clock edge, where the two simulators give `$past` different first values (`tools/README.rst`). |
+| Coverage | 94 of the 104 lines not hit are constant functions that run only at elaboration. Of the rest, no test drives `test_mode`, counter saturation, a `WINDOW.OFFSET` above `W_MINUS_1`, a realignment that drops an acquisition prime, or the spacing of an L1A accepted with a RESYNC look-ahead, and six lines are default arms of state machines. The cover points of the test plan are not yet counted, since no cover property or covergroup exists. `make coverage` fails while the `fifo` unit bench fails in plain Verilator. The bench releases reset before its first clock edge, where the two simulators give `$past` different first values (`tools/README.rst`). Builds and runs together took about 52 minutes of processor time, against about 125 for the whole CI run with `make test`, so the target is not yet in CI. |
 | Mutants in CI | `make mutants` runs the table and the proofs it names in parallel, but no full run has finished on the current tree, and the proofs of m08 and m15 were made on the units before their rework. The target is not yet in CI. m32 is waived without a proof. |
 | Simulation speed | With every checker bound the simulator runs about 1,100 cycles a second on the default build, against about 110,000 without checkers. No single checker accounts for it; its cause is not found. `make test` takes about half an hour on 8 cores. |
 | `lane_gating` seed 1 of the partial build | No frame of this seed has its trigger between the unmask and full coverage, so the test finds no partial frame to check; seeds 2 and 3 pass. The test needs an L1A scripted in that window. |
