@@ -47,7 +47,8 @@ $(foreach unit,$(UNITS),$(eval $(unit)_BIN = $(BUILD_DIR)/unit/$(unit)/V$$($(uni
 include $(wildcard dv/unit/*/test.mk)
 
 $(BUILD_DIR)/unit/%.bin: FORCE
-	$(SIM_VERILATE) $(VERILATE_FLAGS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/unit/$* \
+	@mkdir -p $(BUILD_DIR)/unit/$*
+	$(SIM_VERILATE) $(VERILATE_FLAGS) $(UNIT_WAIVERS) --top-module $($*_TOP) -Mdir $(BUILD_DIR)/unit/$* \
 	  $($*_FLAGS) $($*_SV) $(abspath $($*_CPP))
 	touch $@
 
@@ -142,7 +143,8 @@ coverage:
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat && \
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat && \
-	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.info $(COVERAGE_EXCLUDE) \
+	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUDE) \
+	  --files $(RTL_LIST) --uncovered $(COVERAGE_DIR)/uncovered.txt \
 	  | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	exit $$status
 

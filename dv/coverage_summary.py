@@ -4,38 +4,69 @@ import collections
 import sys
 
 parser = argparse.ArgumentParser()
-parser.add_argument("info", help="lcov file written by verilator_coverage --write-info")
+parser.add_argument("data", help="coverage data merged by verilator_coverage --write")
 parser.add_argument("--root", default="rtl/")
 parser.add_argument("--exclude", action="append", default=[], help="path prefix left out of the figures")
+parser.add_argument("--files", action="append", default=[], help="file list (.f) of the design, to name the files with no coverage point")
 parser.add_argument("--target", type=float, default=90.0)
-parser.add_argument("--uncovered", action="store_true", help="also list the uncovered lines of each file")
+parser.add_argument("--uncovered", metavar="FILE", help="write the lines and branches not hit to FILE, least covered file first")
 args = parser.parse_args()
 
-# READ LCOV RECORDS
+# READ COVERAGE POINTS
+# Each build names its own copy of a module, so a point comes once per build and is
+# keyed here by file, line, column and arm, without module or instance. A line is hit
+# when a point on it, or whose statement span holds it, is hit, as in the lcov export.
+# Branches are the arms of if and of the conditional operator (points of type branch);
+# case items and else-if arms are line points. The lcov export cannot tell the two
+# apart, and counts every line with points from two builds as a branch.
 lines = collections.defaultdict(dict)  # file -> line -> hits
-branches = collections.defaultdict(dict)  # file -> (line, block, branch) -> hits
-source = None
-with open(args.info) as info:
-    for record in info:
-        record = record.strip()
-        if record.startswith("SF:"):
-            source = record[3:]
-            marker = source.find(args.root)
-            source = source[marker:] if marker >= 0 else None
-        elif source is None:
+branches = collections.defaultdict(dict)  # file -> (line, column, arm) -> hits
+with open(args.data, errors="replace") as data:
+    for record in data:
+        if record.startswith("#"):
             continue
-        elif record.startswith("DA:"):
-            line, hits = record[3:].split(",")[:2]
-            lines[source][int(line)] = max(lines[source].get(int(line), 0), int(hits))
-        elif record.startswith("BRDA:"):
-            line, block, branch, hits = record[5:].split(",")
-            key = (int(line), block, branch)
-            hits = 0 if hits == "-" else int(hits)
-            branches[source][key] = max(branches[source].get(key, 0), hits)
+        if not record.startswith("C '"):
+            sys.exit(f"unparsed line in {args.data}: {record.strip()}")
+        body, count = record.rstrip("\n").rsplit("' ", 1)
+        keys = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
+        source = keys.get("f", "")
+        marker = source.find(args.root)
+        if marker < 0:
+            continue
+        source = source[marker:]
+        line = int(keys["l"])
+        hits = int(count)
+        covered = {line}
+        for span in keys.get("S", keys["l"]).split(","):
+            first, _, last = span.partition("-")
+            covered.update(range(int(first), int(last or first) + 1))
+        for number in covered:
+            lines[source][number] = lines[source].get(number, 0) + hits
+        if keys.get("t") == "branch":
+            key = (line, int(keys.get("n", 0)), keys.get("o", ""))
+            branches[source][key] = branches[source].get(key, 0) + hits
 
-files = sorted(f for f in set(lines) | set(branches) if not any(f.startswith(e) for e in args.exclude))
+
+def excluded(name):
+    return any(name.startswith(prefix) for prefix in args.exclude)
+
+
+files = sorted(f for f in set(lines) | set(branches) if not excluded(f))
 if not files:
     sys.exit(f"no coverage points under {args.root}")
+
+# FILES WITHOUT POINTS
+# Verilator places line points in procedural code only, so a file of instances and
+# continuous assignments has none and would otherwise drop out of the table unseen.
+listed = []
+for list_name in args.files:
+    with open(list_name) as file_list:
+        for entry in file_list:
+            entry = entry.split("//")[0].strip()
+            if entry.endswith(".sv") and entry.startswith(args.root) and not excluded(entry):
+                if entry not in listed:
+                    listed.append(entry)
+unseen = [name for name in listed if name not in lines and name not in branches]
 
 
 def percent(hit, total):
@@ -53,7 +84,7 @@ def runs(numbers):
     return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
 
 
-# TABLE BY FILE
+# TABLE BY UNIT
 rows = []
 totals = [0, 0, 0, 0]
 for name in files:
@@ -71,14 +102,29 @@ for name, (line_hit, line_total, branch_hit, branch_total) in rows:
           f"  {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
 if args.exclude:
     print("left out: " + ", ".join(args.exclude))
+if unseen:
+    print("no coverage points: " + ", ".join(unseen))
 
-# UNCOVERED LINES
+# NOT HIT
 if args.uncovered:
-    for name in files:
-        missed = {line for line, hits in lines[name].items() if not hits}
-        missed |= {key[0] for key, hits in branches[name].items() if not hits}
-        if missed:
-            print(f"{name}: {runs(missed)}")
+    def least(row):
+        line_hit, line_total, branch_hit, branch_total = row[1]
+        return min(percent(line_hit, line_total), percent(branch_hit, branch_total))
+
+    listing = open(args.uncovered, "w")
+    for name, _ in sorted(rows[:-1], key=least):
+        missed_lines = [line for line, hits in lines[name].items() if not hits]
+        missed_branches = collections.defaultdict(list)
+        for (line, column, branch), hits in branches[name].items():
+            if not hits:
+                missed_branches[line].append(branch)
+        if missed_lines or missed_branches:
+            print(f"{name}:", file=listing)
+            if missed_lines:
+                print(f"  lines {runs(missed_lines)}", file=listing)
+            if missed_branches:
+                print("  branches " + ", ".join(f"{line} ({' '.join(sorted(kinds))})"
+                                             for line, kinds in sorted(missed_branches.items())), file=listing)
 
 line_percent = percent(totals[0], totals[1])
 branch_percent = percent(totals[2], totals[3])
