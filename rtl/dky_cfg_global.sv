@@ -218,24 +218,21 @@ module dky_cfg_global
 
     assign staged_write = cfg_glb_write && (cfg_glb_index == GLOBAL_INDEX_W'(index));
 
-    always_ff @(posedge staged_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        staged_q[index] <= STAGED_RESET[index];
-      end else if (staged_write) begin
-        staged_q[index] <= (staged_q[index] & ~(cfg_glb_byte_mask & STAGED_MASK[index]))
-            | (cfg_glb_wdata & cfg_glb_byte_mask & STAGED_MASK[index]);
-      end
-    end
-
-    always_ff @(posedge dirty_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dirty_q[index] <= 1'b0;
-      end else if (staged_write) begin
-        dirty_q[index] <= 1'b1;
-      end else if (cfg_glb_commit_done) begin
-        dirty_q[index] <= 1'b0;
-      end
-    end
+    dky_cfg_staged #(
+      .WIDTH       (WORD_W),
+      .FIELD_MASK  (STAGED_MASK[index]),
+      .RESET_VALUE (STAGED_RESET[index])
+    ) u_word (
+      .staged_clk         (staged_clk),
+      .dirty_clk          (dirty_clk),
+      .rst_n              (rst_n),
+      .staged_write       (staged_write),
+      .staged_wdata       (cfg_glb_wdata),
+      .staged_byte_mask   (cfg_glb_byte_mask),
+      .staged_commit_done (cfg_glb_commit_done),
+      .staged_value       (staged_q[index]),
+      .staged_dirty       (dirty_q[index])
+    );
   end
 
   assign glb_cfg_staged_value = staged_q[cfg_glb_index];
@@ -251,7 +248,6 @@ module dky_cfg_global
   logic [NUM_GROUPS-1:0] group_scrub;
   logic [NUM_GROUPS-1:0] group_mismatch;
   logic [NUM_GROUPS-1:0][2:0] group_copy_write;
-  logic [2:0]            copy_enable;
   logic [2:0]            copy_clk;
   logic [GROUP_INDEX_W-1:0] scrub_index_q;
 
@@ -266,22 +262,14 @@ module dky_cfg_global
     group_dirty[GROUP_MODE] = '1;
   end
 
-  // One clock per copy, open for a load or for a scrub that rewrites that copy
-  always_comb begin
-    copy_enable = '0;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      copy_enable |= group_copy_write[group];
-    end
-  end
-
-  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
-    dky_clock_gate u_gate (
-      .clk       (clk),
-      .cg_enable (copy_enable[copy]),
-      .test_mode (test_mode),
-      .gated_clk (copy_clk[copy])
-    );
-  end
+  dky_tmr_copy_gates #(
+    .NUM_REGS (NUM_GROUPS)
+  ) u_copy_gates (
+    .clk            (clk),
+    .test_mode      (test_mode),
+    .tmr_copy_write (group_copy_write),
+    .tmr_copy_clk   (copy_clk)
+  );
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int WIDTH = GROUP_WIDTH[group];

@@ -92,24 +92,21 @@ module dky_cfg_selftest
 
     assign word_write = cfg_stc_word_write && (cfg_stc_word_index == ST_WORD_INDEX_W'(index));
 
-    always_ff @(posedge staged_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        staged_words[index] <= WORD_RESET[index];
-      end else if (word_write) begin
-        staged_words[index] <= (staged_words[index] & ~(cfg_stc_byte_mask & WORD_MASK[index]))
-            | (cfg_stc_wdata & cfg_stc_byte_mask & WORD_MASK[index]);
-      end
-    end
-
-    always_ff @(posedge dirty_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        word_dirty[index] <= 1'b0;
-      end else if (word_write) begin
-        word_dirty[index] <= 1'b1;
-      end else if (cfg_stc_commit_done) begin
-        word_dirty[index] <= 1'b0;
-      end
-    end
+    dky_cfg_staged #(
+      .WIDTH       (WORD_W),
+      .FIELD_MASK  (WORD_MASK[index]),
+      .RESET_VALUE (WORD_RESET[index])
+    ) u_word (
+      .staged_clk         (staged_clk),
+      .dirty_clk          (dirty_clk),
+      .rst_n              (rst_n),
+      .staged_write       (word_write),
+      .staged_wdata       (cfg_stc_wdata),
+      .staged_byte_mask   (cfg_stc_byte_mask),
+      .staged_commit_done (cfg_stc_commit_done),
+      .staged_value       (staged_words[index]),
+      .staged_dirty       (word_dirty[index])
+    );
   end
 
   for (genvar index = 0; index < NUM_SHAPE_WORDS; index++) begin : g_shape
@@ -117,24 +114,21 @@ module dky_cfg_selftest
 
     assign shape_write = cfg_stc_shape_write && (cfg_stc_shape_index == ST_SHAPE_INDEX_W'(index));
 
-    always_ff @(posedge staged_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        staged_shapes[index] <= '0;
-      end else if (shape_write) begin
-        staged_shapes[index] <= (staged_shapes[index] & ~cfg_stc_byte_mask[SAMPLE_W-1:0])
-            | (cfg_stc_wdata[SAMPLE_W-1:0] & cfg_stc_byte_mask[SAMPLE_W-1:0]);
-      end
-    end
-
-    always_ff @(posedge dirty_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        shape_dirty[index] <= 1'b0;
-      end else if (shape_write) begin
-        shape_dirty[index] <= 1'b1;
-      end else if (cfg_stc_commit_done) begin
-        shape_dirty[index] <= 1'b0;
-      end
-    end
+    dky_cfg_staged #(
+      .WIDTH       (SAMPLE_W),
+      .FIELD_MASK  ('1),
+      .RESET_VALUE ('0)
+    ) u_shape (
+      .staged_clk         (staged_clk),
+      .dirty_clk          (dirty_clk),
+      .rst_n              (rst_n),
+      .staged_write       (shape_write),
+      .staged_wdata       (cfg_stc_wdata[SAMPLE_W-1:0]),
+      .staged_byte_mask   (cfg_stc_byte_mask[SAMPLE_W-1:0]),
+      .staged_commit_done (cfg_stc_commit_done),
+      .staged_value       (staged_shapes[index]),
+      .staged_dirty       (shape_dirty[index])
+    );
   end
 
   // Padded to a power of two, so that an index never runs past the end
@@ -150,7 +144,6 @@ module dky_cfg_selftest
   logic [NUM_GROUPS-1:0]                    group_mismatch;
   logic [GROUP_INDEX_W-1:0]                 scrub_index_q;
   logic [NUM_GROUPS-1:0][2:0]               group_copy_write;
-  logic [2:0]                               copy_enable;
   logic [2:0]                               copy_clk;
   logic [ST_WORDS-1:0][WORD_W-1:0]          active_words;
   logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0] active_shapes;
@@ -161,22 +154,14 @@ module dky_cfg_selftest
 
   assign group_load = {shape_dirty, word_dirty} & {NUM_GROUPS{cfg_stc_commit_load}};
 
-  // One clock per copy, open for a load or for a scrub that rewrites that copy
-  always_comb begin
-    copy_enable = '0;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      copy_enable |= group_copy_write[group];
-    end
-  end
-
-  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
-    dky_clock_gate u_gate (
-      .clk       (clk),
-      .cg_enable (copy_enable[copy]),
-      .test_mode (test_mode),
-      .gated_clk (copy_clk[copy])
-    );
-  end
+  dky_tmr_copy_gates #(
+    .NUM_REGS (NUM_GROUPS)
+  ) u_copy_gates (
+    .clk            (clk),
+    .test_mode      (test_mode),
+    .tmr_copy_write (group_copy_write),
+    .tmr_copy_clk   (copy_clk)
+  );
 
   for (genvar index = 0; index < ST_WORDS; index++) begin : g_word_tmr
     localparam int WIDTH = (index == WORD_CTRL)

@@ -236,20 +236,12 @@ module dky_channel_bank
   // scrub that rewrites it, and the dirty bits for a write or a commit stage.
   logic       staged_enable;
   logic       dirty_enable;
-  logic [2:0] copy_enable;
   logic       staged_clk;
   logic       dirty_clk;
   logic [2:0] copy_clk;
 
   assign staged_enable = |slot_staged_write;
   assign dirty_enable = staged_enable || cfg_commit || map_commit;
-
-  always_comb begin
-    copy_enable = '0;
-    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
-      copy_enable |= cfg_copy_write[slot] | map_copy_write[slot];
-    end
-  end
 
   dky_clock_gate u_staged_gate (
     .clk       (clk),
@@ -265,14 +257,14 @@ module dky_channel_bank
     .gated_clk (dirty_clk)
   );
 
-  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
-    dky_clock_gate u_gate (
-      .clk       (clk),
-      .cg_enable (copy_enable[copy]),
-      .test_mode (test_mode),
-      .gated_clk (copy_clk[copy])
-    );
-  end
+  dky_tmr_copy_gates #(
+    .NUM_REGS (GROUPS)
+  ) u_copy_gates (
+    .clk            (clk),
+    .test_mode      (test_mode),
+    .tmr_copy_write ({map_copy_write, cfg_copy_write}),
+    .tmr_copy_clk   (copy_clk)
+  );
 
   // PER SLOT
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot

@@ -24,6 +24,7 @@ rtl/dky_pedestal_tracker.sv
 rtl/dky_hit_finder.sv
 rtl/dky_lane_history.sv
 rtl/dky_lane.sv
+rtl/dky_tmr_copy_gates.sv
 rtl/dky_channel_bank.sv
 rtl/dky_neighbor_keep.sv
 rtl/dky_self_test.sv
@@ -38,6 +39,7 @@ rtl/dky_link_framer.sv
 rtl/dky_apb_regs.sv
 rtl/dky_commit_ctrl.sv
 rtl/dky_monitor.sv
+rtl/dky_cfg_staged.sv
 rtl/dky_cfg_global.sv
 rtl/dky_cfg_selftest.sv
 rtl/dky_cfg_regs.sv

@@ -2,7 +2,8 @@
 module dky_cfg_global_checker
   import dky_pkg::*;
 #(
-  parameter int NUM_STAGED = 16
+  parameter int NUM_STAGED = 16,
+  parameter int NUM_GROUPS = 7
 ) (
   input logic                                   clk,
   input logic                                   rst_n,
@@ -10,11 +11,20 @@ module dky_cfg_global_checker
   input logic                                   cfg_glb_commit_done,
   input logic [NUM_STAGED-1:0][APB_DATA_W-1:0]  staged_q,
   input logic [NUM_STAGED-1:0]                  dirty_q,
-  input logic [2:0]                             copy_enable,
+  input logic [NUM_GROUPS-1:0][2:0]             group_copy_write,
   input run_mode_e                              cfg_all_mode,
   input lane_global_cfg_t                       cfg_all_global,
   input trig_cfg_t                              cfg_tt_trig
 );
+
+  logic [2:0] copy_enable;
+
+  always_comb begin
+    copy_enable = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      copy_enable |= group_copy_write[group];
+    end
+  end
 
   // GATED STATE
   staged_still_while_closed: assert property (
@@ -38,7 +48,8 @@ module dky_cfg_global_checker
 endmodule
 
 bind dky_cfg_global dky_cfg_global_checker #(
-  .NUM_STAGED (NUM_STAGED)
+  .NUM_STAGED (NUM_STAGED),
+  .NUM_GROUPS (NUM_GROUPS)
 ) u_checker (
   .clk                 (clk),
   .rst_n               (rst_n),
@@ -46,7 +57,7 @@ bind dky_cfg_global dky_cfg_global_checker #(
   .cfg_glb_commit_done (cfg_glb_commit_done),
   .staged_q            (staged_q),
   .dirty_q             (dirty_q),
-  .copy_enable         (copy_enable),
+  .group_copy_write    (group_copy_write),
   .cfg_all_mode        (cfg_all_mode),
   .cfg_all_global      (cfg_all_global),
   .cfg_tt_trig         (cfg_tt_trig)

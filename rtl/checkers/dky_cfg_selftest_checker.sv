@@ -2,7 +2,8 @@
 module dky_cfg_selftest_checker
   import dky_pkg::*;
 #(
-  parameter int NUM_SHAPE_WORDS = 64
+  parameter int NUM_SHAPE_WORDS = 64,
+  parameter int NUM_GROUPS      = ST_WORDS + 64
 ) (
   input logic                                       clk,
   input logic                                       rst_n,
@@ -14,10 +15,19 @@ module dky_cfg_selftest_checker
   input logic [NUM_SHAPE_WORDS-1:0][SAMPLE_W-1:0]   staged_shapes,
   input logic [ST_WORDS-1:0]                        word_dirty,
   input logic [NUM_SHAPE_WORDS-1:0]                 shape_dirty,
-  input logic [2:0]                                 copy_enable,
+  input logic [NUM_GROUPS-1:0][2:0]                 group_copy_write,
   input st_cfg_t                                    cfg_st_cfg,
   input st_shape_table_t                            cfg_st_shapes
 );
+
+  logic [2:0] copy_enable;
+
+  always_comb begin
+    copy_enable = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      copy_enable |= group_copy_write[group];
+    end
+  end
 
   // GATED STATE
   staged_still_while_closed: assert property (
@@ -49,7 +59,8 @@ module dky_cfg_selftest_checker
 endmodule
 
 bind dky_cfg_selftest dky_cfg_selftest_checker #(
-  .NUM_SHAPE_WORDS (NUM_SHAPE_WORDS)
+  .NUM_SHAPE_WORDS (NUM_SHAPE_WORDS),
+  .NUM_GROUPS      (NUM_GROUPS)
 ) u_checker (
   .clk                 (clk),
   .rst_n               (rst_n),
@@ -61,7 +72,7 @@ bind dky_cfg_selftest dky_cfg_selftest_checker #(
   .staged_shapes       (staged_shapes),
   .word_dirty          (word_dirty),
   .shape_dirty         (shape_dirty),
-  .copy_enable         (copy_enable),
+  .group_copy_write    (group_copy_write),
   .cfg_st_cfg          (cfg_st_cfg),
   .cfg_st_shapes       (cfg_st_shapes)
 );

@@ -15,14 +15,23 @@ module dky_channel_bank_checker
   input logic                     map_commit,
   input logic [PHASE_W-1:0]       pl_bank_phase,
   input logic                     staged_enable,
-  input logic [2:0]               copy_enable,
+  input logic [SLOTS_PER_LANE-1:0][2:0]            cfg_copy_write,
+  input logic [SLOTS_PER_LANE-1:0][2:0]            map_copy_write,
   input chan_cfg_t [SLOTS_PER_LANE-1:0]            staged_cfg,
   input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   staged_map,
   input chan_cfg_t [SLOTS_PER_LANE-1:0]            active_cfg,
   input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   active_map
 );
 
-  logic request_here;
+  logic       request_here;
+  logic [2:0] copy_enable;
+
+  always_comb begin
+    copy_enable = '0;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      copy_enable |= cfg_copy_write[slot] | map_copy_write[slot];
+    end
+  end
 
   assign request_here = cfg_bank_req.valid && cfg_bank_req.lane == LANE_W'(LANE_INDEX);
 
@@ -71,7 +80,8 @@ bind dky_channel_bank dky_channel_bank_checker #(
   .map_commit            (map_commit),
   .pl_bank_phase         (pl_bank_phase),
   .staged_enable         (staged_enable),
-  .copy_enable           (copy_enable),
+  .cfg_copy_write        (cfg_copy_write),
+  .map_copy_write        (map_copy_write),
   .staged_cfg            (staged_cfg),
   .staged_map            (staged_map),
   .active_cfg            (active_cfg),
