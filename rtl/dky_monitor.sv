@@ -55,7 +55,6 @@ module dky_monitor
   localparam int STICKY_BCR_MISALIGNED = 6;
   localparam int STICKY_TRUNCATED = 7;
   localparam int STICKY_L1A_REJECTED = 8;
-  localparam logic [COUNTER_W-1:0] COUNTER_FULL = '1;
 
   // INCREMENT STAGE
   logic [NUM_COUNTERS-1:0][STEP_W-1:0] step;
@@ -109,35 +108,19 @@ module dky_monitor
 
   // COUNTERS
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
-  logic [NUM_COUNTERS-1:0][COUNTER_W:0]   counter_sum;
-  logic [NUM_COUNTERS-1:0]                counter_enable;
 
-  // Each counter clocks only on its own events and on a clear
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
-    logic                 counter_clk;
-    logic [COUNTER_W-1:0] value_q;
-
-    assign counter_sum[index] = {1'b0, counter_q[index]} + (COUNTER_W + 1)'(step_q[index]);
-    assign counter_enable[index] = cfg_mon_counter_clear || (step_q[index] != '0);
-
-    dky_clock_gate u_gate (
-      .clk       (clk),
-      .cg_enable (counter_enable[index]),
-      .test_mode (test_mode),
-      .gated_clk (counter_clk)
+    dky_sat_counter #(
+      .WIDTH  (COUNTER_W),
+      .STEP_W (STEP_W)
+    ) u_counter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .test_mode   (test_mode),
+      .count_clear (cfg_mon_counter_clear),
+      .count_step  (step_q[index]),
+      .count_value (counter_q[index])
     );
-
-    always_ff @(posedge counter_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        value_q <= '0;
-      end else if (cfg_mon_counter_clear) begin
-        value_q <= '0;
-      end else if (step_q[index] != '0) begin
-        value_q <= counter_sum[index][COUNTER_W] ? COUNTER_FULL : counter_sum[index][COUNTER_W-1:0];
-      end
-    end
-
-    assign counter_q[index] = value_q;
   end
 
   assign mon_cfg_counter = counter_q;
@@ -190,13 +173,10 @@ module dky_monitor
   localparam int ST_STEP_W = $clog2(NUM_SHADOW + 1);
   localparam int ST_CHECKED = 0;
   localparam int ST_SUPPRESSED = 1;
-  localparam logic [ST_COUNT_W-1:0] ST_FULL = '1;
 
   logic [NUM_SHADOW-1:0] st_checked;
   logic [1:0][ST_STEP_W-1:0] st_step;
   logic [1:0][ST_COUNT_W-1:0] st_count_q;
-  logic [1:0] st_count_enable;
-  logic [NUM_SHADOW-1:0] st_mismatch_enable;
 
   // A mismatch is a checked replay whether or not its checked bit is set
   assign st_checked = st_mon_events.checked | st_mon_events.mismatch;
@@ -211,60 +191,33 @@ module dky_monitor
   end
 
   for (genvar index = 0; index < 2; index++) begin : g_st_count
-    logic [ST_COUNT_W:0] sum;
-
-    logic                  count_clk;
-    logic [ST_COUNT_W-1:0] value_q;
-
-    assign sum = {1'b0, st_count_q[index]} + (ST_COUNT_W + 1)'(st_step[index]);
-    assign st_count_enable[index] = cfg_mon_counter_clear || (st_step[index] != '0);
-
-    dky_clock_gate u_gate (
-      .clk       (clk),
-      .cg_enable (st_count_enable[index]),
-      .test_mode (test_mode),
-      .gated_clk (count_clk)
+    dky_sat_counter #(
+      .WIDTH  (ST_COUNT_W),
+      .STEP_W (ST_STEP_W)
+    ) u_counter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .test_mode   (test_mode),
+      .count_clear (cfg_mon_counter_clear),
+      .count_step  (st_step[index]),
+      .count_value (st_count_q[index])
     );
-
-    always_ff @(posedge count_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        value_q <= '0;
-      end else if (cfg_mon_counter_clear) begin
-        value_q <= '0;
-      end else if (st_step[index] != '0) begin
-        value_q <= sum[ST_COUNT_W] ? ST_FULL : sum[ST_COUNT_W-1:0];
-      end
-    end
-
-    assign st_count_q[index] = value_q;
   end
 
   assign mon_cfg_st_count = {st_count_q[ST_SUPPRESSED], st_count_q[ST_CHECKED]};
 
   for (genvar shadow = 0; shadow < NUM_SHADOW; shadow++) begin : g_st_mismatch
-    logic [ST_COUNT_W-1:0] mismatch_q;
-    logic                  mismatch_clk;
-
-    assign st_mismatch_enable[shadow] = cfg_mon_counter_clear || st_mon_events.mismatch[shadow];
-
-    dky_clock_gate u_gate (
-      .clk       (clk),
-      .cg_enable (st_mismatch_enable[shadow]),
-      .test_mode (test_mode),
-      .gated_clk (mismatch_clk)
+    dky_sat_counter #(
+      .WIDTH  (ST_COUNT_W),
+      .STEP_W (1)
+    ) u_counter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .test_mode   (test_mode),
+      .count_clear (cfg_mon_counter_clear),
+      .count_step  (st_mon_events.mismatch[shadow]),
+      .count_value (mon_cfg_st_mismatch[shadow])
     );
-
-    always_ff @(posedge mismatch_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mismatch_q <= '0;
-      end else if (cfg_mon_counter_clear) begin
-        mismatch_q <= '0;
-      end else if (st_mon_events.mismatch[shadow] && mismatch_q != ST_FULL) begin
-        mismatch_q <= mismatch_q + 1'b1;
-      end
-    end
-
-    assign mon_cfg_st_mismatch[shadow] = mismatch_q;
   end
 
 endmodule

@@ -38,6 +38,7 @@ rtl/dky_link_walker.sv
 rtl/dky_link_framer.sv
 rtl/dky_apb_regs.sv
 rtl/dky_commit_ctrl.sv
+rtl/dky_sat_counter.sv
 rtl/dky_monitor.sv
 rtl/dky_cfg_staged.sv
 rtl/dky_cfg_global.sv

@@ -3,7 +3,8 @@ module dky_monitor_checker
   import dky_pkg::*;
 #(
   parameter int NUM_COUNTERS = 13,
-  parameter int STICKY_W     = 9
+  parameter int STICKY_W     = 9,
+  parameter int ST_STEP_W    = 3
 ) (
   input logic                                    clk,
   input logic                                    rst_n,
@@ -13,13 +14,11 @@ module dky_monitor_checker
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                                    step_enable,
   input logic [NUM_COUNTERS-1:0][4:0]            step_q,
-  input logic [NUM_COUNTERS-1:0]                 counter_enable,
   input logic [NUM_COUNTERS-1:0][COUNTER_W-1:0]  counter_q,
   input logic                                    sticky_enable,
   input logic [STICKY_W-1:0]                     sticky_q,
-  input logic [1:0]                              st_count_enable,
+  input logic [1:0][ST_STEP_W-1:0]               st_step,
   input logic [1:0][ST_COUNT_W-1:0]              st_count_q,
-  input logic [NUM_SHADOW-1:0]                   st_mismatch_enable,
   input logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0]   mon_cfg_st_mismatch
 );
 
@@ -37,21 +36,22 @@ module dky_monitor_checker
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     counter_still_while_closed: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !counter_enable[index] |=> $stable(counter_q[index])
+      !(cfg_mon_counter_clear || step_q[index] != '0) |=> $stable(counter_q[index])
     );
   end
 
   for (genvar index = 0; index < 2; index++) begin : g_st_count
     st_count_still_while_closed: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !st_count_enable[index] |=> $stable(st_count_q[index])
+      !(cfg_mon_counter_clear || st_step[index] != '0) |=> $stable(st_count_q[index])
     );
   end
 
   for (genvar shadow = 0; shadow < NUM_SHADOW; shadow++) begin : g_st_mismatch
     st_mismatch_still_while_closed: assert property (
       @(posedge clk) disable iff (!rst_n)
-      !st_mismatch_enable[shadow] |=> $stable(mon_cfg_st_mismatch[shadow])
+      !(cfg_mon_counter_clear || st_mon_events.mismatch[shadow]) |=>
+          $stable(mon_cfg_st_mismatch[shadow])
     );
 
     // A verdict counts at the edge that ends its own cycle
@@ -74,7 +74,8 @@ endmodule
 
 bind dky_monitor dky_monitor_checker #(
   .NUM_COUNTERS (NUM_COUNTERS),
-  .STICKY_W     (STICKY_W)
+  .STICKY_W     (STICKY_W),
+  .ST_STEP_W    (ST_STEP_W)
 ) u_checker (
   .clk                   (clk),
   .rst_n                 (rst_n),
@@ -82,12 +83,10 @@ bind dky_monitor dky_monitor_checker #(
   .st_mon_events         (st_mon_events),
   .step_enable           (step_enable),
   .step_q                (step_q),
-  .counter_enable        (counter_enable),
   .counter_q             (counter_q),
   .sticky_enable         (sticky_enable),
   .sticky_q              (sticky_q),
-  .st_count_enable       (st_count_enable),
+  .st_step               (st_step),
   .st_count_q            (st_count_q),
-  .st_mismatch_enable    (st_mismatch_enable),
   .mon_cfg_st_mismatch   (mon_cfg_st_mismatch)
 );
