@@ -3,7 +3,9 @@ module dky_cfg_regs_checker
   import dky_pkg::*;
 #(
   parameter int NUM_CHANNELS  = 128,
-  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS),
+  localparam int NUM_COUNTERS = 13,
+  localparam int STICKY_W = 9
 ) (
   /* verilator lint_off UNUSEDSIGNAL */  // each property looks at part of a bus
   input logic                         clk,
@@ -18,7 +20,14 @@ module dky_cfg_regs_checker
   input cfg_bus_rsp_t [NUM_LANES-1:0] lane_cfg_rsp,
   input logic [COMMIT_STAGES-1:0]     cfg_all_commit_stage,
   input run_mode_e                    cfg_all_mode,
-  input logic                         commit_pending
+  input logic                         commit_pending,
+  input logic [APB_DATA_W-1:0]        request_byte_mask,
+  input logic                         counter_clear_q,
+  input logic [STICKY_W-1:0]          sticky_clear_q,
+  input logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] monitor_counter,
+  input logic [COUNTER_W-1:0]         monitor_st_count,
+  input logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0] monitor_st_mismatch,
+  input logic [DR_COUNT_W-1:0]        dr_cfg_high_water
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -74,6 +83,36 @@ module dky_cfg_regs_checker
   quiet_response: assert property (
     @(posedge clk) disable iff (!rst_n)
     !cfg_apb_rsp.ready |-> (cfg_apb_rsp.rdata == '0 && !cfg_apb_rsp.slverr)
+  );
+
+  // CLEARS
+  // The response cycle is the last of the access phase, so a clear must reach
+  // the counters in that same cycle
+  logic write_done;
+  logic counter_clear_done;
+  logic sticky_write_done;
+
+  assign write_done = apb_cfg_req.valid && cfg_apb_rsp.ready && apb_cfg_req.write
+      && !cfg_apb_rsp.slverr;
+  assign counter_clear_done = write_done && apb_cfg_req.addr == APB_ADDR_W'('h18);
+  assign sticky_write_done = write_done && apb_cfg_req.addr == APB_ADDR_W'('h14);
+
+  counter_clear_at_access_end: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    counter_clear_q == counter_clear_done
+  );
+
+  sticky_clear_at_access_end: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    sticky_clear_q == (sticky_write_done
+        ? STICKY_W'(apb_cfg_req.wdata & request_byte_mask)
+        : '0)
+  );
+
+  counter_clear_reads_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    counter_clear_done |=> (monitor_counter == '0 && monitor_st_count == '0
+        && monitor_st_mismatch == '0 && dr_cfg_high_water == '0)
   );
 
   // CHANNEL BUS

@@ -9,6 +9,7 @@ module dky_monitor_checker
   input logic                                    clk,
   input logic                                    rst_n,
   input logic                                    cfg_mon_counter_clear,
+  input logic [STICKY_W-1:0]                     cfg_mon_sticky_clear,
   /* verilator lint_off UNUSEDSIGNAL */  // only the mismatch pulses are checked
   input st_events_t                              st_mon_events,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -16,6 +17,7 @@ module dky_monitor_checker
   input logic [NUM_COUNTERS-1:0][4:0]            step_q,
   input logic [NUM_COUNTERS-1:0][COUNTER_W-1:0]  counter_q,
   input logic                                    sticky_enable,
+  input logic [STICKY_W-1:0]                     sticky_set,
   input logic [STICKY_W-1:0]                     sticky_q,
   input logic [1:0][ST_STEP_W-1:0]               st_step,
   input logic [1:0][ST_COUNT_W-1:0]              st_count_q,
@@ -64,11 +66,26 @@ module dky_monitor_checker
   end
 
   // COUNTER CLEAR
+  // The clear wins over every count that lands on its edge
   clear_empties_counters: assert property (
     @(posedge clk) disable iff (!rst_n)
     cfg_mon_counter_clear |=> (counter_q == '0 && st_count_q == '0
         && mon_cfg_st_mismatch == '0)
   );
+
+  // STICKY CLEAR
+  // A set on the edge of the clear wins, and a bit cleared without one reads 0
+  for (genvar index = 0; index < STICKY_W; index++) begin : g_sticky
+    sticky_set_wins: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      sticky_set[index] |=> sticky_q[index]
+    );
+
+    sticky_clear_takes_effect: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (cfg_mon_sticky_clear[index] && !sticky_set[index]) |=> !sticky_q[index]
+    );
+  end
 
 endmodule
 
@@ -80,11 +97,13 @@ bind dky_monitor dky_monitor_checker #(
   .clk                   (clk),
   .rst_n                 (rst_n),
   .cfg_mon_counter_clear (cfg_mon_counter_clear),
+  .cfg_mon_sticky_clear  (cfg_mon_sticky_clear),
   .st_mon_events         (st_mon_events),
   .step_enable           (step_enable),
   .step_q                (step_q),
   .counter_q             (counter_q),
   .sticky_enable         (sticky_enable),
+  .sticky_set            (sticky_set),
   .sticky_q              (sticky_q),
   .st_step               (st_step),
   .st_count_q            (st_count_q),
