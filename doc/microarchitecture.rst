@@ -294,10 +294,67 @@ cycle. Each counter of ``dky_monitor`` and its increment stage clock only on the
 ``COUNTER_CLEAR``. The checkers check that the gated values hold while their gate is closed. The
 active copies are checked through their vote, because a testbench may upset one copy.
 
+The three copy gates of a table are one ``dky_tmr_copy_gates``, which opens a copy's clock when
+any triplicated register of the table writes that copy. Every staged word of ``dky_cfg_global``
+and ``dky_cfg_selftest``, shape samples included, is a ``dky_cfg_staged`` with its dirty bit, on
+the table's shared staged and dirty clocks. A write sets the dirty bit even in the cycle of
+``commit_done``. The monitor's event counters and the self-test counters are all
+``dky_sat_counter``, each with its own gate.
+
 The self-test counters change at the edge that ends the cycle of the verdict pulse on
 ``st_cfg_events``, with no increment stage, and ``SELFTEST`` is set at the same edge. The
 self-test unit therefore pulses in phase 0 of ``P(t_15 + 9)``. A pulse in ``mismatch`` counts in
 ``CHECKED`` as well, whether ``checked`` is set with it or not.
+
+Counter and sticky clears
+-------------------------
+
+``dky_cfg_regs`` accepts a write to ``COUNTER_CLEAR`` or ``STICKY`` in the first cycle of the
+access phase and answers in the second, which is the last (``apb_pready`` high). The clear pulses
+``counter_clear_q`` and ``sticky_clear_q`` are registered on acceptance, so they are high in that
+last cycle and the counters, ``DR_HIGH_WATER`` and the sticky bits act on the edge that ends it.
+A counter gives the clear priority over its step, and a sticky bit takes ``(sticky & ~clear) |
+set``, so a set on the clearing edge holds.
+
+The event counters see their events through the one-cycle increment stage. An event in the last
+cycle of the access phase therefore enters the stage at the clearing edge and counts at the
+next, and its counter then reads 1. The self-test counters have no such stage, so a verdict on
+the clearing edge is lost to the clear. The register file checker asserts that the pulses line up
+with the end of the access phase and that every cleared counter reads 0 after it. The monitor
+checker asserts both sticky outcomes.
+
+Staged channel copies
+---------------------
+
+The staged copies of the twelve channel banks hold 17,688 bits (132 slots of 70 bits of settings
+and 64 bits of neighbour map). Only APB readback and the commit read them, and they clock only on
+a staged write. We keep them in flops rather than in a RAM macro, because the commit timing of
+the specification leaves no time to read a RAM out one entry per cycle:
+
+- A locked commit copies every slot of every lane at one edge (stage 0 for settings, stage 4 for
+  maps), and the period of crossing ``B`` can start two cycles after the write to ``COMMIT``
+  completes.
+- An unlocked commit must complete within 4 cycles.
+- One RAM for all slots needs 132 cycles to be read out, and one RAM per lane needs 11.
+
+Holding the read-out until stage 0 would take a second register of the same size, which is what
+the staged copy already is. The area at stake is small:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage for the staged copies
+     - Area (um2)
+   * - 17,688 flops (``DFFASRHQNx1``, 0.379 um2 each), without their write and read logic
+     - 6,705
+   * - one ``fakeram7_256x256`` for all slots
+     - 2,752
+   * - five ``fakeram7_64x28`` in each of the twelve lanes
+     - 4,515
+
+The flop count and cell are those of ``make synth`` (``registers.txt`` and ``dky_top.v``), and the
+macro areas are those of the ASAP7 fakeram Liberty files. The saving would be 2,200 to 4,000 um2,
+1 to 2 percent of the 227,267 um2 that ``make synth`` reports for the design.
 
 Datapath and back-end clocks
 ----------------------------
