@@ -170,6 +170,14 @@ std::vector<Instance> instances(const std::string& module) {
   std::vector<Instance> result;
   for (const auto& [definition, instance] : hierarchy())
     if (definition == module) result.push_back(instance);
+
+  // Simulators name the root scope differently, so order by the path below it
+  auto below_root = [](const Instance& instance) {
+    const size_t root = instance.name.find("dky_top.");
+    return root == std::string::npos ? instance.name : instance.name.substr(root);
+  };
+  std::sort(result.begin(), result.end(),
+            [&](const Instance& a, const Instance& b) { return below_root(a) < below_root(b); });
   return result;
 }
 

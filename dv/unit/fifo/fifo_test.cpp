@@ -29,6 +29,12 @@ int main(int argc, char** argv) {
   fifo->fifo_push = 0;
   fifo->fifo_pop = 0;
   fifo->eval();
+
+  // One edge in reset, so that the checker's first sampled cycle is a reset cycle
+  fifo->clk = 1;
+  fifo->eval();
+  fifo->clk = 0;
+  fifo->eval();
   fifo->rst_n = 1;
   fifo->eval();
 
