@@ -330,9 +330,6 @@ The model takes these readings where the specification is silent:
 - Reads of global staged registers return the staged value, and undefined bits read as zero.
 - The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
   have the same run mode.
-- A ``COUNTER_CLEAR`` or ``STICKY`` write whose effect shows in the same cycle as a self-test
-  verdict is applied first. The tests keep the two apart, because the specification does not
-  give the order.
 - The model has no realignment, so the realignment test follows the replay schedule by
   crossing count after the slip, and its first replay after the slip comes about 100 crossings
   later.

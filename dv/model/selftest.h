@@ -71,7 +71,9 @@ class SelfTestModel {
   std::vector<std::pair<uint64_t, bool>> sticky_changes() const;  // cycle and new level
 
  private:
-  enum ChangeKind { CHANGE_COUNTER_CLEAR, CHANGE_STICKY_CLEAR, CHANGE_VERDICT };
+  // Changes of one edge apply in this order: a verdict sets SELFTEST after a STICKY clear,
+  // and a COUNTER_CLEAR wipes the counts of a verdict
+  enum ChangeKind { CHANGE_STICKY_CLEAR, CHANGE_VERDICT, CHANGE_COUNTER_CLEAR };
   struct Change {
     uint64_t cycle;
     ChangeKind kind;
