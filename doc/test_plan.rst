@@ -287,6 +287,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - no mismatch; planted difference in two expected words; threshold fault on one shadow
        and gain fault on another, each counted on that shadow alone; SELFTEST cleared while
        a fault stays; COUNTER_CLEAR; alarm and frame status bit 4 cycle by cycle
+   * - Counter clear and sticky write on the edge of a self-test verdict
+     - ``counter_clear_edge``
+     - written
+     - COUNTER_CLEAR and a STICKY write of SELFTEST completed one cycle before, on and one
+       cycle after the verdict edge of a replay with a planted difference, with ST_COUNT,
+       ST_MISMATCH_0..3, SELFTEST and alarm read against the model
    * - Self-test transparency
      - ``shadow_transparency``
      - written

@@ -714,3 +714,93 @@ DKY_TEST(shadow_isolation) {
   const SelfTestStatus status = finish(bench, *trace, setup.latency, nullptr);
   expect_true(bench, status.checked >= 40 && !status.sticky, "shadows pass beside physics hits");
 }
+
+// CLEARS ON THE VERDICT EDGE
+namespace {
+
+// Completes a write of a global register in the given cycle. A write of probe_data to the same
+// register at the same phase five periods earlier gives the wait states to allow for.
+void write_in_cycle(Bench& bench, uint64_t cycle, uint32_t address, uint32_t data, uint32_t probe_data) {
+  const uint64_t probe = cycle - 55;
+  if (bench.cycle + 2 > probe) throw dky::Failure("too late to place the write of " + hex(address));
+  while (bench.cycle + 1 < probe) bench.step();
+  const int waits = bench.write(address, probe_data).waits;
+  while (bench.cycle + 1 + uint64_t(waits) < cycle) bench.step();
+  bench.write(address, data);
+  const uint64_t done = bench.model.writes.back().cycle;
+  if (done != cycle)
+    bench.error("write of " + hex(address) + " completed in cycle " + std::to_string(done) + ", not in cycle " +
+                std::to_string(cycle) + " as placed");
+}
+
+}  // namespace
+
+// Each write of COUNTER_CLEAR or STICKY lands one cycle before, on, or one cycle after the edge
+// that ends phase 0 of P(t_15 + 9), on a replay whose shadow 0 carries a planted difference.
+DKY_TEST(counter_clear_edge) {
+  bench.budget = 120000;
+  auto trace = watch_alarm(bench);
+  const RunSetup setup = short_setup();
+  cluster_stimulus(bench);
+  ShadowPlan plan;
+  bench.reset();
+  trace->clear();
+  dky::configure(bench, setup);
+  write_shadow_settings(bench, plan);
+  const SelfTestExpectation expected = arm(bench);
+  bench.write(reg::ST_EXPECT_0, expected.expect[0] ^ 0x1);
+  bench.commit();
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  run_to(bench, 200);
+  check_selftest(bench, *trace, "before the clears");
+
+  struct Landing {
+    uint32_t address, data;
+    int delta;
+  };
+  const Landing landings[] = {{reg::COUNTER_CLEAR, 1, -1}, {reg::COUNTER_CLEAR, 1, 0}, {reg::COUNTER_CLEAR, 1, 1},
+                              {reg::STICKY, 0x10, -1},     {reg::STICKY, 0x10, 0},     {reg::STICKY, 0x10, 1}};
+  for (const Landing& landing : landings) {
+    int64_t t0 = bench.captured() + 10;
+    while (t0 % setup.orbit_length != plan.start_bcid) t0++;
+    const uint64_t edge = bench.capture_cycle(t0 + dky::VERDICT_AFTER) + 1;
+    const bool clear = landing.address == reg::COUNTER_CLEAR;
+    const std::string what = std::string(clear ? "COUNTER_CLEAR" : "STICKY") + " at verdict edge " +
+                             (landing.delta < 0 ? "- 1" : landing.delta > 0 ? "+ 1" : "+ 0") + ", replay at " +
+                             std::to_string(t0);
+    write_in_cycle(bench, edge + uint64_t(int64_t(landing.delta)), landing.address, landing.data, clear ? 1 : 0);
+    bench.steps(30);
+
+    // The replay is checked, differs on shadow 0 alone and shows its verdict after that edge
+    dky::Model model = bench.model;
+    model.crossings.resize(size_t(bench.captured() + 1));
+    model.run();
+    const dky::Replay* replay = nullptr;
+    for (const dky::Replay& r : model.selftest.replays)
+      if (r.start == t0) replay = &r;
+    expect_true(bench, replay && replay->decided && replay->verdict_cycle == edge + 1,
+                what + ": the verdict shows from the cycle after the edge");
+    if (replay)
+      for (int j = 0; j < 4; j++)
+        expect_true(bench, !replay->shadow[j].suppressed && replay->shadow[j].mismatch == (j == 0),
+                    what + ": shadow " + std::to_string(j) + " checked, with a difference on shadow 0 only");
+
+    // Readback against the rule: a clear on the edge wins over the count, a STICKY clear on
+    // the edge loses to the verdict
+    const uint32_t count = bench.read(reg::ST_COUNT).data;
+    const uint32_t mismatch = bench.read(reg::ST_MISMATCH_0).data;
+    const uint32_t sticky = bench.read(reg::STICKY).data & 0x10;
+    if (clear) {
+      const uint32_t want_count = landing.delta < 0 ? 4 : 0, want_mismatch = landing.delta < 0 ? 1 : 0;
+      if (count != want_count || mismatch != want_mismatch)
+        bench.error(what + ": ST_COUNT " + hex(count) + " ST_MISMATCH_0 " + hex(mismatch) + ", expected " +
+                    hex(want_count) + " and " + hex(want_mismatch));
+    } else {
+      const uint32_t want = landing.delta <= 0 ? 0x10 : 0;
+      if (sticky != want) bench.error(what + ": STICKY.SELFTEST reads " + hex(sticky) + ", expected " + hex(want));
+    }
+    check_selftest(bench, *trace, what);
+  }
+  finish(bench, *trace, setup.latency, nullptr);
+}
