@@ -233,7 +233,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
      - written
-     - no stale buffer words shipped; partial flag
+     - no stale buffer words shipped, and the partial flag on triggers scripted between the
+       unmask and full coverage and after it. The test fails when it finds no partial frame.
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
      - written

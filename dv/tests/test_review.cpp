@@ -143,14 +143,25 @@ DKY_TEST(lane_gating) {
   wait_commit(bench);
   bench.run_crossings(150);
   mask_indices(bench, slots, false);
+
+  // The lane writes from the unmask crossing B on, so it is writing for triggers from B + 7
+  // and covered from B + L + off. Two triggers inside that span and one after it make every
+  // seed check both kinds of frame. The queue is drained first, because at this occupancy it
+  // can hold 16 events and would reject them.
+  bench.l1a_rate = 0;
+  review::drain(bench);
   const int64_t unmask = commit_ahead(bench, 4);
+  const int offset = 2;
+  for (int64_t delay : {12, 20, setup.latency + offset + 6}) review::l1a_at(bench, unmask + delay);
   wait_commit(bench);
+  bench.l1a_rate = 1.0 / 6;
   bench.run_crossings(150);
   review::finish(bench, setup.latency);
 
   // Frames by trigger: gated, then partial until the window is covered, then whole
-  const int need = setup.latency + 2 - 6;
+  const int need = setup.latency + offset - 6;
   int partial_after = 0, whole_after = 0;
+  std::string listed;
   for (const auto& frame : bench.frames) {
     const dky::Event& seen = frame.decoded;
     size_t index = &frame - &bench.frames[0];
@@ -161,6 +172,7 @@ DKY_TEST(lane_gating) {
     if (trigger - setup.latency - 2 >= b && trigger < unmask && lane_shipped)
       bench.error("frame " + std::to_string(index) + ": gated lane " + std::to_string(lane) + " shipped a channel");
     if (trigger >= unmask + 8 && trigger < unmask + 6 + need) {
+      listed += " B+" + std::to_string(trigger - unmask);
       partial_after += seen.partial;
       if (!seen.partial) bench.error("frame " + std::to_string(index) + ": not partial before the window is covered");
     }
@@ -169,7 +181,8 @@ DKY_TEST(lane_gating) {
       if (seen.partial) bench.error("frame " + std::to_string(index) + ": partial after the window is covered");
     }
   }
-  std::printf("after ungating: %d partial, %d whole frames\n", partial_after, whole_after);
+  std::printf("after ungating at crossing B = %lld: %d partial, %d whole frames, triggers before coverage at%s\n",
+              (long long)unmask, partial_after, whole_after, listed.c_str());
   if (partial_after == 0 || whole_after == 0) bench.error("too few frames after ungating to check the fill count");
 }
 
