@@ -281,7 +281,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        selects, keep-all, minimum spacing, calibration; occupancy 0 to 40%, Poisson L1As up to
        1 MHz with bursts, ready patterns and stalls, commits, pauses in PEDESTAL and OFF, ECR,
        BCR, RESYNC and CAL while running; every frame, counter, sticky bit and lane-resident
-       value against the model. Seeds 1 to 20 of each build in CI, 21 to 60 in ``make long``
+       value against the model. Seeds 1 to 20 of each build in CI, the partial build
+       included, and 21 to 60 in ``make long``
    * - Shadow self-test: replays checked against expected results from the model
      - ``shadow``
      - written
