@@ -151,7 +151,7 @@ DKY_TEST(lane_gating) {
   bench.l1a_rate = 0;
   review::drain(bench);
   const int64_t unmask = commit_ahead(bench, 4);
-  const int offset = 2;
+  const int offset = 2;  // WINDOW.OFFSET at its reset value
   for (int64_t delay : {12, 20, setup.latency + offset + 6}) review::l1a_at(bench, unmask + delay);
   wait_commit(bench);
   bench.l1a_rate = 1.0 / 6;
