@@ -233,7 +233,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
      - written
-     - no stale buffer words shipped; partial flag
+     - no stale buffer words shipped, and the partial flag on triggers scripted between the
+       unmask and full coverage and after it. The test fails when it finds no partial frame.
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
      - written
@@ -280,13 +281,20 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        selects, keep-all, minimum spacing, calibration; occupancy 0 to 40%, Poisson L1As up to
        1 MHz with bursts, ready patterns and stalls, commits, pauses in PEDESTAL and OFF, ECR,
        BCR, RESYNC and CAL while running; every frame, counter, sticky bit and lane-resident
-       value against the model. Seeds 1 to 20 of each build in CI, 21 to 60 in ``make long``
+       value against the model. Seeds 1 to 20 of each build in CI, the partial build
+       included, and 21 to 60 in ``make long``
    * - Shadow self-test: replays checked against expected results from the model
      - ``shadow``
      - written
      - no mismatch; planted difference in two expected words; threshold fault on one shadow
        and gain fault on another, each counted on that shadow alone; SELFTEST cleared while
        a fault stays; COUNTER_CLEAR; alarm and frame status bit 4 cycle by cycle
+   * - Counter clear and sticky write on the edge of a self-test verdict
+     - ``counter_clear_edge``
+     - written
+     - COUNTER_CLEAR and a STICKY write of SELFTEST completed one cycle before, on and one
+       cycle after the verdict edge of a replay with a planted difference, with ST_COUNT,
+       ST_MISMATCH_0..3, SELFTEST and alarm read against the model
    * - Self-test transparency
      - ``shadow_transparency``
      - written
@@ -504,9 +512,6 @@ The model takes these readings where the specification is silent:
 - Reads of global staged registers return the staged value, and undefined bits read as zero.
 - The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
   have the same run mode.
-- A ``COUNTER_CLEAR`` or ``STICKY`` write whose effect shows in the same cycle as a self-test
-  verdict is applied first. The tests keep the two apart, because the specification does not
-  give the order.
 - The model has no realignment, so the realignment test follows the replay schedule by
   crossing count after the slip, and its first replay after the slip comes about 100 crossings
   later.
