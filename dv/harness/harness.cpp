@@ -154,6 +154,7 @@ std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
 Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
     : params(build), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
   top = new Vdky_top(context, "top");
+  stop_on_error = context->commandArgsPlusMatch("stop_on_error")[0] != '\0';
   top->clk = 0;
   top->rst_n = 0;
   top->test_mode = 0;
@@ -192,6 +193,7 @@ Bench::~Bench() {
 void Bench::error(const std::string& message) {
   errors++;
   if (errors <= 30) std::printf("error: cycle %llu: %s\n", (unsigned long long)cycle, message.c_str());
+  if (stop_on_error) throw Failure("stopped at the first error");
 }
 
 // STIMULUS PER CROSSING

@@ -114,6 +114,7 @@ class Bench {
   uint64_t cycle = 0;
   uint64_t budget = 200000;  // watchdog, in cycles
   int errors = 0;
+  bool stop_on_error = false;  // +stop_on_error, for runs that only need a verdict
   void error(const std::string& message);
 
   // Fault injection and other per-cycle hooks, run before the inputs are evaluated
