@@ -31,3 +31,8 @@ ELAB_CMD = $(SYNTH_LINT) --rules chip --no-latches --blackbox dky_clock_gate \
   --ours rtl/wrappers/macros/fakeram7_256x32.sv \
   --ours rtl/wrappers/macros/fakeram7_2048x39.sv
 COVERAGE_FLAGS = --coverage-line --coverage-underscore
+
+# Equivalence of a mutant: its unit synthesized, then checked against the unmodified unit and
+# against itself, with the synthesis libraries
+MUTANT_PROVE = tools/mutant_proof.sh
+MUTANT_PROOF_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS))
