@@ -1,11 +1,11 @@
 # MUTATION TESTS
 # The run and its copies go to $(BUILD_DIR)/mutants. MUTANT_JOBS mutants build
-# and run at a time, each on one core.
+# and run at a time, each on one core. The proof command comes from tools/.
 MUTANT_JOBS ?= 6
 MUTANT_IDS ?=
-EQY ?= eqy
 
 .PHONY: mutants
 mutants:
-	JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants EQY=$(EQY) \
-	  dv/mutants/run.sh $(MUTANT_IDS)
+	JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants \
+	  MUTANT_PROVE=$(abspath $(MUTANT_PROVE)) MUTANT_PROOF_LIBS="$(MUTANT_PROOF_LIBS)" \
+	  MUTANT_BASE_RUN_FLAGS="$(RUN_FLAGS)" dv/mutants/run.sh $(MUTANT_IDS)

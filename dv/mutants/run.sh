@@ -7,12 +7,14 @@ out=${MUTANT_DIR:-$root/build/mutants}
 results=$out/results.tsv
 parallel=${JOBS:-3}
 limit=${MUTANT_TIMEOUT:-1800}
-eqy=${EQY:-eqy}
+prover=${MUTANT_PROVE:?}
+mutant_run_flags=${MUTANT_RUN_FLAGS:-+stop_on_error}
 max_waived=2
 mkdir -p "$out"
 
 # Each copy builds with its own settings, not those given to the make that called this
 unset MAKEFLAGS MFLAGS MAKELEVEL
+TIMEFORMAT='%R %U %S'
 rm -f "$out"/*.result "$out"/*.status
 
 # COPIES OF THE SOURCES
@@ -26,10 +28,24 @@ snapshot() {
     tar --null --files-from=- --ignore-failed-read -cf -) | tar -C "$1" -xf -
 }
 
+# A mutant's copy also takes the baseline's build folder of its binary, with the times of every
+# file, so that its build recompiles only what the changed line reaches. The generated makefiles
+# and dependency lists hold the absolute path of the tree. It is rewritten to the copy's, and
+# each rewritten file keeps its time, because the build compares them by content.
 copy_tree() {
+  local binary folder file
   rm -rf "$1"
   mkdir -p "$1"
   tar -C "$out/baseline" --exclude=./build -cf - . | tar -C "$1" -xf -
+  read -r binary _ <<< "$(targets "$2")"
+  [ -n "$binary" ] || return 0
+  folder=$(binary_dir "$binary")
+  [ -d "$out/baseline/$folder" ] || return 0
+  tar -C "$out/baseline" -cf - "$folder" | tar -C "$1" -xf -
+  grep -rlI --exclude='*.o' --exclude='*.a' --exclude='*.bin' -F "$out/baseline/" "$1/$folder" |
+    while IFS= read -r file; do
+      sed "s#$out/baseline/#$1/#g" "$file" > "$file.copy" && touch -r "$file" "$file.copy" && mv "$file.copy" "$file"
+    done
 }
 
 # TARGETS OF A TEST
@@ -44,57 +60,71 @@ targets() {
     awk -v name="$1" '$1 == name {print "build/sim_" $3 "/Vdky_top build/results/top/" $3 "/" $1 "/" $2 ".result"; exit}'
 }
 
+binary_dir() {
+  case $1 in
+    build/unit/*.bin) echo "${1%.bin}";;
+    *) dirname "$1";;
+  esac
+}
+
 # BUILD AND RUN IN A COPY
-# Prints one of: pass, fail, invalid, timeout, followed by a detail
+# Prints one of: pass, fail, invalid, timeout, then the build and run seconds and a detail. A
+# mutant's binary is always rebuilt, and its run stops at the first error, since one is enough
+# to kill it.
 run_test() {
-  local tree=$1 test=$2 binary result log
+  local tree=$1 test=$2 kind=$3 binary result log flags="" start built ran status
   read -r binary result <<< "$(targets "$test")"
   if [ -z "$binary" ]; then
-    echo "invalid no test named $test"
+    echo "invalid - - no test named $test"
     return
   fi
   log=$tree/build/$test.log
   mkdir -p "$tree/build"
-  if [ -e "$tree/$binary" ]; then
+  start=$(date +%s)
+  if [ -e "$tree/$binary" ] && [ "$kind" == baseline ]; then
     : > "$log"
   else
     timeout "$limit" make -C "$tree" --no-print-directory BUILD_DIR=build JOBS=1 "$binary" > "$log" 2>&1
     case $? in
       0) ;;
-      124) echo "timeout build"; return;;
-      *) echo "invalid build failed, see $log"; return;;
+      124) echo "timeout $(($(date +%s) - start)) - build"; return;;
+      *) echo "invalid $(($(date +%s) - start)) - build failed, see $log"; return;;
     esac
   fi
-  timeout "$limit" make -C "$tree" --no-print-directory BUILD_DIR=build JOBS=1 -o "$binary" "$result" >> "$log" 2>&1
-  case $? in
+  built=$(($(date +%s) - start))
+  [ "$kind" == baseline ] || flags=$mutant_run_flags
+  start=$(date +%s)
+  timeout "$limit" make -C "$tree" --no-print-directory BUILD_DIR=build JOBS=1 -o "$binary" \
+    RUN_FLAGS="${MUTANT_BASE_RUN_FLAGS:-} $flags" "$result" >> "$log" 2>&1
+  status=$?
+  ran=$(($(date +%s) - start))
+  case $status in
     0) ;;
-    124) echo "timeout run"; return;;
-    *) echo "invalid no result, see $log"; return;;
+    124) echo "timeout $built $ran run"; return;;
+    *) echo "invalid $built $ran no result, see $log"; return;;
   esac
-  local status detail
+  local detail
   status=$(cut -d' ' -f1 "$tree/$result")
   detail=$(grep -m1 -E '^error|FAIL|watchdog|Assertion|%Error' "$tree/${result%.result}.log" | cut -c1-120)
   case $status in
-    pass|known-pass) echo "pass ${detail:-ok}";;
-    *) echo "fail ${detail:-nonzero exit}";;
+    pass|known-pass) echo "pass $built $ran ${detail:-ok}";;
+    *) echo "fail $built $ran ${detail:-nonzero exit}";;
   esac
 }
 
 # EQUIVALENCE PROOF
-# The proof reads the unmodified snapshot as gold and the mutant's copy as gate.
-# Prints proved, unproved or timeout, followed by a detail.
+# The proof reads the unmodified snapshot as gold and the mutant's copy as gate. Prints
+# proved, unproved or timeout, then the seconds and a detail.
 prove() {
-  local id=$1 proof=$2 work=$out/$id.proof
-  rm -rf "$work"
-  mkdir -p "$work"
-  ln -s "$out/baseline" "$work/gold"
-  ln -s "$out/$id" "$work/gate"
-  cp "$out/baseline/$proof" "$work/proof.eqy"
-  (cd "$work" && timeout "$limit" "$eqy" -f -j 1 proof.eqy > eqy.log 2>&1)
-  case $? in
-    0) echo "proved $proof";;
-    124) echo "timeout proof, see $work/eqy.log";;
-    *) echo "unproved $(grep -m1 -E 'Failed to prove|ERROR' "$work/eqy.log" | cut -c1-100), see $work/eqy.log";;
+  local id=$1 proof=$2 work=$out/$id.proof start status
+  start=$(date +%s)
+  timeout "$limit" "$prover" "$out/baseline" "$out/$id" "$out/baseline/$proof" "$work" > "$out/$id.proof.log" 2>&1
+  status=$?
+  start=$(($(date +%s) - start))
+  case $status in
+    0) echo "proved - $start $proof";;
+    124) echo "timeout - $start proof, see $out/$id.proof.log";;
+    *) echo "unproved - $start $(paste -sd ' ' "$out/$id.proof.log" | cut -c1-100), see $out/$id.proof.log";;
   esac
 }
 
@@ -126,15 +156,19 @@ apply_mutant() {
 # proved mutant cannot fail any test. A waived row still runs its test.
 mutant() {
   local id=$1 file=$2 number=$3 old=$4 new=$5 test=$6 status=$7 result verdict
-  copy_tree "$out/$id"
+  if [[ $status == equivalent:* ]]; then
+    copy_tree "$out/$id" -
+  else
+    copy_tree "$out/$id" "$test"
+  fi
   if ! apply_mutant "$out/$id" "$file" "$number" "$old" "$new"; then
     verdict=invalid
-    result="- line gone from $file:$number"
+    result="- - - line gone from $file:$number"
   elif [[ $status == equivalent:* ]]; then
     result=$(prove "$id" "$(echo "${status#equivalent:}" | awk '{print $1}')")
     verdict=${result%% *}
   else
-    result=$(run_test "$out/$id" "$test")
+    result=$(run_test "$out/$id" "$test" mutant)
     case ${result%% *} in
       fail) verdict=killed;;
       pass) verdict=survived; [[ $status == waived* ]] && verdict=waived;;
@@ -142,7 +176,8 @@ mutant() {
     esac
   fi
   rm -rf "$out/$id/build/sim_"* "$out/$id/build/unit"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "${result#* }" > "$out/$id.result"
+  read -r _ built ran detail <<< "$result"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "$built" "$ran" "$detail" > "$out/$id.result"
   cat "$out/$id.result"
 }
 
@@ -168,7 +203,7 @@ judged=()
 for row in "${selected[@]}"; do
   IFS=$'\t' read -r id _ _ _ _ _ test status <<< "$row"
   if [[ $status != equivalent:* ]] && grep -qx -- "$test" <<< "$known"; then
-    printf '%s\t%s\tpending\ttest listed as a known issue\n' "$id" "$test" > "$out/$id.result"
+    printf '%s\t%s\tpending\t-\t-\ttest listed as a known issue\n' "$id" "$test" > "$out/$id.result"
     cat "$out/$id.result"
   else
     judged+=("$row")
@@ -186,22 +221,24 @@ tests=$(printf '%s\n' "${selected[@]}" | awk -F '\t' '$8 !~ /^equivalent:/ {prin
 # BASELINES
 # Each binary is built once, then the unmodified tests run in the same pool as
 # the mutants and are judged at the end
+started=$(date +%s)
 snapshot "$out/baseline"
 for test in $tests; do
   read -r binary result <<< "$(targets "$test")"
   [ -z "$binary" ] || [ -e "$out/baseline/$binary" ] ||
     make -C "$out/baseline" --no-print-directory BUILD_DIR=build JOBS="$parallel" "$binary" >> "$out/baseline.log" 2>&1
 done
+echo "baseline binaries built in $(($(date +%s) - started)) s"
 for test in $tests; do
   throttle
-  run_test "$out/baseline" "$test" > "$out/$test.status" &
+  { time run_test "$out/baseline" "$test" baseline > "$out/$test.status"; } 2> "$out/$test.time" &
 done
 
 # MUTANTS
 for row in "${selected[@]}"; do
   IFS=$'\t' read -r id file number class old new test status <<< "$row"
   throttle
-  mutant "$id" "$file" "$number" "$old" "$new" "$test" "$status" &
+  { time mutant "$id" "$file" "$number" "$old" "$new" "$test" "$status"; } 2> "$out/$id.time" &
 done
 wait
 rm -rf "$out/baseline/build/sim_"* "$out/baseline/build/unit"
@@ -212,16 +249,26 @@ rm -rf "$out/baseline/build/sim_"* "$out/baseline/build/unit"
 failed=0
 for test in $tests; do
   baseline=$(cat "$out/$test.status")
-  printf 'baseline\t%s\t%s\n' "$test" "$baseline"
+  read -r verdict built ran detail <<< "$baseline"
+  printf 'baseline\t%s\t%s\t%s\t%s\t%s\t%s\n' "$test" "$verdict" "$built" "$ran" "$(cpu "$test")" "$detail"
   if [ "${baseline%% *}" != pass ]; then
     failed=1
     for row in "${selected[@]}"; do
       IFS=$'\t' read -r id _ _ _ _ _ row_test status <<< "$row"
       if [ "$row_test" == "$test" ] && [[ $status != equivalent:* ]]; then
-        printf '%s\t%s\tbaseline fails\t%s\n' "$id" "$test" "${baseline#* }" > "$out/$id.result"
+        printf '%s\t%s\tbaseline fails\t-\t-\t%s\n' "$id" "$test" "$detail" > "$out/$id.result"
       fi
     done
   fi
+done
+# Processor seconds of each job, for the time budget
+cpu() {
+  awk 'END {printf "%.0f", $2 + $3}' "$out/$1.time" 2> /dev/null || echo -
+}
+for result in "$out"/*.result; do
+  id=$(basename "$result" .result)
+  awk -F '\t' -v cpu="$(cpu "$id")" 'BEGIN {OFS = "\t"} {$6 = cpu "\t" $6; print}' "$result" > "$result.cpu" &&
+    mv "$result.cpu" "$result"
 done
 sort "$out"/*.result > "$results"
 for row in "${selected[@]}"; do
@@ -237,5 +284,5 @@ if [ "$waived" -gt "$max_waived" ]; then
   failed=1
 fi
 awk -F '\t' '{count[$3]++} END {for (verdict in count) printf "%s %d\n", verdict, count[verdict]}' "$results" |
-  sort | paste -sd ' ' | sed 's/^/mutants: /'
+  sort | paste -sd ' ' | sed "s/^/mutants: /; s/\$/ in $(($(date +%s) - started)) s/"
 exit $failed
