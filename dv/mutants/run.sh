@@ -244,6 +244,11 @@ wait
 rm -rf "$out/baseline/build/sim_"* "$out/baseline/build/unit"
 
 # RESULTS
+# Processor seconds of each job, for the time budget
+cpu() {
+  awk 'END {printf "%.0f", $2 + $3}' "$out/$1.time" 2> /dev/null || echo -
+}
+
 # A mutant counts only where its test passes unmodified. Every row must be
 # killed, proved, or waived with a reason, and no more than two are waived.
 failed=0
@@ -261,10 +266,6 @@ for test in $tests; do
     done
   fi
 done
-# Processor seconds of each job, for the time budget
-cpu() {
-  awk 'END {printf "%.0f", $2 + $3}' "$out/$1.time" 2> /dev/null || echo -
-}
 for result in "$out"/*.result; do
   id=$(basename "$result" .result)
   awk -F '\t' -v cpu="$(cpu "$id")" 'BEGIN {OFS = "\t"} {$6 = cpu "\t" $6; print}' "$result" > "$result.cpu" &&
