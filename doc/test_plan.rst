@@ -22,7 +22,9 @@ A run is ``Vdky_top +test=NAME +seed=SEED``. It prints ``PASS`` or ``FAIL`` on i
 and exits nonzero on a failure. The watchdog is the only time-out, and a test that exceeds
 its cycle budget fails with a message. An APB access that waits longer than the bound of its
 register class also fails the test, and so does a failed assertion in the design, which
-ends the test with FAIL.
+ends the test with FAIL. With ``+stop_on_error`` the first error of the scoreboard or the
+model also ends the test. The mutant runs use it, because one error is enough to kill a
+mutant.
 
 The harness records everything it drives: the samples, strobe and fast commands of every
 crossing with its capture cycle, the adjacent chips' edge bits per crossing, every completed
