@@ -122,7 +122,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive (the TMR proof with two new properties on the per-copy clocks) | all | `make formal` |
-| Deliberate one-line faults (mutants) | 25 of 29 killed in the last full run, before this release's changes. m08 and m15 are proved equivalent by eqy on the units before their rework, m16 is waived with its reason, and m25 left the table with its line. Of the self-test's two rows, m31 is killed by `shadow_orbit_wrap` and m32 is waived as equivalent (not proved). A full run on the current tree has not finished | all but two, each waived with a reason | `make mutants` |
+| Deliberate one-line faults (mutants) | 25 of 29 rows killed and 4 proved equivalent, none waived, with every named test passing unmodified, in 625 s at `MUTANT_JOBS=3` on a loaded machine. m01 and m25 left the table with their lines | all but two, each waived with a reason | `make mutants` |
 
 ### Size by unit
 
@@ -170,7 +170,7 @@ the lane units have twelve copies.
 | Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
 | Second simulator | Plain Verilator disagreed with the simulator of `make test` because it gives `$past` and `$stable` of a net declared inside a generate block wrong values (a standalone case is in `tools/README.rst`); the checkers now sample module-level vectors. `make test-plain` passed 34 default-build runs, 7 of the partial build and both public-build runs before the last merges, and has not been run in full on the current tree. |
 | Coverage | First figure only, from two runs (`reset_smoke` and `apb_regs`, default build): 79.2% of lines and 78.3% of branches. A `make coverage` run over the whole suite has not been made. |
-| Mutants in CI | `make mutants` runs the table and the proofs it names in parallel, but no full run has finished on the current tree, and the proofs of m08 and m15 were made on the units before their rework. The target is not yet in CI. m32 is waived without a proof. |
+| Mutants in CI | `make mutants` is not yet in `.ci/run`. About 5 minutes at `MUTANT_JOBS=6` on 8 idle cores is an estimate from the processor times of a loaded run, not a measurement. |
 | Simulation speed | With every checker bound the simulator runs about 1,100 cycles a second on the default build, against about 110,000 without checkers. No single checker accounts for it; its cause is not found. `make test` takes about half an hour on 8 cores. |
 | `lane_gating` seed 1 of the partial build | No frame of this seed has its trigger between the unmask and full coverage, so the test finds no partial frame to check; seeds 2 and 3 pass. The test needs an L1A scripted in that window. |
 | Self-test counters and clears | The specification does not order a `COUNTER_CLEAR` or a `STICKY` write that lands on the edge of a self-test verdict; the tests keep the two apart. |
