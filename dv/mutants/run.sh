@@ -116,15 +116,15 @@ run_test() {
 # The proof reads the unmodified snapshot as gold and the mutant's copy as gate. Prints
 # proved, unproved or timeout, then the seconds and a detail.
 prove() {
-  local id=$1 proof=$2 work=$out/$id.proof start status
+  local id=$1 proof=$2 work=$out/$id.proof start took status
   start=$(date +%s)
   timeout "$limit" "$prover" "$out/baseline" "$out/$id" "$out/baseline/$proof" "$work" > "$out/$id.proof.log" 2>&1
   status=$?
-  start=$(($(date +%s) - start))
+  took=$(($(date +%s) - start))
   case $status in
-    0) echo "proved - $start $proof";;
-    124) echo "timeout - $start proof, see $out/$id.proof.log";;
-    *) echo "unproved - $start $(paste -sd ' ' "$out/$id.proof.log" | cut -c1-100), see $out/$id.proof.log";;
+    0) echo "proved - $took $proof";;
+    124) echo "timeout - $took proof, see $out/$id.proof.log";;
+    *) echo "unproved - $took $(paste -sd ' ' "$out/$id.proof.log" | cut -c1-100), see $out/$id.proof.log";;
   esac
 }
 
