@@ -4,13 +4,11 @@ module dky_clock_gate_checker (
   input logic gated_clk
 );
 
-  // The gated clock only moves with the clock, so it cannot glitch
-  always @(posedge gated_clk) begin
-    gated_rises_with_clock: assert (clk);
-  end
-
-  always @(negedge gated_clk) begin
-    gated_falls_with_clock: assert (!clk);
+  // The gated clock only moves with the clock, so it cannot glitch. One
+  // process takes both edges, because the gate is bound in every instance and
+  // each process adds to the simulator's cost per cycle.
+  always @(gated_clk) begin
+    gated_moves_with_clock: assert (gated_clk === clk);
   end
 
 endmodule

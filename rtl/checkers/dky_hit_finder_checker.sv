@@ -53,31 +53,58 @@ module dky_hit_finder_checker
   );
 
   // HIT COUNTERS
-  // Module-level vectors, as in the pedestal tracker checker
+  // Module-level vectors, as in the pedestal tracker checker. Each rule covers
+  // every slot in one property, because the simulator's cost per cycle grows
+  // faster than the number of assertion instances in the build.
   logic [SLOTS_PER_LANE-1:0][HIT_COUNT_W-1:0] count_slots;
   logic [SLOTS_PER_LANE-1:0]                  clear_slots;
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
     assign count_slots[slot] = hit_count_q[slot];
     assign clear_slots[slot] = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
-
-    count_steps_by_one: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !$stable(count_slots[slot]) && !$past(clear_slots[slot])
-          |-> count_slots[slot] == $past(count_slots[slot]) + 1'b1
-    );
-
-    count_saturates: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      $past(count_slots[slot]) == HIT_COUNT_MAX && !$past(clear_slots[slot])
-          |-> count_slots[slot] == HIT_COUNT_MAX
-    );
-
-    clear_empties_count: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      clear_slots[slot] |=> count_slots[slot] == '0
-    );
   end
+
+  typedef logic [SLOTS_PER_LANE-1:0][HIT_COUNT_W-1:0] count_vector_t;
+
+  function automatic logic [SLOTS_PER_LANE-1:0] stepped_wrong(input count_vector_t current,
+                                                              input count_vector_t previous,
+                                                              input logic [SLOTS_PER_LANE-1:0] cleared);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      stepped_wrong[slot] = current[slot] != previous[slot] && !cleared[slot]
+                         && current[slot] != previous[slot] + 1'b1;
+    end
+  endfunction
+
+  function automatic logic [SLOTS_PER_LANE-1:0] left_saturation(input count_vector_t current,
+                                                                input count_vector_t previous,
+                                                                input logic [SLOTS_PER_LANE-1:0] cleared);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      left_saturation[slot] = previous[slot] == HIT_COUNT_MAX && !cleared[slot]
+                           && current[slot] != HIT_COUNT_MAX;
+    end
+  endfunction
+
+  function automatic logic [SLOTS_PER_LANE-1:0] left_nonzero(input count_vector_t current,
+                                                             input logic [SLOTS_PER_LANE-1:0] cleared);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      left_nonzero[slot] = cleared[slot] && current[slot] != '0;
+    end
+  endfunction
+
+  count_steps_by_one: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stepped_wrong(count_slots, $past(count_slots), $past(clear_slots)) == '0
+  );
+
+  count_saturates: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    left_saturation(count_slots, $past(count_slots), $past(clear_slots)) == '0
+  );
+
+  clear_empties_count: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    1'b1 |=> left_nonzero(count_slots, $past(clear_slots)) == '0
+  );
 
 endmodule
 

@@ -31,14 +31,28 @@ module dky_input_capture_checker
     !pl_ic_capture && !test_mode |=> $stable(capture_sample)
   );
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_state_lane
-    for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_state_slot
-      pileup_state_still_while_gated: assert property (
-        @(posedge clk) disable iff (!rst_n)
-        !state_clock_enable[l][s] && !test_mode |=> $stable(state_sample_prev[l][s])
-      );
+  // Every slot in one property, because the simulator's cost per cycle grows
+  // faster than the number of assertion instances in the build
+  typedef logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] slot_flags_t;
+  typedef logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] slot_samples_t;
+
+  function automatic logic state_moved_while_gated(input slot_samples_t current, input slot_samples_t previous,
+                                                   input slot_flags_t enable_previous);
+    state_moved_while_gated = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        if (!enable_previous[l][s] && current[l][s] != previous[l][s]) begin
+          state_moved_while_gated = 1'b1;
+        end
+      end
     end
-  end
+  endfunction
+
+  pileup_state_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !test_mode |=> !state_moved_while_gated(state_sample_prev, $past(state_sample_prev),
+                                            $past(state_clock_enable))
+  );
 
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int PIPELINE_CYCLES = 16;  // lane entry to the last tracker write

@@ -25,24 +25,53 @@ module dky_lane_history_checker
 );
 
   // CLOCK GATES
-  // A closed gate leaves its bank as it was
-  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
-    record_still_while_gated: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !record_clock_enable[slot] && !test_mode
-        |=> $stable(record_mem[slot]) && $stable(masked_mem[slot])
-    );
+  // A closed gate leaves its bank as it was. Each bank is checked for every
+  // slot in one property, because the simulator's cost per cycle grows faster
+  // than the number of assertion instances in the build.
+  typedef record_t [SLOTS_PER_LANE-1:0][7:0] record_vector_t;
+  typedef logic [SLOTS_PER_LANE-1:0][7:0] masked_vector_t;
+  typedef logic [SLOTS_PER_LANE-1:0][7:0][Y_W-1:0] y_vector_t;
+  typedef logic [SLOTS_PER_LANE-1:0][15:0] over_vector_t;
 
-    y_still_while_gated: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !y_clock_enable[slot] && !test_mode |=> $stable(y_mem[slot])
-    );
+  function automatic logic [SLOTS_PER_LANE-1:0] record_moved(input record_vector_t record_current,
+                                                             input record_vector_t record_previous,
+                                                             input masked_vector_t masked_current,
+                                                             input masked_vector_t masked_previous);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      record_moved[slot] = record_current[slot] != record_previous[slot]
+                        || masked_current[slot] != masked_previous[slot];
+    end
+  endfunction
 
-    over_still_while_gated: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !over_clock_enable[slot] && !test_mode |=> $stable(over_mem[slot])
-    );
-  end
+  function automatic logic [SLOTS_PER_LANE-1:0] y_moved(input y_vector_t current,
+                                                        input y_vector_t previous);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      y_moved[slot] = current[slot] != previous[slot];
+    end
+  endfunction
+
+  function automatic logic [SLOTS_PER_LANE-1:0] over_moved(input over_vector_t current,
+                                                           input over_vector_t previous);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      over_moved[slot] = current[slot] != previous[slot];
+    end
+  endfunction
+
+  record_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !test_mode |=> (record_moved(record_mem, $past(record_mem), masked_mem, $past(masked_mem))
+                    & ~$past(record_clock_enable)) == '0
+  );
+
+  y_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !test_mode |=> (y_moved(y_mem, $past(y_mem)) & ~$past(y_clock_enable)) == '0
+  );
+
+  over_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !test_mode |=> (over_moved(over_mem, $past(over_mem)) & ~$past(over_clock_enable)) == '0
+  );
 
   // Buffer words stay still while the back end is idle
   pack_still_while_gated: assert property (

@@ -65,20 +65,35 @@ module dky_neighbor_keep_checker
   localparam slot_vector_t SHADOW_SLOTS = shadow_slots();
 
   // CLOCK GATES
-  // A closed gate leaves its registers as they were
-  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_slot_gate
-    slot_still_while_gated: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !slot_clock_enable[s] && !test_mode |=> $stable(hit_p2_q[s])
-    );
+  // A closed gate leaves its registers as they were. The slot gates are checked
+  // for every slot in one property, because the simulator's cost per cycle
+  // grows faster than the number of assertion instances in the build.
+  typedef logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_vector_t;
+  typedef logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][4:0] history_vector_t;
 
-    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      history_still_while_gated: assert property (
-        @(posedge clk) disable iff (!rst_n)
-        !slot_clock_enable[s] && !test_mode |=> $stable(spatial_history_q[l][s])
-      );
+  function automatic logic slot_moved_while_gated(input hit_vector_t hit_current,
+                                                  input hit_vector_t hit_previous,
+                                                  input history_vector_t history_current,
+                                                  input history_vector_t history_previous,
+                                                  input logic [SLOTS_PER_LANE-1:0] enable_previous);
+    slot_moved_while_gated = 1'b0;
+    for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+      if (!enable_previous[s] && hit_current[s] != hit_previous[s]) begin
+        slot_moved_while_gated = 1'b1;
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!enable_previous[s] && history_current[l][s] != history_previous[l][s]) begin
+          slot_moved_while_gated = 1'b1;
+        end
+      end
     end
-  end
+  endfunction
+
+  slot_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !test_mode |=> !slot_moved_while_gated(hit_p2_q, $past(hit_p2_q), spatial_history_q,
+                                           $past(spatial_history_q), $past(slot_clock_enable))
+  );
 
   boundary_still_while_gated: assert property (
     @(posedge clk) disable iff (!rst_n)
@@ -157,8 +172,8 @@ module dky_neighbor_keep_checker
     end
   end
 
-  function automatic logic [RING_W-1:0] back(input logic [RING_W-1:0] now, input int periods);
-    return RING_W'(int'(now) - periods);
+  function automatic logic [RING_W-1:0] back(input logic [RING_W-1:0] current, input int periods);
+    return RING_W'(int'(current) - periods);
   endfunction
 
   // EXPECTED KEEP AND GATE

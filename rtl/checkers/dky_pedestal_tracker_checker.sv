@@ -98,34 +98,54 @@ module dky_pedestal_tracker_checker
     assign acc_slots[slot] = acc_q[slot];
     assign noise_slots[slot] = noise_q[slot];
     assign pending_slots[slot] = acq_pending_q[slot];
-
-    slot_still_while_gated: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !slot_clock_enable[slot] && !test_mode
-        |=> $stable(acc_slots[slot]) && $stable(noise_slots[slot]) && $stable(pending_slots[slot])
-            && $stable(fast_acquiring[slot])
-    );
-
-    acc_changes_only_on_update: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !$stable(acc_slots[slot]) |-> $past(update_slots[slot], ACC_DELAY)
-    );
-
-    noise_changes_only_on_update: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !$stable(noise_slots[slot]) |-> $past(update_slots[slot], NOISE_DELAY)
-    );
-
-    gated_update_keeps_acc: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !$stable(acc_slots[slot]) |-> !$past(held_slots[slot], ACC_DELAY)
-    );
-
-    gated_update_keeps_noise: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !$stable(noise_slots[slot]) |-> !$past(held_slots[slot], NOISE_DELAY)
-    );
   end
+
+  // Each rule covers every slot in one property, because the simulator's cost
+  // per cycle grows faster than the number of assertion instances in the build
+  typedef logic [SLOTS_PER_LANE-1:0][ACC_W-1:0] acc_vector_t;
+  typedef logic [SLOTS_PER_LANE-1:0][NOISE_W-1:0] noise_vector_t;
+
+  function automatic logic [SLOTS_PER_LANE-1:0] acc_moved(input acc_vector_t current,
+                                                          input acc_vector_t previous);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      acc_moved[slot] = current[slot] != previous[slot];
+    end
+  endfunction
+
+  function automatic logic [SLOTS_PER_LANE-1:0] noise_moved(input noise_vector_t current,
+                                                            input noise_vector_t previous);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      noise_moved[slot] = current[slot] != previous[slot];
+    end
+  endfunction
+
+  slot_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !test_mode |=> ((acc_moved(acc_slots, $past(acc_slots)) | noise_moved(noise_slots, $past(noise_slots))
+                     | (pending_slots ^ $past(pending_slots))
+                     | (fast_acquiring[SLOTS_PER_LANE-1:0] ^ $past(fast_acquiring[SLOTS_PER_LANE-1:0])))
+                    & ~$past(slot_clock_enable)) == '0
+  );
+
+  acc_changes_only_on_update: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (acc_moved(acc_slots, $past(acc_slots)) & ~$past(update_slots, ACC_DELAY)) == '0
+  );
+
+  noise_changes_only_on_update: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (noise_moved(noise_slots, $past(noise_slots)) & ~$past(update_slots, NOISE_DELAY)) == '0
+  );
+
+  gated_update_keeps_acc: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (acc_moved(acc_slots, $past(acc_slots)) & $past(held_slots, ACC_DELAY)) == '0
+  );
+
+  gated_update_keeps_noise: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (noise_moved(noise_slots, $past(noise_slots)) & $past(held_slots, NOISE_DELAY)) == '0
+  );
 
 endmodule
 

@@ -40,14 +40,31 @@ module dky_pz_filter_checker
 
   // A slot's x1 and y1 are written nine cycles after its entry and read in the
   // cycle of its next entry, so an earlier entry of the same slot within that
-  // time must have been flushed
-  for (genvar distance = 1; distance <= STATE_DELAY; distance++) begin : g_spacing
-    slot_reentry_spacing: assert property (
-      @(posedge clk) disable iff (!rst_n)
-      pz_in_valid && valid_seen[distance-1] && pz_in_slot == $past(pz_in_slot, distance)
-        |-> |flush_seen[distance-1:0]
-    );
+  // time must have been flushed. Every distance is checked in one property,
+  // because the simulator's cost per cycle grows faster than the number of
+  // assertion instances in the build.
+  logic [STATE_DELAY-1:0][SLOT_W-1:0] slot_seen;  // entry k + 1 cycles ago
+
+  always_ff @(posedge clk) begin
+    slot_seen <= {slot_seen[STATE_DELAY-2:0], pz_in_slot};
   end
+
+  function automatic logic reentry_unflushed(input logic [SLOT_W-1:0] slot,
+                                             input logic [STATE_DELAY-1:0][SLOT_W-1:0] seen,
+                                             input logic [STATE_DELAY-1:0] valid,
+                                             input logic [STATE_DELAY-1:0] flush);
+    reentry_unflushed = 1'b0;
+    for (int distance = 1; distance <= STATE_DELAY; distance++) begin
+      if (valid[distance-1] && slot == seen[distance-1] && (flush & ((1 << distance) - 1)) == '0) begin
+        reentry_unflushed = 1'b1;
+      end
+    end
+  endfunction
+
+  slot_reentry_spacing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pz_in_valid |-> !reentry_unflushed(pz_in_slot, slot_seen, valid_seen, flush_seen)
+  );
 
   // LATENCY
   output_follows_input: assert property (

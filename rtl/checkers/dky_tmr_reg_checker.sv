@@ -12,41 +12,28 @@ module dky_tmr_reg_checker #(
   input logic [2:0]       tmr_copy_write
 );
 
-  // A single upset between edges leaves the vote unchanged, so these hold
-  // while a testbench injects faults
-  load_takes_value: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    tmr_load |=> tmr_voted == $past(tmr_load_value)
-  );
+  // The register is bound in every configuration field, so its checks are
+  // folded into two properties per instance. The simulator's cost per cycle
+  // grows faster than the number of assertion instances in the build.
 
-  scrub_keeps_vote: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    !tmr_load |=> tmr_voted == $past(tmr_voted)
-  );
-
-  // COPY CLOCKS
+  // CONTROL AND COPY CLOCKS
   // A load opens every copy, and a scrub of agreeing copies opens none
-  load_writes_every_copy: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    tmr_load |-> tmr_copy_write == '1
-  );
-
-  agreeing_copies_idle: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    (!tmr_load && !tmr_mismatch) |-> tmr_copy_write == '0
-  );
-
-  control_known: assert property (
+  copy_clocks_follow_control: assert property (
     @(posedge clk) disable iff (!rst_n)
     !$isunknown({tmr_load, tmr_scrub})
+      && (tmr_load ? tmr_copy_write == '1 : (tmr_mismatch || tmr_copy_write == '0))
   );
 
-  // Checked only where there is a disagreement to repair, so an upset that
-  // lands just after a scrub or load, while the copies agree, is not flagged.
-  // A second upset before the first is repaired is not modelled.
-  scrub_restores_agreement: assert property (
+  // VOTE AND REPAIR
+  // A single upset between edges leaves the vote unchanged, so the vote takes
+  // the loaded value or keeps its own while a testbench injects faults. The
+  // repair is checked only where there is a disagreement to repair, so an upset
+  // that lands just after a scrub or load, while the copies agree, is not
+  // flagged. A second upset before the first is repaired is not modelled.
+  vote_and_repair_after_edge: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (tmr_scrub || tmr_load) && tmr_mismatch |=> !tmr_mismatch
+    1'b1 |=> tmr_voted == $past(tmr_load ? tmr_load_value : tmr_voted)
+      && !($past((tmr_scrub || tmr_load) && tmr_mismatch) && tmr_mismatch)
   );
 
 endmodule
