@@ -47,7 +47,8 @@ module dky_lane_history
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int ENTRIES = 8;  // crossings t .. t+7 of a slot
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int OVER_ENTRIES = 16;  // over(t-2) is read after over(t+6) is written
+  localparam int OVER_ENTRIES = 9;  // over(t-2) is still read after over(t+6) is written
+  localparam int OVER_INDEX_W = $clog2(OVER_ENTRIES);
   localparam int OVER_WINDOW = 2;
   localparam int EARLY_UPDATE_PHASE = PHASE_LAST - 5;  // first prepare phase inside P(t+7)
   localparam int SLOTS_PER_WORD = LB_DATA_W / RECORD_W;
@@ -66,6 +67,12 @@ module dky_lane_history
     return xing - XING_W'(phase <= PHASE_W'(slot));
   endfunction
 
+  // Over entry of the crossing that lies back crossings before the current one
+  function automatic logic [OVER_INDEX_W-1:0] over_entry(
+    input logic [OVER_INDEX_W-1:0] base, input logic [OVER_INDEX_W-1:0] back);
+    return (base >= back) ? base - back : base + OVER_INDEX_W'(OVER_ENTRIES) - back;
+  endfunction
+
   // STORAGE
   record_t [SLOTS_PER_LANE-1:0][ENTRIES-1:0]         record_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            masked_mem;
@@ -78,28 +85,58 @@ module dky_lane_history
 
   logic [XING_W-1:0] record_xing;
   logic [XING_W-1:0] y_xing;
-  logic [XING_W-1:0] over_xing;
+  logic [XING_W-1:0] xing_prev;
+  logic [XING_W-1:0] upd_xing;
 
-  logic [SLOT_W-1:0] over_slot;
+  logic [SLOT_W-1:0]       over_slot;
+  logic [OVER_INDEX_W-1:0] over_write_entry;
 
   // over(t) of slot s arrives at phase s - 1, whether or not the crossing was processed
   assign over_slot = (pl_hist_phase >= PHASE_W'(PHASE_LAST)) ? '0 : SLOT_W'(pl_hist_phase + 1'b1);
   assign record_xing = work_xing(lane_hist_xing, pl_hist_phase, lane_hist_slot);
   assign y_xing = work_xing(lane_hist_xing, pl_hist_phase, pz_hist_slot);
-  assign over_xing = work_xing(lane_hist_xing, pl_hist_phase, over_slot);
 
   // Records and y need only the low bits of the crossing number
   // verilator lint_off UNUSEDSIGNAL
   logic unused_xing;
-  assign unused_xing = ^{record_xing[XING_W-1:ENTRY_W], y_xing[XING_W-1:ENTRY_W]};
+  assign unused_xing = ^{
+    record_xing[XING_W-1:ENTRY_W],
+    y_xing[XING_W-1:ENTRY_W],
+    xing_prev[XING_W-1:ENTRY_W],
+    upd_xing[XING_W-1:ENTRY_W]
+  };
   // verilator lint_on UNUSEDSIGNAL
+
+  // OVER ENTRY COUNT
+  // Nine entries do not divide the crossing number, so the entry of the current
+  // crossing is counted here. It falls behind while the lane clock is stopped.
+  // That only renames the entries, because the lane treats the over bits of the
+  // crossings before a stop as stale.
+  logic                    over_xing_lsb_q;
+  logic [OVER_INDEX_W-1:0] over_base_q;
+  logic                    over_advance;
+  logic [OVER_INDEX_W-1:0] over_base;
+
+  assign over_advance = lane_hist_xing[0] != over_xing_lsb_q;
+  assign over_base = !over_advance ? over_base_q
+                   : (over_base_q == OVER_INDEX_W'(OVER_ENTRIES - 1)) ? '0 : over_base_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_xing_lsb_q <= 1'b0;
+      over_base_q <= '0;
+    end else if (over_advance) begin
+      over_xing_lsb_q <= lane_hist_xing[0];
+      over_base_q <= over_base;
+    end
+  end
+
+  assign over_write_entry = over_entry(over_base, OVER_INDEX_W'(pl_hist_phase <= PHASE_W'(over_slot)));
 
   // DROP AT REALIGNMENT
   // The cut crossing n is marked masked in every slot, and so is crossing n - 1
   // in the slots still in flight from it. Their over bits that the cut period
   // would have written are cleared, so that no stale bit reaches a gate window.
-  logic [XING_W-1:0] xing_prev;
-
   assign xing_prev = lane_hist_xing - 1'b1;
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
@@ -201,9 +238,9 @@ module dky_lane_history
         logic over_write;
         logic over_clear;
 
-        assign over_write = over_slot_write && (over_xing == XING_W'(entry));
-        assign over_clear = (drop_prev && xing_prev == XING_W'(entry))
-                         || (drop_over_current && lane_hist_xing == XING_W'(entry));
+        assign over_write = over_slot_write && (over_write_entry == OVER_INDEX_W'(entry));
+        assign over_clear = (drop_prev && over_entry(over_base, OVER_INDEX_W'(1)) == OVER_INDEX_W'(entry))
+                         || (drop_over_current && over_base == OVER_INDEX_W'(entry));
 
         always_ff @(posedge over_clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -239,7 +276,6 @@ module dky_lane_history
   // s + 5 of P(t+7) for slots 0 to 5 and at phase s - 6 of P(t+8) for the rest
   logic              upd_early;
   logic [SLOT_W-1:0] upd_slot;
-  logic [XING_W-1:0] upd_xing;
   logic [ENTRY_W-1:0] upd_entry;
   logic [OVER_ENTRIES-1:0] upd_over_bits;
 
@@ -268,10 +304,14 @@ module dky_lane_history
     end
   end
 
-  // Bit k is over(t - 2 + k)
+  // Bit k is over(t - 2 + k), taken D_GATE - 2 + k crossings back, or one more when late
   always_comb begin
     for (int offset = -OVER_WINDOW; offset <= OVER_WINDOW; offset++) begin
-      hist_lane_upd_over[offset+OVER_WINDOW] = upd_over_bits[upd_xing+XING_W'(offset)];
+      hist_lane_upd_over[offset+OVER_WINDOW] = upd_over_bits[over_entry(
+        over_base,
+        upd_early ? OVER_INDEX_W'((D_GATE - offset) % OVER_ENTRIES)
+                  : OVER_INDEX_W'((D_GATE + 1 - offset) % OVER_ENTRIES)
+      )];
     end
   end
 

@@ -18,7 +18,8 @@ module dky_lane_history_checker
   input record_t [SLOTS_PER_LANE-1:0][7:0] record_mem,
   input logic [SLOTS_PER_LANE-1:0][7:0] masked_mem,
   input logic [SLOTS_PER_LANE-1:0][7:0][Y_W-1:0] y_mem,
-  input logic [SLOTS_PER_LANE-1:0][15:0] over_mem,
+  input logic [SLOTS_PER_LANE-1:0][8:0] over_mem,
+  input logic [3:0]        over_base_q,
   input logic              pack_clock_enable,
   input logic [1:0]        pack_word_q,
   input logic [LB_DATA_W-1:0] pack_data_q
@@ -53,6 +54,11 @@ module dky_lane_history_checker
   pack_only_with_back_end: assert property (
     @(posedge clk) disable iff (!rst_n)
     pack_clock_enable |-> lane_hist_back_end
+  );
+
+  over_entry_in_range: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    over_base_q < 4'd9
   );
 
   // A slot's entry is written at its own phase, so one entry per slot and crossing
