@@ -14,6 +14,8 @@ module dky_event_builder
   input  logic                                 tt_eb_accept_valid,
   output logic                                 eb_tt_accept_pop,
   output lb_read_req_t                         eb_lb_read,
+  output logic                                 eb_lb_next_valid,
+  output logic [LB_ADDR_W-1:0]                 eb_lb_next_addr,
   input  lb_read_rsp_t [NUM_LANES-1:0]         lb_eb_read,
   input  logic [NUM_LANES-1:0][DR_COUNT_W-1:0] dr_eb_free,
   input  logic [NUM_LANES-1:0][DR_ADDR_W-1:0]  dr_eb_wr_base,
@@ -105,7 +107,9 @@ module dky_event_builder
   logic                         issue_next_row;
   logic                         issue_last;
   logic                         req_valid_q;
+  logic                         req_valid_next;
   logic [LB_ADDR_W-1:0]         req_addr_q;
+  logic [LB_ADDR_W-1:0]         req_addr_next;
   read_tag_t                    req_tag_q;
   logic                         req_load;
   logic                         read_fire;
@@ -296,6 +300,18 @@ module dky_event_builder
   end
 
   // Request register
+  // Its next contents also go to the buffer, which registers the address next
+  // to each lane memory for the cycle in which the request may fire.
+  assign req_valid_next = req_load ? issue_active_q : req_valid_q;
+
+  always_comb begin
+    if (req_load && issue_active_q) begin
+      req_addr_next = issue_first_q ? issue_keep_addr_q : issue_row_q + LB_ADDR_W'(issue_word_q);
+    end else begin
+      req_addr_next = req_addr_q;
+    end
+  end
+
   always_ff @(posedge clk_builder or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
@@ -307,12 +323,11 @@ module dky_event_builder
   always_ff @(posedge clk_builder) begin
     if (req_load && issue_active_q) begin
       req_lanes_q <= issue_covered_q;
+      req_addr_q  <= req_addr_next;
       if (issue_first_q) begin
-        req_addr_q <= issue_keep_addr_q;
-        req_tag_q  <= '{first: 1'b1, last: 1'b0, xing: WINDOW_W'(issue_off_q), word: 2'd2};
+        req_tag_q <= '{first: 1'b1, last: 1'b0, xing: WINDOW_W'(issue_off_q), word: 2'd2};
       end else begin
-        req_addr_q <= issue_row_q + LB_ADDR_W'(issue_word_q);
-        req_tag_q  <= '{first: 1'b0, last: issue_last, xing: issue_xing_q, word: issue_word_q};
+        req_tag_q <= '{first: 1'b0, last: issue_last, xing: issue_xing_q, word: issue_word_q};
       end
     end
   end
@@ -332,6 +347,8 @@ module dky_event_builder
   assign eb_lb_read.valid = read_fire;
   assign eb_lb_read.lanes = req_lanes_q;
   assign eb_lb_read.addr = req_addr_q;
+  assign eb_lb_next_valid = req_valid_next;
+  assign eb_lb_next_addr = req_addr_next;
 
   // Tags follow the buffer read latency
   always_ff @(posedge clk_builder or negedge rst_n) begin

@@ -15,6 +15,8 @@ module dky_latency_buffer
   input  xing_info_t                       tt_lb_xing,
   input  lb_write_t [NUM_LANES-1:0]        lane_lb_write,
   input  lb_read_req_t                     eb_lb_read,
+  input  logic                             eb_lb_next_valid,
+  input  logic [LB_ADDR_W-1:0]             eb_lb_next_addr,
   output lb_read_rsp_t [NUM_LANES-1:0]     lb_eb_read,
   output logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
   output logic [NUM_LANES-1:0]             lb_tt_writing
@@ -29,18 +31,23 @@ module dky_latency_buffer
   localparam logic [FILL_W-1:0] FILL_MAX = FILL_W'(BUFFER_CROSSINGS);
 
   logic                                    present_phase;
+  logic                                    write_phase_next;
   logic                                    write_phase_q;
   logic                                    word_last_phase;
   logic [LB_XING_W-1:0]                    write_xing;
   logic [LB_XING_W-1:0]                    write_xing_p0_q;
+  logic [LB_ADDR_W-1:0]                    write_addr_first;
+  logic [LB_ADDR_W-1:0]                    write_addr_next;
   logic [LB_ADDR_W-1:0]                    write_addr_q;
+  logic                                    addr_load;
+  logic [LB_ADDR_W-1:0]                    addr_next;
   logic                                    read_accept;
   logic                                    read_p1_q;
   logic                                    read_p2_q;
   logic [NUM_LANES-1:0]                    write_pending_q;
   logic [NUM_LANES-1:0]                    ram_write;
   logic [NUM_LANES-1:0]                    ram_enable;
-  logic [LB_ADDR_W-1:0]                    ram_addr;
+  logic [NUM_LANES-1:0][LB_ADDR_W-1:0]     ram_addr;
   logic [NUM_LANES-1:0][LB_DATA_W-1:0]     write_data_q;
   logic [NUM_LANES-1:0][LB_CODE_W-1:0]     write_code;
   logic [NUM_LANES-1:0][LB_CODE_W-1:0]     read_code;
@@ -61,11 +68,13 @@ module dky_latency_buffer
 
   // The write phase is decoded a cycle ahead because it steers the address of
   // every memory. A realigning capture restarts the phase at 0.
+  assign write_phase_next = present_phase && !pl_lb_realign;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_phase_q <= 1'b0;
     end else begin
-      write_phase_q <= present_phase && !pl_lb_realign;
+      write_phase_q <= write_phase_next;
     end
   end
 
@@ -116,15 +125,21 @@ module dky_latency_buffer
   end
 
   // Three words a crossing, then one word per write phase
+  assign write_addr_first = {write_xing_p0_q, 1'b0} + LB_ADDR_W'(write_xing_p0_q);
+
   always_ff @(posedge write_clk or negedge rst_n) begin
     if (!rst_n) begin
       write_addr_q <= '0;
     end else if (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_0 - 1)) begin
-      write_addr_q <= {write_xing_p0_q, 1'b0} + LB_ADDR_W'(write_xing_p0_q);
+      write_addr_q <= write_addr_first;
     end else if (write_phase_q && !word_last_phase) begin
       write_addr_q <= write_addr_q + 1'b1;
     end
   end
+
+  // Address of the word that the next cycle writes, seen in its presentation cycle
+  assign write_addr_next = (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_0 - 1)) ? write_addr_first
+                                                                           : write_addr_q;
 
   // WRITE CAPTURE
   always_ff @(posedge write_clk or negedge rst_n) begin
@@ -146,14 +161,42 @@ module dky_latency_buffer
     end
   end
 
+  // MEMORY ADDRESS
+  // One shared address net cannot drive every macro within its slew limit, so
+  // each lane memory takes its own copy, loaded a cycle ahead with the address
+  // of the write or of the builder's waiting read. The macros see the same
+  // address at the same edge as from one shared register.
+  logic addr_clk;
+
+  assign addr_load = (write_phase_next && tt_lb_xing.back_end_active) || eb_lb_next_valid;
+  assign addr_next = write_phase_next ? write_addr_next : eb_lb_next_addr;
+
+  dky_clock_gate u_addr_gate (
+    .clk       (clk),
+    .cg_enable (addr_load),
+    .test_mode (test_mode),
+    .gated_clk (addr_clk)
+  );
+
   // MEMORY ACCESS
   // The memories are enabled only for a write or an accepted read of a covered
   // lane, which keeps them idle while the back end is off and never reads a lane
   // that has not written the window.
   assign read_accept = eb_lb_read.valid && !write_phase_q;
-  assign ram_addr = write_phase_q ? write_addr_q : eb_lb_read.addr;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    // Kept, so that synthesis does not merge the copies back into one register
+    (* keep *) logic [LB_ADDR_W-1:0] ram_addr_q;
+
+    always_ff @(posedge addr_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_addr_q <= '0;
+      end else if (addr_load) begin
+        ram_addr_q <= addr_next;
+      end
+    end
+
+    assign ram_addr[l] = ram_addr_q;
     assign ram_write[l] = write_phase_q && write_pending_q[l];
     assign ram_enable[l] = ram_write[l] || (read_accept && eb_lb_read.lanes[l]);
 
@@ -169,7 +212,7 @@ module dky_latency_buffer
       .clk       (clk),
       .ram_ce    (ram_enable[l]),
       .ram_we    (ram_write[l]),
-      .ram_addr  (ram_addr),
+      .ram_addr  (ram_addr[l]),
       .ram_wdata (write_code[l]),
       .ram_rdata (read_code[l])
     );
@@ -245,7 +288,8 @@ module dky_latency_buffer
   assign unused_inputs = &{
     1'b0,
     tt_lb_xing,
-    lane_lb_write
+    lane_lb_write,
+    eb_lb_read.addr
   };
 
 endmodule

@@ -108,6 +108,8 @@ module dky_top
 
   // READOUT SIGNALS
   lb_read_req_t                            eb_lb_read;
+  logic                                    eb_lb_next_valid;
+  logic [LB_ADDR_W-1:0]                    eb_lb_next_addr;
   lb_read_rsp_t [NUM_LANES-1:0]            lb_eb_read;
   logic [NUM_LANES-1:0][FILL_W-1:0]        lb_tt_fill;
   logic [NUM_LANES-1:0]                    lb_tt_writing;
@@ -348,18 +350,20 @@ module dky_top
     .NUM_CHANNELS  (NUM_CHANNELS),
     .LATENCY_DEPTH (LATENCY_DEPTH)
   ) u_latency_buffer (
-    .clk           (clk),
-    .rst_n         (rst_n_core),
-    .test_mode     (test_mode),
-    .pl_lb_phase   (pl_all_phase),
-    .pl_lb_start   (pl_all_start),
-    .pl_lb_realign (pl_all_realign),
-    .tt_lb_xing    (tt_all_xing),
-    .lane_lb_write (lane_lb_write),
-    .eb_lb_read    (eb_lb_read),
-    .lb_eb_read    (lb_eb_read),
-    .lb_tt_fill    (lb_tt_fill),
-    .lb_tt_writing (lb_tt_writing)
+    .clk              (clk),
+    .rst_n            (rst_n_core),
+    .test_mode        (test_mode),
+    .pl_lb_phase      (pl_all_phase),
+    .pl_lb_start      (pl_all_start),
+    .pl_lb_realign    (pl_all_realign),
+    .tt_lb_xing       (tt_all_xing),
+    .lane_lb_write    (lane_lb_write),
+    .eb_lb_read       (eb_lb_read),
+    .eb_lb_next_valid (eb_lb_next_valid),
+    .eb_lb_next_addr  (eb_lb_next_addr),
+    .lb_eb_read       (lb_eb_read),
+    .lb_tt_fill       (lb_tt_fill),
+    .lb_tt_writing    (lb_tt_writing)
   );
 
   // EVENT BUILDER
@@ -375,6 +379,8 @@ module dky_top
     .tt_eb_accept_valid (tt_eb_accept_valid),
     .eb_tt_accept_pop   (eb_tt_accept_pop),
     .eb_lb_read         (eb_lb_read),
+    .eb_lb_next_valid   (eb_lb_next_valid),
+    .eb_lb_next_addr    (eb_lb_next_addr),
     .lb_eb_read         (lb_eb_read),
     .dr_eb_free         (dr_eb_free),
     .dr_eb_wr_base      (dr_eb_wr_base),

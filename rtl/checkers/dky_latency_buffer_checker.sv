@@ -17,7 +17,8 @@ module dky_latency_buffer_checker
   input logic [NUM_LANES-1:0][FILL_W-1:0]     lb_tt_fill,
   input logic                                 write_phase_q,
   input logic [NUM_LANES-1:0]                 ram_write,
-  input logic [LB_ADDR_W-1:0]                 ram_addr,
+  input logic [NUM_LANES-1:0]                 ram_enable,
+  input logic [NUM_LANES-1:0][LB_ADDR_W-1:0]  ram_addr,
   input logic [NUM_LANES-1:0][LB_DATA_W-1:0]  write_data_q,
   input logic                                 test_mode,
   input logic                                 write_clock_enable,
@@ -37,8 +38,20 @@ module dky_latency_buffer_checker
       phase == PHASE_W'(LB_WRITE_PHASE_2);
   endfunction
 
+  // MEMORY ADDRESS
+  // Every lane copy holds the address of one shared register: the write word in
+  // a write phase, else the builder's request
+  logic [LB_ADDR_W-1:0] access_addr;
+
+  assign access_addr = write_phase_q ? write_addr_q : eb_lb_read.addr;
+
   // WRITE PRESENTATION
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    lane_address_as_shared: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ram_enable[l] |-> ram_addr[l] == access_addr
+    );
+
     write_word_on_its_phase: assert property (
       @(posedge clk) disable iff (!rst_n)
       lane_lb_write[l].valid |->
@@ -117,13 +130,13 @@ module dky_latency_buffer_checker
         xing_q <= xing_q + 1;
       end
       if (|ram_write) begin
-        written_q[ram_addr] <= 1'b1;
-        written_xing_q[ram_addr] <= xing_q - WRITE_DELAY;
+        written_q[access_addr] <= 1'b1;
+        written_xing_q[access_addr] <= xing_q - WRITE_DELAY;
       end
       for (int l = 0; l < NUM_LANES; l++) begin
         if (ram_write[l]) begin
-          lane_written_q[l][ram_addr] <= 1'b1;
-          lane_data_q[l][ram_addr] <= write_data_q[l];
+          lane_written_q[l][ram_addr[l]] <= 1'b1;
+          lane_data_q[l][ram_addr[l]] <= write_data_q[l];
         end
       end
     end
