@@ -203,6 +203,46 @@ A record is ``{x[13:0], sat, pu}``. Word 0 holds slots 0 to 3 with slot ``i`` at
 the keep bits in ``[58:48]`` (bit 48 is slot 0); ``[63:59]`` are zero. Keep bit ``s`` is
 ``(nk_lane_keep[s] | keep_all) & ~mask(t)``, and unused slots are zero.
 
+History banks
+~~~~~~~~~~~~~
+
+``dky_lane_history`` keeps, for each slot of the lane, the records and ``y`` of crossings ``t``
+to ``t + 7`` and the ``over`` bits of ``t - 2`` to ``t + 6``. The update of crossing ``t`` reads
+``over(t - 2)`` to ``over(t + 2)`` after ``over(t + 6)`` of the same slot has been written, so
+the ``over`` bits need nine entries. Nine does not divide the crossing number, so the history
+counts the entry of the current crossing itself. While the lane clock is stopped the count falls
+behind, which does no harm, because the lane masks the ``over`` bits of crossings without work.
+
+Every bank is written for the slot at the current phase and read in the same cycle for the
+update of another slot, and the packer reads four records at once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Bits per lane
+     - Writes per cycle
+     - Reads per cycle
+   * - records with mask and prime bits
+     - 1,584 (11 x 8 x 18)
+     - 1
+     - 1, or 5 in a packing cycle
+   * - ``y``
+     - 1,936 (11 x 8 x 22)
+     - 1
+     - 1
+   * - ``over``
+     - 99 (11 x 9)
+     - 1
+     - 5
+
+We keep all three in flops, because the ASAP7 fakeram macros have one port and cannot take a
+write and a read in the same cycle. The ``y`` bank is the largest. Its 1,936 flops per lane are
+reset flops of 0.379 um2 each in the slow RVT library, 734 um2 in all, while two
+``fakeram_64x22`` macros, which would hold its 88 words, have 118 um2 in their Liberty files. A
+macro would therefore save area only with a banking scheme that keeps the write and the read of
+every cycle in different macros.
+
 Neighbour keep
 --------------
 
@@ -274,6 +314,13 @@ Readout
   has always left by then.
 - The builder reads word 2 of ``t0`` first, then the rest of the window, ``3W`` reads per event,
   and pushes the descriptor two cycles after the last lane has committed.
+
+The descriptor queue holds 16 descriptors of 460 bits, 7,360 bits in two flop FIFOs. We keep it in
+flops. The builder can push and the framer pop in the same cycle, and the framer takes the head
+in the cycle of the frame start, which a single-port macro with registered read data cannot give.
+The macros would also be larger. A 460-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2
+each, 3,034 um2 in all, while the 7,360 flops have no reset and take 0.292 um2 each, 2,146 um2 in
+all.
 
 Configuration clocks
 --------------------
