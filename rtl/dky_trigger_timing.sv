@@ -447,14 +447,24 @@ module dky_trigger_timing
   logic [ORBIT_W-1:0]               entry2_orbit_q;
   logic [ORBIT_W-1:0]               entry2_orbit_m1_q;
   logic [XDIFF_W-1:0]               entry2_xing_diff_q;
-  logic [THR_W-1:0]                 entry2_cover_thr_q;
   logic [WINDOW_W-1:0]              entry2_window_m1_q;
   logic [OFFSET_W-1:0]              entry2_offset_q;
   logic                             entry2_keep_all_q;
   logic                             entry2_dropped_q;
   logic [BCID_W-1:0]                entry2_orbit_len_q;
-  logic [NUM_LANES-1:0][FILL_W-1:0] entry2_fill_q;
   logic [NUM_LANES-1:0]             entry2_writing_q;
+  logic [NUM_LANES-1:0]             entry2_covered_q;
+  logic [THR_W-1:0]                 cover_thr;
+  logic [NUM_LANES-1:0]             lane_covered;
+
+  // A lane covers the window when its fill count reaches L + off - 6
+  assign cover_thr = THR_W'(entry1_latency_q) + THR_W'(entry1_offset_q) - COVER_BIAS;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_covered[lane] = entry1_writing_q[lane] && (THR_W'(entry1_fill_q[lane]) >= cover_thr);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,46 +481,36 @@ module dky_trigger_timing
       entry2_orbit_q <= '0;
       entry2_orbit_m1_q <= '0;
       entry2_xing_diff_q <= '0;
-      entry2_cover_thr_q <= '0;
       entry2_window_m1_q <= '0;
       entry2_offset_q <= '0;
       entry2_keep_all_q <= 1'b0;
       entry2_dropped_q <= 1'b0;
       entry2_orbit_len_q <= '0;
-      entry2_fill_q <= '0;
       entry2_writing_q <= '0;
+      entry2_covered_q <= '0;
     end else if (entry1_valid_q) begin
       entry2_id_q <= entry1_id_q;
       entry2_bcid_diff_q <= {1'b0, entry1_bcid_q} - BCID_DIFF_W'(entry1_latency_q);
       entry2_orbit_q <= entry1_orbit_q;
       entry2_orbit_m1_q <= entry1_orbit_q - 1'b1;
       entry2_xing_diff_q <= {1'b0, entry1_xing_addr_q} - XDIFF_W'(entry1_latency_q);
-      entry2_cover_thr_q <= THR_W'(entry1_latency_q) + THR_W'(entry1_offset_q) - COVER_BIAS;
       entry2_window_m1_q <= entry1_window_m1_q;
       entry2_offset_q <= entry1_offset_q;
       entry2_keep_all_q <= entry1_keep_all_q;
       entry2_dropped_q <= entry1_dropped_q;
       entry2_orbit_len_q <= entry1_orbit_len_q;
-      entry2_fill_q <= entry1_fill_q;
       entry2_writing_q <= entry1_writing_q;
+      entry2_covered_q <= lane_covered;
     end
   end
 
-  // ENTRY BORROW AND COVER
+  // ENTRY BORROW
   accept_entry_t        entry_push;
   logic                 bcid_borrow;
   logic                 xing_borrow;
-  logic [NUM_LANES-1:0] lane_covered;
 
   assign bcid_borrow = entry2_bcid_diff_q[BCID_DIFF_W-1];
   assign xing_borrow = entry2_xing_diff_q[XDIFF_W-1];
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_covered[lane] = entry2_writing_q[lane]
-          && (THR_W'(entry2_fill_q[lane]) >= entry2_cover_thr_q);
-    end
-  end
 
   always_comb begin
     entry_push = '0;
@@ -526,7 +526,7 @@ module dky_trigger_timing
     entry_push.offset_mag = entry2_offset_q;
     entry_push.keep_all = entry2_keep_all_q;
     entry_push.dropped_before = entry2_dropped_q;
-    entry_push.lane_covered[NUM_LANES-1:0] = lane_covered;
+    entry_push.lane_covered[NUM_LANES-1:0] = entry2_covered_q;
     entry_push.lane_writing[NUM_LANES-1:0] = entry2_writing_q;
   end
 
