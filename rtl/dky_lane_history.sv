@@ -277,7 +277,7 @@ module dky_lane_history
   logic              upd_early;
   logic [SLOT_W-1:0] upd_slot;
   logic [ENTRY_W-1:0] upd_entry;
-  logic [OVER_ENTRIES-1:0] upd_over_bits;
+  logic [2**OVER_INDEX_W-1:0] upd_over_bits;  // padded to the index range
 
   assign upd_early = pl_hist_phase >= PHASE_W'(EARLY_UPDATE_PHASE);
   assign upd_slot = upd_early ? SLOT_W'(pl_hist_phase - PHASE_W'(EARLY_UPDATE_PHASE))
