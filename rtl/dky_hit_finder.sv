@@ -33,6 +33,7 @@ module dky_hit_finder
   localparam int MULT_LOW_W = 4;  // fraction bits of THR_MULT
   localparam int NOISE_PART_W = MULT_LOW_W + SIGMA_W;  // each row of THR_MULT * sigma
   localparam int THR_W = THR_COUNTS_W + 10;
+  localparam int D_W = DIFF_W - 1;  // (y << 2) - A lies within +-2^24
   localparam logic [TOT_W-1:0] TOT_MAX = '1;
   localparam logic [HIT_COUNT_W-1:0] HIT_COUNT_MAX = '1;
 
@@ -40,7 +41,7 @@ module dky_hit_finder
   // Entries past the last slot read as zero, so any slot index reads a known value
   localparam int SLOT_ENTRIES = 2 ** SLOT_W;
 
-  logic signed [DIFF_W-1:0] diff_prev_q [SLOT_ENTRIES];  // D(t-1)
+  logic signed [D_W-1:0]    diff_prev_q [SLOT_ENTRIES];  // D(t-1)
   logic                     rising_prev_q [SLOT_ENTRIES];  // D(t-1) >= D(t-2)
   logic                     over_prev_q [SLOT_ENTRIES];
   logic [TOT_W-1:0]         tot_prev_q [SLOT_ENTRIES];
@@ -61,19 +62,19 @@ module dky_hit_finder
   // and the next stage adds them, so the multiply does not limit this stage.
   // Only the low row has fraction bits, so dropping them there rounds the sum
   // down as the shift of the whole product did.
-  logic signed [DIFF_W-1:0] diff_h0;
+  logic signed [D_W-1:0]    diff_h0;
   logic [NOISE_PART_W-1:0]  noise_high_h0;
   /* verilator lint_off UNUSEDSIGNAL */  // below the threshold's units
   logic [NOISE_PART_W-1:0]  noise_low_h0;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign diff_h0 = $signed({2'b00, hf_in_y, 2'b00}) - $signed({2'b00, hf_in_acc});
+  assign diff_h0 = $signed({1'b0, hf_in_y, 2'b00}) - $signed({1'b0, hf_in_acc});
   assign noise_high_h0 = hf_in_thr_mult[THR_MULT_W-1:MULT_LOW_W] * hf_in_sigma;
   assign noise_low_h0 = hf_in_thr_mult[MULT_LOW_W-1:0] * hf_in_sigma;
 
   logic                       valid_h1;
   logic [SLOT_W-1:0]          slot_h1;
-  logic signed [DIFF_W-1:0]   diff_h1;
+  logic signed [D_W-1:0]      diff_h1;
   logic                       acquiring_h1;
   logic                       masked_h1;
   logic                       noise_mode_h1;
@@ -148,7 +149,7 @@ module dky_hit_finder
   assign rising_h1 = diff_h1 >= diff_prev_q[slot_h1];
   assign noise_threshold_h1 = THR_W'(noise_high_h1) + THR_W'(noise_low_h1);
   assign threshold_h1 = noise_mode_h1 ? noise_threshold_h1 : {thr_counts_h1, 10'b0};
-  assign over_h1 = !masked_h1 && (diff_h1 > $signed({{(DIFF_W - THR_W) {1'b0}}, threshold_h1}));
+  assign over_h1 = !masked_h1 && (diff_h1 > $signed({{(D_W - THR_W) {1'b0}}, threshold_h1}));
   assign tot_h1 = !over_h1 ? '0 : (tot_prev_h1 == TOT_MAX) ? TOT_MAX : tot_prev_h1 + 1'b1;
   assign tot_prev_next_h1 = {1'b0, tot_prev_h1} + 1'b1;
 
