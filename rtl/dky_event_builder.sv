@@ -150,7 +150,9 @@ module dky_event_builder
   logic [MAX_CHANNELS-1:0]                        channel_saturated;
   logic [MAX_CHANNELS-1:0]                        channel_pileup;
   logic [7:0]                                     shipped_total;
-  descriptor_t                                    desc_q;
+  logic [7:0]                                     desc_shipped_total_q;
+  logic                                           desc_partial_q;
+  descriptor_t                                    desc_out;
   logic                                           desc_push_q;
   logic [NUM_LANES-1:0]                           ecc_corrected_q;
   logic [NUM_LANES-1:0]                           ecc_uncorrectable_q;
@@ -465,28 +467,36 @@ module dky_event_builder
     end
   end
 
+  // The next capture comes only after every lane has planned, read and
+  // committed the next event, so the captured fields still hold at the push.
+  // Only the channel total and the partial flag take a cycle of their own.
   always_ff @(posedge clk_builder) begin
     if (desc_valid_q) begin
-      desc_q.event_id          <= desc_info_q.entry.event_id;
-      desc_q.bcid              <= desc_info_q.entry.bcid;
-      desc_q.orbit             <= desc_info_q.entry.orbit;
-      desc_q.window_m1         <= desc_info_q.entry.window_m1;
-      desc_q.offset_mag        <= desc_info_q.off;
-      desc_q.keep_all          <= desc_info_q.entry.keep_all;
-      desc_q.dropped_before    <= desc_info_q.entry.dropped_before;
-      desc_q.truncated         <= desc_truncated_q;
-      desc_q.partial           <= |(desc_info_q.entry.lane_writing[NUM_LANES-1:0] &
-                                    ~desc_info_q.entry.lane_covered[NUM_LANES-1:0]);
-      desc_q.ecc_uncorrectable <= desc_uncorrectable_q;
-      desc_q.ecc_corrected     <= desc_corrected_q;
-      desc_q.shipped_count     <= shipped_total;
-      desc_q.shipped           <= desc_shipped_q;
-      desc_q.chan_saturated    <= desc_saturated_q;
-      desc_q.chan_pileup       <= desc_pileup_q;
+      desc_shipped_total_q <= shipped_total;
+      desc_partial_q       <= |(desc_info_q.entry.lane_writing[NUM_LANES-1:0] &
+                                ~desc_info_q.entry.lane_covered[NUM_LANES-1:0]);
     end
   end
 
-  assign eb_dr_desc = desc_q;
+  always_comb begin
+    desc_out.event_id          = desc_info_q.entry.event_id;
+    desc_out.bcid              = desc_info_q.entry.bcid;
+    desc_out.orbit             = desc_info_q.entry.orbit;
+    desc_out.window_m1         = desc_info_q.entry.window_m1;
+    desc_out.offset_mag        = desc_info_q.off;
+    desc_out.keep_all          = desc_info_q.entry.keep_all;
+    desc_out.dropped_before    = desc_info_q.entry.dropped_before;
+    desc_out.truncated         = desc_truncated_q;
+    desc_out.partial           = desc_partial_q;
+    desc_out.ecc_uncorrectable = desc_uncorrectable_q;
+    desc_out.ecc_corrected     = desc_corrected_q;
+    desc_out.shipped_count     = desc_shipped_total_q;
+    desc_out.shipped           = desc_shipped_q;
+    desc_out.chan_saturated    = desc_saturated_q;
+    desc_out.chan_pileup       = desc_pileup_q;
+  end
+
+  assign eb_dr_desc = desc_out;
   assign eb_dr_desc_push = desc_push_q;
 
   // MONITOR EVENTS

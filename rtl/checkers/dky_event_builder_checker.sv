@@ -23,7 +23,10 @@ module dky_event_builder_checker
   input descriptor_t                          eb_dr_desc,
   input logic                                 eb_dr_desc_push,
   input builder_events_t                      eb_cfg_events,
-  input logic [NUM_LANES-1:0]                 lane_start
+  input logic [NUM_LANES-1:0]                 lane_start,
+  input logic                                 desc_capture,
+  input logic                                 desc_valid_q,
+  input logic                                 desc_push_q
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -186,6 +189,13 @@ module dky_event_builder_checker
   truncated_with_push: assert property (
     @(posedge clk) disable iff (!rst_n)
     eb_cfg_events.truncated |-> eb_dr_desc_push && eb_dr_desc.truncated
+  );
+
+  // The descriptor is pushed from the captured fields, so no capture comes
+  // between a capture and its push
+  capture_holds_to_push: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    desc_valid_q || desc_push_q |-> !desc_capture
   );
 
   // PER LANE
