@@ -276,6 +276,12 @@ Latency buffer
   strobe are written.
 - The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
   realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written.
+- Each lane memory has an address register of its own, because one net cannot drive the address
+  pins of every macro within their slew limit. The copies load in the cycle before the access,
+  with the write address in a presentation cycle and otherwise with the builder's next request
+  (``eb_lb_next_valid`` and ``eb_lb_next_addr``, the next contents of its request register), so
+  every memory sees the address at the same edge as from one shared register. Their gate opens
+  only for such a load.
 - Write capture, write address and encoder inputs have a gated clock that runs in phase 0 and
   the presentation and write cycles of a crossing whose back end is active. The read response
   has one that runs from an accepted read to its response. The memories are enabled only for
