@@ -322,11 +322,11 @@ Readout
   and pushes the descriptor two cycles after the last lane has committed.
 
 The descriptor queue holds 16 descriptors of 460 bits, 7,360 bits in two flop FIFOs. We keep it in
-flops. The builder can push and the framer pop in the same cycle, and the framer takes the head
-in the cycle of the frame start, which a single-port macro with registered read data cannot give.
-The macros would also be larger. A 460-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2
-each, 3,034 um2 in all, while the 7,360 flops have no reset and take 0.292 um2 each, 2,146 um2 in
-all.
+flops. The builder can push and the framer pop in the same cycle, which a single-port macro cannot
+take, and the framer reads the head in the cycle of the frame start, so a macro, whose read data
+come a cycle after the address, would also need a head register of 460 flops. The macros would be
+larger as well. A 460-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2 each, 3,035 um2
+in all, while the 7,360 flops have no reset and take 0.292 um2 each, 2,146 um2 in all.
 
 Configuration clocks
 --------------------
