@@ -308,7 +308,8 @@ module dky_event_builder
 
   always_comb begin
     if (req_load && issue_active_q) begin
-      req_addr_next = issue_first_q ? issue_keep_addr_q : issue_row_q + LB_ADDR_W'(issue_word_q);
+      req_addr_next = issue_first_q ? issue_keep_addr_q
+                                    : issue_row_q + LB_ADDR_W'(issue_word_q);
     end else begin
       req_addr_next = req_addr_q;
     end

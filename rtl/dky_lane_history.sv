@@ -108,10 +108,10 @@ module dky_lane_history
   // verilator lint_on UNUSEDSIGNAL
 
   // OVER ENTRY COUNT
-  // Nine entries do not divide the crossing number, so the entry of the current
-  // crossing is counted here. It falls behind while the lane clock is stopped.
-  // That only renames the entries, because the lane treats the over bits of the
-  // crossings before a stop as stale.
+  // The lane's crossing count wraps at 16, not at a multiple of nine, so the
+  // entry of the current crossing is counted here. It falls behind while the
+  // lane clock is stopped. That only renames the entries, because the lane
+  // treats the over bits of the crossings before a stop as stale.
   logic                    over_xing_lsb_q;
   logic [OVER_INDEX_W-1:0] over_base_q;
   logic                    over_advance;
@@ -131,7 +131,8 @@ module dky_lane_history
     end
   end
 
-  assign over_write_entry = over_entry(over_base, OVER_INDEX_W'(pl_hist_phase <= PHASE_W'(over_slot)));
+  assign over_write_entry =
+    over_entry(over_base, OVER_INDEX_W'(pl_hist_phase <= PHASE_W'(over_slot)));
 
   // DROP AT REALIGNMENT
   // The cut crossing n is marked masked in every slot, and so is crossing n - 1
@@ -239,8 +240,9 @@ module dky_lane_history
         logic over_clear;
 
         assign over_write = over_slot_write && (over_write_entry == OVER_INDEX_W'(entry));
-        assign over_clear = (drop_prev && over_entry(over_base, OVER_INDEX_W'(1)) == OVER_INDEX_W'(entry))
-                         || (drop_over_current && over_base == OVER_INDEX_W'(entry));
+        assign over_clear =
+          (drop_prev && over_entry(over_base, OVER_INDEX_W'(1)) == OVER_INDEX_W'(entry))
+          || (drop_over_current && over_base == OVER_INDEX_W'(entry));
 
         always_ff @(posedge over_clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -304,7 +306,7 @@ module dky_lane_history
     end
   end
 
-  // Bit k is over(t - 2 + k), taken D_GATE - 2 + k crossings back, or one more when late
+  // Bit k is over(t - 2 + k), D_GATE + 2 - k crossings back, or one more when late
   always_comb begin
     for (int offset = -OVER_WINDOW; offset <= OVER_WINDOW; offset++) begin
       hist_lane_upd_over[offset+OVER_WINDOW] = upd_over_bits[over_entry(
