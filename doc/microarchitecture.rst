@@ -209,8 +209,8 @@ History banks
 ``dky_lane_history`` keeps, for each slot of the lane, the records and ``y`` of crossings ``t``
 to ``t + 7`` and the ``over`` bits of ``t - 2`` to ``t + 6``. The update of crossing ``t`` reads
 ``over(t - 2)`` to ``over(t + 2)`` after ``over(t + 6)`` of the same slot has been written, so
-the ``over`` bits need nine entries. Nine does not divide the crossing number, so the history
-counts the entry of the current crossing itself. While the lane clock is stopped the count falls
+the ``over`` bits need nine entries. The lane's crossing count wraps at 16, not at a multiple of
+nine, so the history counts the entry of the current crossing itself. While the lane clock is stopped the count falls
 behind, which does no harm, because the lane masks the ``over`` bits of crossings without work.
 
 Every bank is written for the slot at the current phase and read in the same cycle for the
