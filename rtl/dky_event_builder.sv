@@ -14,6 +14,8 @@ module dky_event_builder
   input  logic                                 tt_eb_accept_valid,
   output logic                                 eb_tt_accept_pop,
   output lb_read_req_t                         eb_lb_read,
+  output logic                                 eb_lb_next_valid,
+  output logic [LB_ADDR_W-1:0]                 eb_lb_next_addr,
   input  lb_read_rsp_t [NUM_LANES-1:0]         lb_eb_read,
   input  logic [NUM_LANES-1:0][DR_COUNT_W-1:0] dr_eb_free,
   input  logic [NUM_LANES-1:0][DR_ADDR_W-1:0]  dr_eb_wr_base,
@@ -105,7 +107,9 @@ module dky_event_builder
   logic                         issue_next_row;
   logic                         issue_last;
   logic                         req_valid_q;
+  logic                         req_valid_next;
   logic [LB_ADDR_W-1:0]         req_addr_q;
+  logic [LB_ADDR_W-1:0]         req_addr_next;
   read_tag_t                    req_tag_q;
   logic                         req_load;
   logic                         read_fire;
@@ -146,7 +150,9 @@ module dky_event_builder
   logic [MAX_CHANNELS-1:0]                        channel_saturated;
   logic [MAX_CHANNELS-1:0]                        channel_pileup;
   logic [7:0]                                     shipped_total;
-  descriptor_t                                    desc_q;
+  logic [7:0]                                     desc_shipped_total_q;
+  logic                                           desc_partial_q;
+  descriptor_t                                    desc_out;
   logic                                           desc_push_q;
   logic [NUM_LANES-1:0]                           ecc_corrected_q;
   logic [NUM_LANES-1:0]                           ecc_uncorrectable_q;
@@ -296,6 +302,19 @@ module dky_event_builder
   end
 
   // Request register
+  // Its next contents also go to the buffer, which registers the address next
+  // to each lane memory for the cycle in which the request may fire.
+  assign req_valid_next = req_load ? issue_active_q : req_valid_q;
+
+  always_comb begin
+    if (req_load && issue_active_q) begin
+      req_addr_next = issue_first_q ? issue_keep_addr_q
+                                    : issue_row_q + LB_ADDR_W'(issue_word_q);
+    end else begin
+      req_addr_next = req_addr_q;
+    end
+  end
+
   always_ff @(posedge clk_builder or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
@@ -307,12 +326,11 @@ module dky_event_builder
   always_ff @(posedge clk_builder) begin
     if (req_load && issue_active_q) begin
       req_lanes_q <= issue_covered_q;
+      req_addr_q  <= req_addr_next;
       if (issue_first_q) begin
-        req_addr_q <= issue_keep_addr_q;
-        req_tag_q  <= '{first: 1'b1, last: 1'b0, xing: WINDOW_W'(issue_off_q), word: 2'd2};
+        req_tag_q <= '{first: 1'b1, last: 1'b0, xing: WINDOW_W'(issue_off_q), word: 2'd2};
       end else begin
-        req_addr_q <= issue_row_q + LB_ADDR_W'(issue_word_q);
-        req_tag_q  <= '{first: 1'b0, last: issue_last, xing: issue_xing_q, word: issue_word_q};
+        req_tag_q <= '{first: 1'b0, last: issue_last, xing: issue_xing_q, word: issue_word_q};
       end
     end
   end
@@ -332,6 +350,8 @@ module dky_event_builder
   assign eb_lb_read.valid = read_fire;
   assign eb_lb_read.lanes = req_lanes_q;
   assign eb_lb_read.addr = req_addr_q;
+  assign eb_lb_next_valid = req_valid_next;
+  assign eb_lb_next_addr = req_addr_next;
 
   // Tags follow the buffer read latency
   always_ff @(posedge clk_builder or negedge rst_n) begin
@@ -448,28 +468,36 @@ module dky_event_builder
     end
   end
 
+  // The next capture comes only after every lane has planned, read and
+  // committed the next event, so the captured fields still hold at the push.
+  // Only the channel total and the partial flag take a cycle of their own.
   always_ff @(posedge clk_builder) begin
     if (desc_valid_q) begin
-      desc_q.event_id          <= desc_info_q.entry.event_id;
-      desc_q.bcid              <= desc_info_q.entry.bcid;
-      desc_q.orbit             <= desc_info_q.entry.orbit;
-      desc_q.window_m1         <= desc_info_q.entry.window_m1;
-      desc_q.offset_mag        <= desc_info_q.off;
-      desc_q.keep_all          <= desc_info_q.entry.keep_all;
-      desc_q.dropped_before    <= desc_info_q.entry.dropped_before;
-      desc_q.truncated         <= desc_truncated_q;
-      desc_q.partial           <= |(desc_info_q.entry.lane_writing[NUM_LANES-1:0] &
-                                    ~desc_info_q.entry.lane_covered[NUM_LANES-1:0]);
-      desc_q.ecc_uncorrectable <= desc_uncorrectable_q;
-      desc_q.ecc_corrected     <= desc_corrected_q;
-      desc_q.shipped_count     <= shipped_total;
-      desc_q.shipped           <= desc_shipped_q;
-      desc_q.chan_saturated    <= desc_saturated_q;
-      desc_q.chan_pileup       <= desc_pileup_q;
+      desc_shipped_total_q <= shipped_total;
+      desc_partial_q       <= |(desc_info_q.entry.lane_writing[NUM_LANES-1:0] &
+                                ~desc_info_q.entry.lane_covered[NUM_LANES-1:0]);
     end
   end
 
-  assign eb_dr_desc = desc_q;
+  always_comb begin
+    desc_out.event_id          = desc_info_q.entry.event_id;
+    desc_out.bcid              = desc_info_q.entry.bcid;
+    desc_out.orbit             = desc_info_q.entry.orbit;
+    desc_out.window_m1         = desc_info_q.entry.window_m1;
+    desc_out.offset_mag        = desc_info_q.off;
+    desc_out.keep_all          = desc_info_q.entry.keep_all;
+    desc_out.dropped_before    = desc_info_q.entry.dropped_before;
+    desc_out.truncated         = desc_truncated_q;
+    desc_out.partial           = desc_partial_q;
+    desc_out.ecc_uncorrectable = desc_uncorrectable_q;
+    desc_out.ecc_corrected     = desc_corrected_q;
+    desc_out.shipped_count     = desc_shipped_total_q;
+    desc_out.shipped           = desc_shipped_q;
+    desc_out.chan_saturated    = desc_saturated_q;
+    desc_out.chan_pileup       = desc_pileup_q;
+  end
+
+  assign eb_dr_desc = desc_out;
   assign eb_dr_desc_push = desc_push_q;
 
   // MONITOR EVENTS
