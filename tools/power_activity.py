@@ -7,6 +7,7 @@ from collections import defaultdict
 
 ICG_CELL = re.compile(r"^\s*(ICG\w+)\s+\\?(\S+)\s*\($")
 MACRO_CELL = re.compile(r"^\s*(fakeram\w+)\s+\\?(\S+)\s*\($")
+TIE_CELL = re.compile(r"^\s*TIE(HI|LO)\w+\s+\\?(\S+)\s*\($")
 INPUT_PORT = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
 SAIF_NET = re.compile(r"^\((\S+)\s+\(T0 (\d+)\)\s+\(T1 (\d+)\).*\(TC (\d+)\)\)$")
 SAIF_NAME = re.compile(r"^[A-Za-z_][A-Za-z0-9_$.\[\]]*$")
@@ -135,15 +136,22 @@ def map_activity(args):
             pins[instance].append((pin, high * period, toggles))
             counts["annotated"] += 1
 
-    # GATED CLOCKS, MACRO READ PORTS AND INPUTS
-    # A gate passes two edges, high for half a period, in each cycle its enable was high
+    # GATED CLOCKS, TIE CELLS, MACRO READ PORTS AND INPUTS
+    # A gate passes two edges, high for half a period, in each cycle its enable was high.
+    # Tie outputs are written as still, because OpenSTA would give the output of a cell
+    # without inputs its default input activity.
     inputs = []
     with open(args.netlist) as netlist:
         for line in netlist:
             icg = ICG_CELL.match(line)
             macro = MACRO_CELL.match(line)
+            tie = TIE_CELL.match(line)
             port = INPUT_PORT.match(line)
-            if icg:
+            if tie:
+                counts["tie cells"] += 1
+                level, instance = tie.groups()
+                pins[instance].append(("H", cycles * period, 0) if level == "HI" else ("L", 0, 0))
+            elif icg:
                 counts["clock gates"] += 1
                 instance = icg.group(2)
                 scope = instance.rsplit(".", 1)[0]
@@ -193,6 +201,7 @@ def map_activity(args):
     print("clock gate outputs annotated: %d of %d" % (counts["clock gates annotated"], counts["clock gates"]))
     print("macros with annotated read ports: %d of %d" % (counts["macros annotated"], counts["macros"]))
     print("input port bits annotated: %d of %d" % (counts["input bits annotated"], counts["input bits"]))
+    print("tie cells held still: %d" % counts["tie cells"])
     print("pins written: %d" % written)
     for name in missing[:20]:
         print("not in the activity file: " + name)
