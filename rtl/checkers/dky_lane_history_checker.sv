@@ -32,7 +32,7 @@ module dky_lane_history_checker
   typedef record_t [SLOTS_PER_LANE-1:0][7:0] record_vector_t;
   typedef logic [SLOTS_PER_LANE-1:0][7:0] masked_vector_t;
   typedef logic [SLOTS_PER_LANE-1:0][7:0][Y_W-1:0] y_vector_t;
-  typedef logic [SLOTS_PER_LANE-1:0][15:0] over_vector_t;
+  typedef logic [SLOTS_PER_LANE-1:0][8:0] over_vector_t;
 
   function automatic logic [SLOTS_PER_LANE-1:0] record_moved(input record_vector_t record_current,
                                                              input record_vector_t record_previous,
