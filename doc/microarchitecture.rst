@@ -319,7 +319,8 @@ Latency buffer
 - Write capture, write address and encoder inputs have a gated clock that runs in phase 0 and
   the presentation and write cycles of a crossing whose back end is active. The read response
   has one that runs from an accepted read to its response. The memories are enabled only for
-  an access.
+  an access, and each memory's clock passes a gate opened by its own enable, because a macro
+  draws its clock power on every edge whether enabled or not.
 - ``eb_lb_read`` may be valid at every phase except 2, 6 and 10. Its ``lanes`` field enables
   only the memories of the lanes that cover the event, so a lane is never read where it has
   not written. The decoded words of all lanes
