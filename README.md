@@ -46,7 +46,7 @@ triplicated with scrubbing.
   a physics result.
 - Clock gates on every configuration table copy, the monitor counters, the capture register,
   the tracker's update stages, the histories, the neighbour keep, the buffer control, the
-  derandomizer and the framer, each opened only on its events.
+  derandomizer, the framer and each latency-buffer memory, each opened only on its events.
 
 The ports and registers are specified in the interface specification (`doc/interface.rst`),
 the unit boundaries and internal timing in the microarchitecture notes
@@ -74,7 +74,7 @@ The C register header is `sw/dky_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
@@ -85,19 +85,18 @@ outside the clock gate, loops, and undriven or multiply driven nets. `make test`
 testbenches under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator,
 with assertions on and a random initial state. It ends with a line `test: N passed, N failed`;
 the tests that fail for a listed reason are counted apart and named in
-`dv/tests/known_issues.list`.
+`dv/tests/known_issues.list`. `make formal` runs the proofs of `formal/`, and `make mutants`
+the deliberate test faults of `dv/mutants/mutants.tsv` with the equivalence proofs named there.
 
 Outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make test-plain` | the same suite built with plain Verilator |
-| `make coverage` | the same suite in plain Verilator with line and branch coverage, a summary by file and a list of the lines and branches not hit |
+| `make coverage` | the unit and top-level suite built with plain Verilator, with line and branch coverage, a summary by file and a list of the lines and branches not hit; this is the suite's run in the second simulator |
+| `make test-plain` | the same suite in plain Verilator without coverage |
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
-| `make formal` | the proofs of `formal/` |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
-| `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv` and the proofs named there |
 
 The tools behind each step are listed in `tools/README.rst`.
 
