@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it and reported faults they could show. A second review of the plan added
 the cases R1 to R6. Cases S1 to S4 came from working the self-test's first description through
-concrete replays before its RTL was written (S2 from the RTL's pipeline timing). Each row gives
+concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
+the later architecture changes added the cases A1 to A5, which are still open. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``; the Status column says
 whether the covering test has run and passed in ``make test``. The row on power has no run yet.
@@ -189,3 +190,61 @@ whether the covering test has run and passed in ``make test``. The row on power 
        replay in progress.
      - ``shadow_realign``
      - passes
+   * - A1
+     - A realigning strobe at phase ``p`` of ``P(n)`` drops the pedestal update prepared in its
+       cycle, and the updates the rest of ``P(n)`` would have made never run, because the update
+       order restarts with the phase. So ``11 - p`` slots of each lane lose one update of a
+       crossing the specification keeps. At ``p = 0`` slot 5 loses that of
+       ``n - 8``. With ``K = 4`` and ``Y(n - 8)`` 8 counts above ``A`` and under threshold, the
+       specification's pedestal of channel 60 (lane 0) ends 0.5 count above the plan's.
+     - medium
+     - Open. The specification should list the updates a realignment loses, those of ``n - 8``
+       and ``n - 7`` that fall at or after the realigning capture, so that the model skips them
+       as the lanes do.
+     - ``phase_realign`` with pedestal readback of every slot at ``p = 0`` to 9
+     - not run
+   * - A2
+     - After a realigning strobe at phase 1, slot 5 takes two updates two cycles apart. The
+       second forms ``m - N`` in its stage 2 in the cycle in which the first writes ``N`` in
+       its stage 4, so it subtracts the old ``N`` and then adds its step to the new one. With
+       ``k = 4`` and ``N`` near 0, a first error of 32 counts raises ``N`` by 2,048 and the
+       second step comes out 128 too large (units of 2^-10 count).
+     - low
+     - Open. Read ``N`` for ``m - N`` in stage 3, where it has landed for any spacing of two
+       cycles or more, or state the case with the known one for ``A``.
+     - ``phase_realign`` with noise readback of slot 5 at ``p = 1``
+     - not run
+   * - A3
+     - An L1A at crossing ``T`` and a realigning strobe at phase 0 of ``P(T)``. The
+       specification takes the accept decision at phase 1 of ``P(T)``, which never comes, and
+       the realignment clears the fill counts at the end of that cycle. It therefore gives no
+       outcome for the L1A (accepted, rejected or lost) nor the fill counts that decide its
+       coverage.
+     - medium
+     - Open. The specification should decide such an L1A in the realigning capture cycle with
+       the fill counts of the start of ``P(T)``, as the self-test does with its opportunity,
+       and the first entry stage should do the same.
+     - new test with a realigning strobe at every phase of an L1A's period
+     - not written
+   * - A4
+     - An ignored strobe in the cycle before the last cycle of a ``COUNTER_CLEAR`` access
+       reaches ``STROBE_PHASE_ERRORS`` through the increment stage at the clearing edge and is
+       lost, while one in the last cycle counts and leaves 1. The specification gives the edge
+       at which an event changes its counter only for the self-test verdict, so the testbench
+       cannot predict either outcome.
+     - low
+     - Open. The specification should give for each counter the cycle of its event and state
+       that the counter changes at the edge that ends the following cycle.
+     - ``counter_clear_edge`` with the event in each of the last three cycles of the access
+     - not run
+   * - A5
+     - Lane 0 holds 100 committed items and the link is not ready, so no occupancy changes. A
+       ``COUNTER_CLEAR`` then leaves ``DR_HIGH_WATER`` at 0 until some occupancy moves, because
+       the maximum tree clocks only after a change. The specification's mark is the largest
+       occupancy seen since the clear, which is 100.
+     - low
+     - Open. The clear should also open the tree's clock for its depth, so that the standing
+       occupancy loads the mark again, and the specification should say that the mark restarts
+       from the occupancy after the clearing edge.
+     - new test that clears the mark during a link stall
+     - not written
