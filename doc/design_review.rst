@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 concrete cases through it and reported faults they could show. A second review of the plan added
 the cases R1 to R6. Cases S1 to S4 came from working the self-test's first description through
 concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
-the later architecture changes added the cases A1 to A5, which are still open. Each row gives
+the later architecture changes added the cases A1 to A5, of which A1 to A4 are still open. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``; the Status column says
 whether the covering test has run and passed in ``make test``. The row on power has no run yet.
@@ -243,8 +243,7 @@ whether the covering test has run and passed in ``make test``. The row on power 
        the maximum tree clocks only after a change. The specification's mark is the largest
        occupancy seen since the clear, which is 100.
      - low
-     - Open. The clear should also open the tree's clock for its depth, so that the standing
-       occupancy loads the mark again, and the specification should say that the mark restarts
-       from the occupancy after the clearing edge.
+     - Fixed. The clear also keeps the tree's clock running for its depth, so that the standing
+       occupancy loads the mark again. The specification gives the mark after a clear.
      - new test that clears the mark during a link stall
      - not written

@@ -569,7 +569,9 @@ truncation depends on link timing; the testbench accepts a truncated frame when 
 and every shipped channel matches the prediction. An uncorrectable derandomizer item is shipped
 as read, counts in ``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's
 ECC-uncorrectable status; a corrected one counts in ``DR_CORRECTED``. ``DR_HIGH_WATER`` holds
-the largest number of occupied items seen in any one lane since it was last cleared.
+the largest number of occupied items seen in any one lane since it was last cleared. A clear
+sets it to 0, and from 8 cycles after the clear on it holds at least the occupancy of the
+fullest lane at the clear.
 
 Frame format
 ------------
