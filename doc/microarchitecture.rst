@@ -227,7 +227,7 @@ repeats none. The tracker's checker asserts the spacing.
 
 An update that follows one of the same slot within four cycles, which only a realignment
 gives, forms ``e`` from ``A`` before the earlier update lands and adds its step to ``A`` after
-it.
+it. The same holds for ``N`` in ``m - N`` when the two updates are two cycles apart.
 
 Buffer words
 ~~~~~~~~~~~~
