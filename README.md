@@ -115,14 +115,14 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run before the last merges of this release) | none truncated | `throughput_long` in `make long` |
-| Random configurations checked against the model | 40 of 40 runs (seeds 1 to 20 of the default and minimum builds) | | `random_config` |
+| The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run on the previous release) | none truncated | `throughput_long` in `make long` |
+| Random configurations checked against the model | 60 of 60 runs (seeds 1 to 20 of the default, minimum and partial builds) | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, all 132 top-level runs of the four builds merged, checkers and macro models left out | 96.3% of lines (2,709 of 2,813), 97.4% of branches (760 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 61.8 mW (latency-buffer macros 32.2, lanes 18.4, derandomizer 2.6, channel banks 2.2); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,646 of 924,286 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
-| Cells, registers, area | 905,348 cells, 194,631 flops and latches, 821 clock gates, 226,429 um2 (36 macros); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -55.0 ps (549 failing ends, all in the pedestal tracker's accumulator step); the synthesis estimate with layout effects meets 2272 ps by 3 ps | 0 | `make synth` |
-| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive (the TMR proof with two new properties on the per-copy clocks) | all | `make formal` |
-| Deliberate one-line faults (mutants) | 25 of 29 rows killed and 4 proved equivalent, none waived, with every named test passing unmodified, in 625 s at `MUTANT_JOBS=3` on a loaded machine. m01 and m25 left the table with their lines | all but two, each waived with a reason | `make mutants` |
+| Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
+| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive, in 2.5 minutes | all | `make formal` |
+| Deliberate one-line faults (mutants) | 30 rows: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 410 s at `MUTANT_JOBS=3` (the m32 proof in a second run of 3 rows) | all but two, each waived with a reason | `make mutants` |
 
 ### Size by unit
 
@@ -131,47 +131,47 @@ the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 15,471 | 1,093 |
-| `u_apb_regs` | 1 | 52 | 108 | 26 |
-| `u_cfg_regs` | 1 | 97 | 8,208 | 840 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 27 | 5 |
-| `u_cfg_regs.u_global` | 1 | 1,072 | 4,417 | 704 |
-| `u_cfg_regs.u_monitor` | 1 | 549 | 2,975 | 435 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,505 | 2,851 |
-| `u_derandomizer` | 1 | 9,537 | 24,308 | 8,552 |
-| `u_event_builder` | 1 | 7,917 | 31,786 | 4,658 |
-| `u_input_capture` | 1 | 4,868 | 18,199 | 3,101 |
-| `u_lane` | 12 | 3,388 | 53,737 | 6,336 |
-| `u_lane.u_channel_bank` | 12 | 73,453 | 357,441 | 55,778 |
-| `u_lane.u_hit_finder` | 12 | 7,488 | 34,817 | 5,469 |
-| `u_lane.u_lane_history` | 12 | 45,132 | 148,458 | 26,024 |
-| `u_lane.u_pedestal_tracker` | 12 | 14,364 | 61,263 | 10,155 |
-| `u_lane.u_pz_filter` | 12 | 15,444 | 79,158 | 12,947 |
-| `u_latency_buffer` | 1 | 1,728 | 10,505 | 82,023 |
-| `u_link_framer` | 1 | 566 | 6,256 | 931 |
-| `u_link_framer.u_packer` | 1 | 218 | 3,123 | 443 |
-| `u_link_framer.u_walker` | 1 | 186 | 2,012 | 238 |
-| `u_neighbor_keep` | 1 | 1,363 | 16,904 | 2,302 |
-| `u_phase_lock` | 1 | 12 | 33 | 6 |
+| `top` | 1 | 0 | 14,949 | 1,077 |
+| `u_apb_regs` | 1 | 52 | 110 | 26 |
+| `u_cfg_regs` | 1 | 97 | 8,257 | 835 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 26 | 5 |
+| `u_cfg_regs.u_global` | 1 | 1,072 | 4,378 | 703 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 2,902 | 430 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,449 | 2,853 |
+| `u_derandomizer` | 1 | 9,537 | 24,053 | 8,540 |
+| `u_event_builder` | 1 | 7,466 | 30,335 | 4,437 |
+| `u_input_capture` | 1 | 4,868 | 17,989 | 3,098 |
+| `u_lane` | 12 | 3,387 | 55,215 | 6,436 |
+| `u_lane.u_channel_bank` | 12 | 73,453 | 357,670 | 55,808 |
+| `u_lane.u_hit_finder` | 12 | 7,536 | 34,953 | 5,496 |
+| `u_lane.u_lane_history` | 12 | 44,268 | 147,538 | 25,760 |
+| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,912 | 10,302 |
+| `u_lane.u_pz_filter` | 12 | 15,396 | 79,020 | 12,921 |
+| `u_latency_buffer` | 1 | 1,860 | 10,894 | 82,093 |
+| `u_link_framer` | 1 | 566 | 6,169 | 925 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,103 | 441 |
+| `u_link_framer.u_walker` | 1 | 186 | 2,047 | 243 |
+| `u_neighbor_keep` | 1 | 1,363 | 16,505 | 2,289 |
+| `u_phase_lock` | 1 | 12 | 33 | 7 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_self_test` | 1 | 224 | 1,880 | 278 |
-| `u_trigger_timing` | 1 | 2,482 | 6,754 | 1,233 |
-| total | | 194,631 | 905,348 | 226,429 |
+| `u_self_test` | 1 | 224 | 1,854 | 277 |
+| `u_trigger_timing` | 1 | 2,363 | 6,372 | 1,164 |
+| total | | 193,616 | 903,736 | 226,168 |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Setup timing in the synthesized netlist | After two rounds of pipeline changes the filter, the framer's channel walker and flag section and the hit counter enable, which missed by up to 209 ps, meet the clock. The pedestal tracker's accumulator step still misses: the one-hot slot select drives about 48 loads into the accumulator read, the 27-bit add and the clamp, back into the accumulator. The best figure was -39.1 ps; with the tracker's per-slot clock gates it is -55.0 ps (549 ends, `make synth`). Reading the accumulator a stage earlier, with a forward for a back-to-back update of one slot, is the planned fix. |
-| Flop count | 194,631 flops, of which 73,453 are in the channel banks and 45,132 in the lane histories. Candidates not yet acted on: the channel banks' staged copies (17,688 bits, read only by APB and the commit) and the lane histories' `y` store (23,232 bits) belong in RAM macros; the `over` history keeps 16 entries where 9 are needed (about 790 flops); the derandomizer's descriptor queue could be a RAM. |
-| Drive of the buffer address | The latency buffer's shared address meets timing by 1,083 ps but has a slew of 1,844 ps against the 227 ps limit in the synthesis report (`drv.txt`); a registered copy per macro group is not yet made. |
-| Power | The PEDESTAL-mode run's report had not completed when this was written (one OpenSTA session takes about 40 minutes a run on this netlist), so the 45% target has no figure. The 120 mW figure above is from the synthesized netlist with ideal clocks; the requirements ask for routed power, which needs the layout flow. |
-| Place and route, equivalence | Not run: `make pnr` and the equivalence check do not exist yet. |
-| Second simulator | Plain Verilator disagreed with the simulator of `make test` because it gives `$past` and `$stable` of a net declared inside a generate block wrong values (a standalone case is in `tools/README.rst`); the checkers now sample module-level vectors. `make test-plain` passed 34 default-build runs, 7 of the partial build and both public-build runs before the last merges, and has not been run in full on the current tree. |
-| Coverage | 94 of the 104 lines not hit are constant functions that run only at elaboration. Of the rest, no test drives `test_mode`, counter saturation, a `WINDOW.OFFSET` above `W_MINUS_1`, a realignment that drops an acquisition prime, or the spacing of an L1A accepted with a RESYNC look-ahead, and six lines are default arms of state machines. The cover points of the test plan are not yet counted, since no cover property or covergroup exists. `make coverage` fails while the `fifo` unit bench fails in plain Verilator. The bench releases reset before its first clock edge, where the two simulators give `$past` different first values (`tools/README.rst`). Builds and runs together took about 52 minutes of processor time, against about 125 for the whole CI run with `make test`, so the target is not yet in CI. |
-| Mutants in CI | `make mutants` is not yet in `.ci/run`. About 5 minutes at `MUTANT_JOBS=6` on 8 idle cores is an estimate from the processor times of a loaded run, not a measurement. |
-| Simulation speed | With every checker bound the simulator runs about 1,100 cycles a second on the default build, against about 110,000 without checkers. No single checker accounts for it; its cause is not found. `make test` takes about half an hour on 8 cores. |
-| `lane_gating` seed 1 of the partial build | No frame of this seed has its trigger between the unmask and full coverage, so the test finds no partial frame to check; seeds 2 and 3 pass. The test needs an L1A scripted in that window. |
-| Self-test counters and clears | The specification does not order a `COUNTER_CLEAR` or a `STICKY` write that lands on the edge of a self-test verdict; the tests keep the two apart. |
+| Power in PEDESTAL mode | POWER_PEDESTAL_TEXT |
+| Routed power, place and route, equivalence of the netlist | Not run: `make pnr` and the equivalence check of the whole netlist do not exist yet, so every power and timing figure is from the synthesized netlist with ideal clocks. The equivalence checker runs only on the units of the mutant proofs. |
+| Drive limits in the synthesis report | The latency buffer's shared address (1,844 ps of slew before) is now registered per lane memory and is no longer in `drv.txt`. The report still lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps; these were not examined further (`make synth`). |
+| Pedestal updates around a realignment | The reference model does not model a realignment's effect on the pedestal, and no test reads the pedestal across one. Cases A1 and A2 of the design review are open: a realigning strobe at phase p drops the updates that the rest of its period would have made, and two updates of one slot that a realignment brings within four cycles form their error and noise step from values before the earlier one lands. |
+| An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
+| Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
+| High-water mark after a clear | The mark now reloads from the standing occupancy after a clear (case A5 of the design review), as the specification gives. No test clears the mark during a link stall. |
+| Coverage and the second simulator | COVERAGE_TEXT |
+| Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
+| Accept queue on the free clock | The trigger timing's accept queue (1,568 flops) is clocked every cycle and holds through its enable; it draws about 0.7 mW in the PEDESTAL-mode run. A clock gate on a push or pop is not yet made. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
+| Long runs | `make long` (random seeds 21 to 60 of each build and `throughput_long`) was not run on this release's final tree. The partial build's seeds 21 to 60 passed on a tree before the last merges; the 1,007-trigger throughput figure is from the previous release. |
