@@ -163,14 +163,14 @@ the lane units have twelve copies.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | POWER_PEDESTAL_TEXT |
+| Power in PEDESTAL mode | On the previous netlist the PEDESTAL-mode run drew 59.4 mW, 96.0% of the 61.8 mW of the 20%-occupancy run, against at most 45% (`make power`). The latency-buffer memories, 28.4 mW of it, now have clock gates; their figure on the current netlist is pending. |
 | Routed power, place and route, equivalence of the netlist | Not run: `make pnr` and the equivalence check of the whole netlist do not exist yet, so every power and timing figure is from the synthesized netlist with ideal clocks. The equivalence checker runs only on the units of the mutant proofs. |
 | Drive limits in the synthesis report | The latency buffer's shared address (1,844 ps of slew before) is now registered per lane memory and is no longer in `drv.txt`. The report still lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps; these were not examined further (`make synth`). |
 | Pedestal updates around a realignment | The reference model does not model a realignment's effect on the pedestal, and no test reads the pedestal across one. Cases A1 and A2 of the design review are open: a realigning strobe at phase p drops the updates that the rest of its period would have made, and two updates of one slot that a realignment brings within four cycles form their error and noise step from values before the earlier one lands. |
 | An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
 | Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
 | High-water mark after a clear | The mark now reloads from the standing occupancy after a clear (case A5 of the design review), as the specification gives. No test clears the mark during a link stall. |
-| Coverage and the second simulator | COVERAGE_TEXT |
+| Coverage and the second simulator | `make coverage` is not in CI: its four builds and runs took about 52 minutes of processor time. The cover points of the test plan are not counted, since no cover property or covergroup exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Accept queue on the free clock | The trigger timing's accept queue (1,568 flops) is clocked every cycle and holds through its enable; it draws about 0.7 mW in the PEDESTAL-mode run. A clock gate on a push or pop is not yet made. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
