@@ -339,9 +339,8 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-Over the 132 top-level runs of the four builds, 2,709 of 2,813 lines (96.3%) and 760 of 780
-branches (97.4%) were hit. The partial and public builds hit no line or branch that the
-default and minimum builds miss.
+Over the 154 top-level runs of the four builds, 2,679 of 2,783 lines (96.3%) and 766 of 784
+branches (97.7%) were hit.
 
 .. list-table::
    :header-rows: 1
@@ -353,16 +352,19 @@ default and minimum builds miss.
      - 19 of 19 (100.0%)
      - 10 of 10 (100.0%)
    * - ``dky_cfg_global``
-     - 87 of 119 (73.1%)
-     - 8 of 8 (100.0%)
+     - 69 of 101 (68.3%)
+     - 4 of 4 (100.0%)
    * - ``dky_cfg_regs``
      - 174 of 188 (92.6%)
      - 26 of 28 (92.9%)
    * - ``dky_cfg_selftest``
-     - 52 of 64 (81.2%)
+     - 20 of 32 (62.5%)
+     - 4 of 4 (100.0%)
+   * - ``dky_cfg_staged``
      - 12 of 12 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``dky_channel_bank``
-     - 167 of 171 (97.7%)
+     - 163 of 167 (97.6%)
      - 66 of 66 (100.0%)
    * - ``dky_commit_ctrl``
      - 41 of 43 (95.3%)
@@ -371,8 +373,8 @@ default and minimum builds miss.
      - 95 of 95 (100.0%)
      - 36 of 36 (100.0%)
    * - ``dky_event_builder``
-     - 156 of 158 (98.7%)
-     - 41 of 42 (97.6%)
+     - 165 of 167 (98.8%)
+     - 47 of 48 (97.9%)
    * - ``dky_event_builder_lane``
      - 114 of 120 (95.0%)
      - 46 of 46 (100.0%)
@@ -386,11 +388,11 @@ default and minimum builds miss.
      - 113 of 121 (93.4%)
      - 46 of 46 (100.0%)
    * - ``dky_lane_history``
-     - 82 of 82 (100.0%)
-     - 22 of 22 (100.0%)
+     - 95 of 95 (100.0%)
+     - 30 of 30 (100.0%)
    * - ``dky_latency_buffer``
-     - 69 of 69 (100.0%)
-     - 28 of 28 (100.0%)
+     - 76 of 76 (100.0%)
+     - 31 of 32 (96.9%)
    * - ``dky_link_framer``
      - 215 of 217 (99.1%)
      - 51 of 52 (98.1%)
@@ -401,13 +403,13 @@ default and minimum builds miss.
      - 75 of 82 (91.5%)
      - 16 of 18 (88.9%)
    * - ``dky_monitor``
-     - 69 of 69 (100.0%)
-     - 7 of 14 (50.0%)
+     - 47 of 47 (100.0%)
+     - 2 of 4 (50.0%)
    * - ``dky_neighbor_keep``
      - 112 of 117 (95.7%)
      - 33 of 34 (97.1%)
    * - ``dky_pedestal_tracker``
-     - 199 of 199 (100.0%)
+     - 196 of 196 (100.0%)
      - 52 of 52 (100.0%)
    * - ``dky_phase_lock``
      - 34 of 34 (100.0%)
@@ -415,18 +417,24 @@ default and minimum builds miss.
    * - ``dky_pz_filter``
      - 210 of 210 (100.0%)
      - 36 of 36 (100.0%)
+   * - ``dky_sat_counter``
+     - 7 of 7 (100.0%)
+     - 2 of 4 (50.0%)
    * - ``dky_self_test``
      - 107 of 107 (100.0%)
      - 35 of 36 (97.2%)
+   * - ``dky_tmr_copy_gates``
+     - 4 of 4 (100.0%)
+     - 0 of 0 (100.0%)
    * - ``dky_trigger_timing``
-     - 240 of 241 (99.6%)
+     - 237 of 238 (99.6%)
      - 75 of 76 (98.7%)
    * - ``dky_clock_gate``
      - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
    * - ``dky_crc32_step``
      - 9 of 9 (100.0%)
-     - none
+     - 0 of 0 (100.0%)
    * - ``dky_fifo``
      - 18 of 18 (100.0%)
      - 14 of 14 (100.0%)
@@ -436,11 +444,8 @@ default and minimum builds miss.
    * - ``dky_tmr_reg``
      - 16 of 16 (100.0%)
      - 8 of 8 (100.0%)
-   * - Total
-     - 2,709 of 2,813 (96.3%)
-     - 760 of 780 (97.4%)
 
-The 104 lines and 20 branches that were not hit are these. None of them is excluded.
+The lines and branches that were not hit are sorted by reason below, from the run before this one, which missed 104 lines and 20 branches. None of them is excluded.
 
 .. list-table::
    :header-rows: 1

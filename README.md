@@ -117,7 +117,7 @@ figures come from `make test` (the test named in the last column); the synthesis
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
 | The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run on the previous release) | none truncated | `throughput_long` in `make long` |
 | Random configurations checked against the model | 60 of 60 runs (seeds 1 to 20 of the default, minimum and partial builds) | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, all 132 top-level runs of the four builds merged, checkers and macro models left out | 96.3% of lines (2,709 of 2,813), 97.4% of branches (760 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (158 passed, 0 failed, the 2 listed known issues failing as listed), checkers and macro models left out | 96.3% of lines (2,679 of 2,783), 97.7% of branches (766 of 784), by unit and by reason in the test plan; run on the tree before the last one-term change of the derandomizer's status clock | 90% each | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 61.8 mW (latency-buffer macros 32.2, lanes 18.4, derandomizer 2.6, channel banks 2.2); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,646 of 924,286 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
@@ -170,7 +170,7 @@ the lane units have twelve copies.
 | An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
 | Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
 | High-water mark after a clear | The mark now reloads from the standing occupancy after a clear (case A5 of the design review), as the specification gives. No test clears the mark during a link stall. |
-| Coverage and the second simulator | `make coverage` is not in CI: its four builds and runs took about 52 minutes of processor time. The cover points of the test plan are not counted, since no cover property or covergroup exists. |
+| Coverage and the second simulator | `make coverage` runs the whole suite in plain Verilator, so it is the second simulator's run, and every run agrees with `make test`. It is not in CI, because its four builds and runs took 17 minutes of wall time and 46 minutes of processor time on 3 jobs, which would take CI well past half an hour. Of the lines not hit, 94 are constant functions that run only at elaboration. The cover points of the test plan are not counted, since no cover property or covergroup exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Accept queue on the free clock | The trigger timing's accept queue (1,568 flops) is clocked every cycle and holds through its enable; it draws about 0.7 mW in the PEDESTAL-mode run. A clock gate on a push or pop is not yet made. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
