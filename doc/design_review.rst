@@ -8,7 +8,7 @@ concrete replays before its RTL was written (S2 from the RTL's pipeline timing).
 the later architecture changes added the cases A1 to A5, of which A1 to A4 are still open. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``; the Status column says
-whether the covering test has run and passed in ``make test``. The row on power has no run yet.
+whether the covering test has run and passed in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -101,8 +101,8 @@ whether the covering test has run and passed in ``make test``. The row on power 
      - medium-high
      - Clock gates per slot bank and per configuration table copy, lane gating, back end gated
        outside RUN.
-     - power run
-     - not run
+     - ``make power``
+     - run; PEDESTAL mode at 74.2% of the run figure, so the 45% is still missed
    * - 12
      - A scrub rewrite and a commit copy hit one register in the same cycle and the scrub
        restores the old value.
