@@ -2,28 +2,28 @@
 module dky_derandomizer
   import dky_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 128,
-    localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+  parameter int NUM_CHANNELS = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         test_mode,
-    input  dr_write_t   [ NUM_LANES-1:0]                 eb_dr_write,
-    input  dr_commit_t  [ NUM_LANES-1:0]                 eb_dr_commit,
-    input  descriptor_t                                  eb_dr_desc,
-    input  logic                                         eb_dr_desc_push,
-    output logic        [ NUM_LANES-1:0][DR_COUNT_W-1:0] dr_eb_free,
-    output logic        [ NUM_LANES-1:0][ DR_ADDR_W-1:0] dr_eb_wr_base,
-    output logic                                         dr_eb_desc_full,
-    output descriptor_t                                  dr_lf_desc,
-    output logic                                         dr_lf_desc_valid,
-    input  logic                                         lf_dr_desc_pop,
-    output dr_item_t    [ NUM_LANES-1:0][           1:0] dr_lf_item,
-    input  logic        [ NUM_LANES-1:0][           1:0] lf_dr_pop_count,
-    input  logic                                         cfg_dr_high_water_clear,
-    output logic        [DR_COUNT_W-1:0]                 dr_cfg_high_water,
-    output logic        [           4:0]                 dr_cfg_corrected,
-    output logic        [           4:0]                 dr_cfg_uncorrectable
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  logic                                 test_mode,
+  input  dr_write_t [NUM_LANES-1:0]            eb_dr_write,
+  input  dr_commit_t [NUM_LANES-1:0]           eb_dr_commit,
+  input  descriptor_t                          eb_dr_desc,
+  input  logic                                 eb_dr_desc_push,
+  output logic [NUM_LANES-1:0][DR_COUNT_W-1:0] dr_eb_free,
+  output logic [NUM_LANES-1:0][DR_ADDR_W-1:0]  dr_eb_wr_base,
+  output logic                                 dr_eb_desc_full,
+  output descriptor_t                          dr_lf_desc,
+  output logic                                 dr_lf_desc_valid,
+  input  logic                                 lf_dr_desc_pop,
+  output dr_item_t [NUM_LANES-1:0][1:0]        dr_lf_item,
+  input  logic [NUM_LANES-1:0][1:0]            lf_dr_pop_count,
+  input  logic                                 cfg_dr_high_water_clear,
+  output logic [DR_COUNT_W-1:0]                dr_cfg_high_water,
+  output logic [4:0]                           dr_cfg_corrected,
+  output logic [4:0]                           dr_cfg_uncorrectable
 );
 
   localparam int PREFETCH_DEPTH = 8;
@@ -40,8 +40,8 @@ module dky_derandomizer
   } prefetch_entry_t;
 
   // PER-LANE STATE
-  logic [NUM_LANES-1:0][      DR_COUNT_W-1:0] commit_pointer_q;
-  logic [NUM_LANES-1:0][      DR_COUNT_W-1:0] fetch_pointer_q;
+  logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       commit_pointer_q;
+  logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       fetch_pointer_q;
   logic [NUM_LANES-1:0]                       fetch_issue;
   logic [NUM_LANES-1:0]                       fetch_pending_q;
   logic [NUM_LANES-1:0][PREFETCH_COUNT_W-1:0] prefetch_count_q;
@@ -49,31 +49,31 @@ module dky_derandomizer
   logic [NUM_LANES-1:0]                       item_uncorrectable;
   logic [NUM_LANES-1:0]                       item_corrected_q;
   logic [NUM_LANES-1:0]                       item_uncorrectable_q;
-  logic [NUM_LANES-1:0][      DR_COUNT_W-1:0] occupancy_q;
+  logic [NUM_LANES-1:0][DR_COUNT_W-1:0]       occupancy_q;
   logic [NUM_LANES-1:0]                       commit_pending_q;
   logic [NUM_LANES-1:0]                       lane_clock_enable;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
-    logic            [       DR_CODE_W-1:0] ram_wdata;
-    logic            [       DR_CODE_W-1:0] ram_rdata;
-    logic                                   ram_ce;
-    logic            [       DR_ADDR_W-1:0] ram_addr;
-    logic            [        SAMPLE_W-1:0] decoded_data;
-    logic            [      DR_COUNT_W-1:0] committed_items;
-    logic            [  PREFETCH_COUNT_W:0] prefetch_claimed;
-    prefetch_entry_t                        prefetch_entry_q      [PREFETCH_DEPTH];
-    logic            [  PREFETCH_PTR_W-1:0] prefetch_second;
-    logic            [                 1:0] pop_count;
-    logic                                   lane_clk;
-    logic            [      DR_COUNT_W-1:0] lane_commit_pointer_q;
-    logic            [      DR_COUNT_W-1:0] lane_fetch_pointer_q;
-    logic                                   lane_fetch_pending_q;
-    logic                                   lane_commit_pending_q;
-    logic            [PREFETCH_COUNT_W-1:0] lane_prefetch_count_q;
-    logic            [  PREFETCH_PTR_W-1:0] lane_prefetch_read_q;
-    logic            [  PREFETCH_PTR_W-1:0] lane_prefetch_write_q;
-    logic            [      DR_COUNT_W-1:0] lane_occupancy_q;
+    logic [DR_CODE_W-1:0]      ram_wdata;
+    logic [DR_CODE_W-1:0]      ram_rdata;
+    logic                      ram_ce;
+    logic [DR_ADDR_W-1:0]      ram_addr;
+    logic [SAMPLE_W-1:0]       decoded_data;
+    logic [DR_COUNT_W-1:0]     committed_items;
+    logic [PREFETCH_COUNT_W:0] prefetch_claimed;
+    prefetch_entry_t           prefetch_entry_q [PREFETCH_DEPTH];
+    logic [PREFETCH_PTR_W-1:0] prefetch_second;
+    logic [1:0]                pop_count;
+    logic                      lane_clk;
+    logic [DR_COUNT_W-1:0]       lane_commit_pointer_q;
+    logic [DR_COUNT_W-1:0]       lane_fetch_pointer_q;
+    logic                        lane_fetch_pending_q;
+    logic                        lane_commit_pending_q;
+    logic [PREFETCH_COUNT_W-1:0] lane_prefetch_count_q;
+    logic [PREFETCH_PTR_W-1:0]   lane_prefetch_read_q;
+    logic [PREFETCH_PTR_W-1:0]   lane_prefetch_write_q;
+    logic [DR_COUNT_W-1:0]       lane_occupancy_q;
 
     // Each lane's registers sit on its own clock, and the module arrays are views of them
     assign commit_pointer_q[lane] = lane_commit_pointer_q;
@@ -96,10 +96,10 @@ module dky_derandomizer
                                   || !rst_n;
 
     dky_clock_gate u_lane_gate (
-        .clk      (clk),
-        .cg_enable(lane_clock_enable[lane]),
-        .test_mode(test_mode),
-        .gated_clk(lane_clk)
+      .clk       (clk),
+      .cg_enable (lane_clock_enable[lane]),
+      .test_mode (test_mode),
+      .gated_clk (lane_clk)
     );
 
     // COMMIT AND FREE SPACE
@@ -162,8 +162,8 @@ module dky_derandomizer
 
     // ITEM MEMORY
     dky_secded20_enc u_encoder (
-        .enc_data(eb_dr_write[lane].data),
-        .enc_code(ram_wdata)
+      .enc_data (eb_dr_write[lane].data),
+      .enc_code (ram_wdata)
     );
 
     assign ram_ce = eb_dr_write[lane].valid || fetch_issue[lane];
@@ -171,31 +171,31 @@ module dky_derandomizer
                                               : lane_fetch_pointer_q[DR_ADDR_W-1:0];
 
     dky_sram_sp #(
-        .DEPTH(DR_DEPTH),
-        .WIDTH(DR_CODE_W)
+      .DEPTH (DR_DEPTH),
+      .WIDTH (DR_CODE_W)
     ) u_item_ram (
-        .clk      (lane_clk),
-        .ram_ce   (ram_ce),
-        .ram_we   (eb_dr_write[lane].valid),
-        .ram_addr (ram_addr),
-        .ram_wdata(ram_wdata),
-        .ram_rdata(ram_rdata)
+      .clk       (lane_clk),
+      .ram_ce    (ram_ce),
+      .ram_we    (eb_dr_write[lane].valid),
+      .ram_addr  (ram_addr),
+      .ram_wdata (ram_wdata),
+      .ram_rdata (ram_rdata)
     );
 
     dky_secded20_dec u_decoder (
-        .dec_code         (ram_rdata),
-        .dec_data         (decoded_data),
-        .dec_corrected    (item_corrected[lane]),
-        .dec_uncorrectable(item_uncorrectable[lane])
+      .dec_code          (ram_rdata),
+      .dec_data          (decoded_data),
+      .dec_corrected     (item_corrected[lane]),
+      .dec_uncorrectable (item_uncorrectable[lane])
     );
 
     // PREFETCH QUEUE
     always_ff @(posedge lane_clk) begin
       if (lane_fetch_pending_q) begin
         prefetch_entry_q[lane_prefetch_write_q] <= '{
-            data: decoded_data,
-            uncorrectable: item_uncorrectable[lane],
-            corrected: item_corrected[lane]
+          data: decoded_data,
+          uncorrectable: item_uncorrectable[lane],
+          corrected: item_corrected[lane]
         };
       end
     end
@@ -264,10 +264,8 @@ module dky_derandomizer
     if (!rst_n) begin
       tree_busy_q <= '0;
     end else begin
-      tree_busy_q <= {
-        tree_busy_q[TREE_DEPTH-1:0],
-        |(commit_pending_q | fetch_pending_q) || cfg_dr_high_water_clear
-      };
+      tree_busy_q <= {tree_busy_q[TREE_DEPTH-1:0],
+                      |(commit_pending_q | fetch_pending_q) || cfg_dr_high_water_clear};
     end
   end
 
@@ -280,10 +278,10 @@ module dky_derandomizer
                             || (dr_cfg_uncorrectable != '0);
 
   dky_clock_gate u_status_gate (
-      .clk      (clk),
-      .cg_enable(status_clock_enable),
-      .test_mode(test_mode),
-      .gated_clk(status_clk)
+    .clk       (clk),
+    .cg_enable (status_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (status_clk)
   );
 
   // ECC COUNTS
@@ -311,7 +309,7 @@ module dky_derandomizer
   // HIGH-WATER MARK
   // Occupancy is committed items not yet fetched, reduced by a registered maximum tree
   // Node 1 is the root and node n has children 2n and 2n+1; the leaves are the lanes
-  logic [DR_COUNT_W-1:0] tree_node_q  [1:TREE_LEAVES-1];
+  logic [DR_COUNT_W-1:0] tree_node_q [1:TREE_LEAVES-1];
   logic [DR_COUNT_W-1:0] high_water_q;
 
   for (genvar node = 1; node < TREE_LEAVES; node++) begin : g_max_node
@@ -355,10 +353,10 @@ module dky_derandomizer
   localparam int DESC_CHAN_W = 2 * MAX_CHANNELS;
   localparam int DESC_MAIN_W = $bits(descriptor_t) - DESC_CHAN_W;
 
-  logic [         DESC_MAIN_W-1:0] desc_main_push;
-  logic [         DESC_MAIN_W-1:0] desc_main_head;
-  logic [         DESC_CHAN_W-1:0] desc_chan_push;
-  logic [         DESC_CHAN_W-1:0] desc_chan_head;
+  logic [DESC_MAIN_W-1:0]          desc_main_push;
+  logic [DESC_MAIN_W-1:0]          desc_main_head;
+  logic [DESC_CHAN_W-1:0]          desc_chan_push;
+  logic [DESC_CHAN_W-1:0]          desc_chan_head;
   logic                            desc_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker only
@@ -381,40 +379,40 @@ module dky_derandomizer
   assign desc_clock_enable = eb_dr_desc_push || lf_dr_desc_pop || !rst_n;
 
   dky_clock_gate u_desc_gate (
-      .clk      (clk),
-      .cg_enable(desc_clock_enable),
-      .test_mode(test_mode),
-      .gated_clk(desc_clk)
+    .clk       (clk),
+    .cg_enable (desc_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (desc_clk)
   );
 
   dky_fifo #(
-      .WIDTH(DESC_MAIN_W),
-      .DEPTH(DESC_DEPTH)
+    .WIDTH (DESC_MAIN_W),
+    .DEPTH (DESC_DEPTH)
   ) u_desc_fifo (
-      .clk           (desc_clk),
-      .rst_n         (rst_n),
-      .fifo_push     (eb_dr_desc_push),
-      .fifo_push_data(desc_main_push),
-      .fifo_pop      (lf_dr_desc_pop),
-      .fifo_head     (desc_main_head),
-      .fifo_empty    (desc_empty),
-      .fifo_full     (dr_eb_desc_full),
-      .fifo_count    (desc_count)
+    .clk            (desc_clk),
+    .rst_n          (rst_n),
+    .fifo_push      (eb_dr_desc_push),
+    .fifo_push_data (desc_main_push),
+    .fifo_pop       (lf_dr_desc_pop),
+    .fifo_head      (desc_main_head),
+    .fifo_empty     (desc_empty),
+    .fifo_full      (dr_eb_desc_full),
+    .fifo_count     (desc_count)
   );
 
   dky_fifo #(
-      .WIDTH(DESC_CHAN_W),
-      .DEPTH(DESC_DEPTH)
+    .WIDTH (DESC_CHAN_W),
+    .DEPTH (DESC_DEPTH)
   ) u_desc_chan_fifo (
-      .clk           (desc_clk),
-      .rst_n         (rst_n),
-      .fifo_push     (eb_dr_desc_push),
-      .fifo_push_data(desc_chan_push),
-      .fifo_pop      (lf_dr_desc_pop),
-      .fifo_head     (desc_chan_head),
-      .fifo_empty    (desc_chan_empty),
-      .fifo_full     (desc_chan_full),
-      .fifo_count    (desc_chan_count)
+    .clk            (desc_clk),
+    .rst_n          (rst_n),
+    .fifo_push      (eb_dr_desc_push),
+    .fifo_push_data (desc_chan_push),
+    .fifo_pop       (lf_dr_desc_pop),
+    .fifo_head      (desc_chan_head),
+    .fifo_empty     (desc_chan_empty),
+    .fifo_full      (desc_chan_full),
+    .fifo_count     (desc_chan_count)
   );
 
   assign dr_lf_desc_valid = !desc_empty;

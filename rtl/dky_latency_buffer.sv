@@ -2,24 +2,24 @@
 module dky_latency_buffer
   import dky_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 128,
-    parameter int LATENCY_DEPTH = 512,
-    localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+  parameter int NUM_CHANNELS  = 128,
+  parameter int LATENCY_DEPTH = 512,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     test_mode,
-    input  logic         [  PHASE_W-1:0]             pl_lb_phase,
-    input  logic                                     pl_lb_start,
-    input  logic                                     pl_lb_realign,
-    input  xing_info_t                               tt_lb_xing,
-    input  lb_write_t    [NUM_LANES-1:0]             lane_lb_write,
-    input  lb_read_req_t                             eb_lb_read,
-    input  logic                                     eb_lb_next_valid,
-    input  logic         [LB_ADDR_W-1:0]             eb_lb_next_addr,
-    output lb_read_rsp_t [NUM_LANES-1:0]             lb_eb_read,
-    output logic         [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
-    output logic         [NUM_LANES-1:0]             lb_tt_writing
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  logic                             test_mode,
+  input  logic [PHASE_W-1:0]               pl_lb_phase,
+  input  logic                             pl_lb_start,
+  input  logic                             pl_lb_realign,
+  input  xing_info_t                       tt_lb_xing,
+  input  lb_write_t [NUM_LANES-1:0]        lane_lb_write,
+  input  lb_read_req_t                     eb_lb_read,
+  input  logic                             eb_lb_next_valid,
+  input  logic [LB_ADDR_W-1:0]             eb_lb_next_addr,
+  output lb_read_rsp_t [NUM_LANES-1:0]     lb_eb_read,
+  output logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
+  output logic [NUM_LANES-1:0]             lb_tt_writing
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -30,35 +30,35 @@ module dky_latency_buffer
   localparam logic [LB_XING_W-1:0] XING_WRAP = LB_XING_W'(BUFFER_CROSSINGS - WRITE_DELAY);
   localparam logic [FILL_W-1:0] FILL_MAX = FILL_W'(BUFFER_CROSSINGS);
 
-  logic                                present_phase;
-  logic                                write_phase_next;
-  logic                                write_phase_q;
-  logic                                word_last_phase;
-  logic [LB_XING_W-1:0]                write_xing;
-  logic [LB_XING_W-1:0]                write_xing_p0_q;
-  logic [LB_ADDR_W-1:0]                write_addr_first;
-  logic [LB_ADDR_W-1:0]                write_addr_next;
-  logic [LB_ADDR_W-1:0]                write_addr_q;
-  logic                                addr_load;
-  logic [LB_ADDR_W-1:0]                addr_next;
-  logic                                read_accept;
-  logic                                read_p1_q;
-  logic                                read_p2_q;
-  logic [NUM_LANES-1:0]                write_pending_q;
-  logic [NUM_LANES-1:0]                ram_write;
-  logic [NUM_LANES-1:0]                ram_enable;
-  logic [NUM_LANES-1:0][LB_ADDR_W-1:0] ram_addr;
-  logic [NUM_LANES-1:0][LB_DATA_W-1:0] write_data_q;
-  logic [NUM_LANES-1:0][LB_CODE_W-1:0] write_code;
-  logic [NUM_LANES-1:0][LB_CODE_W-1:0] read_code;
-  logic [NUM_LANES-1:0][LB_DATA_W-1:0] read_data;
-  logic [NUM_LANES-1:0]                read_corrected;
-  logic [NUM_LANES-1:0]                read_uncorrectable;
-  logic [NUM_LANES-1:0][LB_DATA_W-1:0] read_data_q;
-  logic [NUM_LANES-1:0]                read_corrected_q;
-  logic [NUM_LANES-1:0]                read_uncorrectable_q;
-  logic [NUM_LANES-1:0][   FILL_W-1:0] fill_q;
-  logic [NUM_LANES-1:0]                writing_q;
+  logic                                    present_phase;
+  logic                                    write_phase_next;
+  logic                                    write_phase_q;
+  logic                                    word_last_phase;
+  logic [LB_XING_W-1:0]                    write_xing;
+  logic [LB_XING_W-1:0]                    write_xing_p0_q;
+  logic [LB_ADDR_W-1:0]                    write_addr_first;
+  logic [LB_ADDR_W-1:0]                    write_addr_next;
+  logic [LB_ADDR_W-1:0]                    write_addr_q;
+  logic                                    addr_load;
+  logic [LB_ADDR_W-1:0]                    addr_next;
+  logic                                    read_accept;
+  logic                                    read_p1_q;
+  logic                                    read_p2_q;
+  logic [NUM_LANES-1:0]                    write_pending_q;
+  logic [NUM_LANES-1:0]                    ram_write;
+  logic [NUM_LANES-1:0]                    ram_enable;
+  logic [NUM_LANES-1:0][LB_ADDR_W-1:0]     ram_addr;
+  logic [NUM_LANES-1:0][LB_DATA_W-1:0]     write_data_q;
+  logic [NUM_LANES-1:0][LB_CODE_W-1:0]     write_code;
+  logic [NUM_LANES-1:0][LB_CODE_W-1:0]     read_code;
+  logic [NUM_LANES-1:0][LB_DATA_W-1:0]     read_data;
+  logic [NUM_LANES-1:0]                    read_corrected;
+  logic [NUM_LANES-1:0]                    read_uncorrectable;
+  logic [NUM_LANES-1:0][LB_DATA_W-1:0]     read_data_q;
+  logic [NUM_LANES-1:0]                    read_corrected_q;
+  logic [NUM_LANES-1:0]                    read_uncorrectable_q;
+  logic [NUM_LANES-1:0][FILL_W-1:0]        fill_q;
+  logic [NUM_LANES-1:0]                    writing_q;
 
   // PHASES
   assign present_phase = (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_0 - 1)) ||
@@ -93,17 +93,17 @@ module dky_latency_buffer
   assign read_clock_enable = read_accept || read_p1_q || read_p2_q;
 
   dky_clock_gate u_write_gate (
-      .clk      (clk),
-      .cg_enable(write_clock_enable),
-      .test_mode(test_mode),
-      .gated_clk(write_clk)
+    .clk       (clk),
+    .cg_enable (write_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (write_clk)
   );
 
   dky_clock_gate u_read_gate (
-      .clk      (clk),
-      .cg_enable(read_clock_enable),
-      .test_mode(test_mode),
-      .gated_clk(read_clk)
+    .clk       (clk),
+    .cg_enable (read_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (read_clk)
   );
 
   // WRITE ADDRESS
@@ -147,7 +147,8 @@ module dky_latency_buffer
       write_pending_q <= '0;
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        write_pending_q[l] <= present_phase && lane_lb_write[l].valid && tt_lb_xing.back_end_active;
+        write_pending_q[l] <= present_phase && lane_lb_write[l].valid &&
+          tt_lb_xing.back_end_active;
       end
     end
   end
@@ -171,10 +172,10 @@ module dky_latency_buffer
   assign addr_next = write_phase_next ? write_addr_next : eb_lb_next_addr;
 
   dky_clock_gate u_addr_gate (
-      .clk      (clk),
-      .cg_enable(addr_load),
-      .test_mode(test_mode),
-      .gated_clk(addr_clk)
+    .clk       (clk),
+    .cg_enable (addr_load),
+    .test_mode (test_mode),
+    .gated_clk (addr_clk)
   );
 
   // MEMORY ACCESS
@@ -195,42 +196,42 @@ module dky_latency_buffer
       end
     end
 
-    assign ram_addr[l]   = ram_addr_q;
-    assign ram_write[l]  = write_phase_q && write_pending_q[l];
+    assign ram_addr[l] = ram_addr_q;
+    assign ram_write[l] = write_phase_q && write_pending_q[l];
     assign ram_enable[l] = ram_write[l] || (read_accept && eb_lb_read.lanes[l]);
 
     dky_secded72_enc u_encoder (
-        .enc_data(write_data_q[l]),
-        .enc_code(write_code[l])
+      .enc_data (write_data_q[l]),
+      .enc_code (write_code[l])
     );
 
     // The macros draw their clock power on every edge, enabled or not
     logic memory_clk;
 
     dky_clock_gate u_memory_gate (
-        .clk      (clk),
-        .cg_enable(ram_enable[l]),
-        .test_mode(test_mode),
-        .gated_clk(memory_clk)
+      .clk       (clk),
+      .cg_enable (ram_enable[l]),
+      .test_mode (test_mode),
+      .gated_clk (memory_clk)
     );
 
     dky_sram_sp #(
-        .DEPTH(LB_DEPTH),
-        .WIDTH(LB_CODE_W)
+      .DEPTH (LB_DEPTH),
+      .WIDTH (LB_CODE_W)
     ) u_memory (
-        .clk      (memory_clk),
-        .ram_ce   (ram_enable[l]),
-        .ram_we   (ram_write[l]),
-        .ram_addr (ram_addr[l]),
-        .ram_wdata(write_code[l]),
-        .ram_rdata(read_code[l])
+      .clk       (memory_clk),
+      .ram_ce    (ram_enable[l]),
+      .ram_we    (ram_write[l]),
+      .ram_addr  (ram_addr[l]),
+      .ram_wdata (write_code[l]),
+      .ram_rdata (read_code[l])
     );
 
     dky_secded72_dec u_decoder (
-        .dec_code         (read_code[l]),
-        .dec_data         (read_data[l]),
-        .dec_corrected    (read_corrected[l]),
-        .dec_uncorrectable(read_uncorrectable[l])
+      .dec_code          (read_code[l]),
+      .dec_data          (read_data[l]),
+      .dec_corrected     (read_corrected[l]),
+      .dec_uncorrectable (read_uncorrectable[l])
     );
   end
 
@@ -294,6 +295,11 @@ module dky_latency_buffer
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = &{1'b0, tt_lb_xing, lane_lb_write, eb_lb_read.addr};
+  assign unused_inputs = &{
+    1'b0,
+    tt_lb_xing,
+    lane_lb_write,
+    eb_lb_read.addr
+  };
 
 endmodule
