@@ -181,13 +181,18 @@ module dky_netlist_reset_tb;
     edge_left_in = '0;
     edge_right_in = '0;
 
-    // Reset held, before and after the first clock edges
+    // Reset held, before and after the first clock edges, with a read of ID waiting in it
     #(CLOCK_PERIOD / 4);
     expect_reset_outputs("reset before the first edge");
+    apb_psel  = 1'b1;
+    apb_paddr = ID_ADDRESS;
     repeat (RESET_CYCLES) begin
       next_cycle();
+      apb_penable = 1'b1;
       expect_reset_outputs("reset held");
     end
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
 
     // Synchronised release
     rst_n = 1'b1;
