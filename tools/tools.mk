@@ -2,6 +2,7 @@
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SIM_VERILATE ?= poppy verilate
+SIM_FOUR_STATE ?= poppy sim
 SLANG ?= slang
 SYNTH_LINT ?= gatesyn lint
 PYTHON ?= python3
