@@ -155,3 +155,6 @@ FORCE:
 
 # POWER
 include tools/power.mk
+
+# NETLIST TESTS
+include tools/netlist.mk

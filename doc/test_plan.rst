@@ -503,6 +503,33 @@ The lines and branches that were not hit are sorted by reason below, from the ru
      - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
        is a question for the unit's designer.
 
+Netlist tests
+-------------
+
+``make netlist-test`` runs the synthesized netlist of the default build (from ``make synth``)
+outside CI, in two runs. The netlist is simulated with the functional models of the ASAP7
+cells, without timing, and with the same behavioural macro models as the RTL.
+
+- The traffic run builds the default testbench around the netlist in place of the RTL and runs
+  ``e2e_basic`` on seed 1 from a random start state, checked against the model as the RTL run
+  is. The default testbench drives and reads the top ports alone, so the netlist needs no
+  change to it. The fault-injection tests reach the memory arrays and the triplicated copies
+  through the public build, so they do not run on the netlist.
+- The reset run (``dv/netlist/dky_netlist_reset_tb.sv``) simulates in four states, with every
+  flop, latch and memory word unknown at the start and every input known. ``rst_n`` is low from
+  time 0 and a read of ``ID`` waits through the whole reset. Before the first clock edge, for
+  eight cycles of reset and until the release has passed the synchroniser, every output that
+  the specification lists for reset must be zero, and an unknown bit fails. In the first cycle
+  after reset the bench starts the strobes and reads ``ID``, which must end within two wait
+  states with the specification's value and no error. For 220 cycles after that, ``link_valid``,
+  ``link_last``, ``apb_pready``, ``apb_pslverr``, ``alarm``, ``cal_inject`` and the edge outputs
+  must be known, and ``link_valid`` must stay low because no L1A is sent.
+
+The bound checkers bind to RTL modules, which the flat netlist does not keep, so neither run
+has assertions and both check only what is seen at the ports. Plain Verilator has no unknown
+values, so the reset run has no second simulator, and the traffic run on the netlist has not
+been built with plain Verilator.
+
 Model readings
 --------------
 

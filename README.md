@@ -97,6 +97,7 @@ Outside CI:
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
+| `make netlist-test` | the synthesized netlist of `make synth` in the simulator: `e2e_basic` on seed 1 against the model, and the reset bench `dv/netlist/dky_netlist_reset_tb.sv` in four states from an unknown start (test plan, section "Netlist tests") |
 
 The tools behind each step are listed in `tools/README.rst`.
 
@@ -122,6 +123,8 @@ status clock enable.
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (158 passed, 0 failed, the 2 listed known issues failing as listed), checkers and macro models left out | 96.3% of lines (2,679 of 2,783), 97.7% of branches (766 of 784), by unit and by reason in the test plan; run on the tree before the last one-term change of the derandomizer's status clock | 90% each | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 904,159 cells | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive, in 2.5 minutes | all | `make formal` |
