@@ -21,12 +21,15 @@ NETLIST_VERILATE_FLAGS = --cc --exe --build --build-jobs $(JOBS) --x-initial uni
 NETLIST_SIM_FLAGS = -nospecify --timescale 1ns/1ps
 
 .PHONY: netlist-test netlist-traffic netlist-reset netlist-check
-netlist-check:
-	@test -s $(NETLIST) || { echo "netlist-test: no netlist $(NETLIST); run make synth first"; exit 1; }
+netlist-check: $(NETLIST)
 	@for file in $(NETLIST_CELLS); do \
 	  test -s $$file || { echo "netlist-test: no cell model $$file"; exit 1; }; done
 
-$(NETLIST_SIM): netlist-check
+$(NETLIST):
+	@echo "netlist-test: no netlist $@; run make synth first"; exit 1
+
+# Rebuilt when the netlist or the harness changes, not for each run
+$(NETLIST_SIM): $(NETLIST) $(NETLIST_MACROS) $(HARNESS_CPP) $(wildcard dv/*/*.h) | netlist-check
 	@mkdir -p $(@D)
 	$(NETLIST_TIME) -o $(NETLIST_DIR)/sim_build.time $(SIM_VERILATE) $(NETLIST_VERILATE_FLAGS) \
 	  --top-module $(TOP) -Mdir $(@D) $(HARNESS_INCLUDE) $(NETLIST_CELLS) $(NETLIST_MACROS) \
