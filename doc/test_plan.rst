@@ -530,6 +530,19 @@ has assertions and both check only what is seen at the ports. Plain Verilator ha
 values, so the reset run has no second simulator, and the traffic run on the netlist has not
 been built with plain Verilator.
 
+We ran three planted faults, each in a copy of the netlist given to the target as
+``NETLIST=FILE``, to see what the two runs catch. None of them is kept.
+
+- The asynchronous reset of the framer's output valid flop tied off: the reset run failed at
+  its first check, with ``link_valid`` unknown in reset.
+- One accumulator bit of a pedestal slot in lane 10 stuck at one: ``e2e_basic`` failed in the
+  lane-value readback (14 channels differ in pedestal or noise). Every frame still matched.
+- One XOR in the link framer's arithmetic changed to XNOR: ``e2e_basic`` passed, so that run
+  does not reach the fault. We did not find which register the gate feeds.
+
+The same netlist build also passed ``apb_first_cycle``, ``reset_traffic``, ``edge_offset`` and
+``shadow`` on seed 1 (``make netlist-traffic NETLIST_TEST=NAME`` runs one of them).
+
 Model readings
 --------------
 
