@@ -155,3 +155,6 @@ FORCE:
 
 # POWER
 include tools/power.mk
+
+# LAYOUT
+include tools/pnr.mk

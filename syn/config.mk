@@ -1,21 +1,20 @@
-export DESIGN_NAME = dky_top
 export PLATFORM = asap7
 
+# UNIT
+# One unit is laid out at a time, named by UNIT, from its own synthesized netlist. A unit with
+# settings of its own has them in syn/units/UNIT.mk.
+UNIT ?= dky_phase_lock
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+UNIT_BUILD ?= $(abspath $(DESIGN_DIR)/../build/pnr/$(UNIT))
+
 # NETLIST AND CONSTRAINTS
-# The flow starts from the netlist of make synth and does not synthesize again
-export SYNTH_NETLIST_FILES ?= $(abspath $(DESIGN_DIR)/../build/synth/dky_top.v)
+export SYNTH_NETLIST_FILES ?= $(UNIT_BUILD)/synth/$(UNIT).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE = $(DESIGN_DIR)/dky.sdc
+export SDC_FILE = $(DESIGN_DIR)/unit.sdc
 
-# MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
-export MACRO_PLACE_HALO = 2 2
-
-# The fakeram macros have no GDS in the platform
-export GDS_ALLOW_EMPTY = fake.*
+# The reset input is timed from clock tree synthesis on
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
 
 # CORNERS
 # Setup is closed at the slow corner and hold is checked at both
@@ -25,7 +24,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The 36 macros take close to half of the cell area, so the core is left roomy
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY = 0.60
+# Defaults for a unit of standard cells alone
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY ?= 0.60
+
+-include $(DESIGN_DIR)/units/$(UNIT).mk

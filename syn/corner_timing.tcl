@@ -1,0 +1,29 @@
+# Timing and power of a routed unit at each corner, from its final netlist and parasitics
+
+# DESIGN
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(CORNER_LIBS_$corner) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_verilog $::env(LAYOUT_NETLIST)
+link_design $::env(LAYOUT_TOP)
+read_sdc $::env(LAYOUT_SDC)
+read_spef $::env(LAYOUT_SPEF)
+
+# FIGURES
+# One line a figure, read by pnr_report.py
+set out [open $::env(LAYOUT_TIMING) w]
+foreach corner {WC BC} {
+  foreach {check kind} {setup max hold min} {
+    puts $out [format "%s %s worst %.2f total %.2f" $check $corner \
+      [worst_slack -corner $corner -$kind] [total_negative_slack -corner $corner -$kind]]
+  }
+}
+close $out
+
+# Power with the default activity of the inputs
+foreach corner {WC BC} {
+  report_power -corner $corner -digits 6 > $::env(LAYOUT_TIMING).power_$corner
+}

@@ -1,0 +1,70 @@
+# CLOCK
+set clk_period 2272
+# The staged configuration copies take gated clocks, which are the same clock
+create_clock -name clk -period $clk_period [get_ports -quiet {clk *_clk}]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT CLASSES
+# Port delays are fractions of the period, by port class. A unit port is named
+# source_destination_meaning, so an input is classed by the unit that drives it and an output by
+# the unit that loads it. The first class whose pattern matches a port name sets its maximum and
+# minimum delay.
+set input_classes {
+  {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
+  {^edge_(left|right)_in}                                 0.6  0
+  {^pl_(all_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
+  {^pl_}                                                   0.15 0.02
+  {^cfg_}                                                  0.25 0.02
+  {.}                                                      0.4  0.02
+}
+set output_classes {
+  {^(apb_p\w+|link_(data|valid|last)|cal_inject|alarm)}  0.4  0
+  {^edge_(left|right)_out}                              0.4  0
+  {.}                                                   0.4  -0.02
+}
+
+# Top-level ports keep the classes of the chip's own constraints. Edge bits are sampled at
+# phase 5, so a board path of up to one cycle is allowed in each direction.
+#
+# The phase lock drives its phase, lock and start signals from its own flops, so only the
+# clock-to-output time and the wire across the die come before them (0.15). Its capture,
+# realign, strobe and phase-error signals are decoded from adc_strobe in the same cycle, after
+# the 0.4 of the chip input and up to 0.2 of the phase lock's own logic (0.6). Configuration
+# values leave their registers through a majority voter or an address decode (0.25). Every other
+# unit output leaves a flop through at most a select, a decode or a small compare, and takes up
+# to 0.4 of the period with the wire. The minimum input delay is the clock-to-output time of a flop at the
+# fast corner.
+#
+# A unit output feeds a flop of its load through logic of up to 0.4 of the period. Its negative
+# minimum keeps the output 45 ps past the edge, for the hold time of the load flop and the skew
+# between the clock trees of two units.
+proc port_delays {command ports classes} {
+  global clk_period
+  foreach port $ports {
+    set name [get_property $port full_name]
+    if {$name in {clk rst_n test_mode} || [string match *_clk $name]} {
+      continue
+    }
+    foreach {pattern max_fraction min_fraction} $classes {
+      if {[regexp $pattern $name]} {
+        $command -clock clk -max [expr {$clk_period * $max_fraction}] $port
+        $command -clock clk -min [expr {$clk_period * $min_fraction}] $port
+        break
+      }
+    }
+  }
+}
+port_delays set_input_delay [all_inputs] $input_classes
+port_delays set_output_delay [all_outputs] $output_classes
+
+# RESET AND TEST
+# The reset comes from the synchroniser flop of the top level and is timed from clock tree
+# synthesis on, once its net is buffered. test_mode is held static in operation.
+set test_ports [get_ports -quiet test_mode]
+if {[llength $test_ports] > 0} {
+  set_false_path -from $test_ports
+}
+
+# PORT DRIVE AND LOAD
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2 [all_outputs]
