@@ -17,13 +17,18 @@ PNR_UNITS ?= dky_phase_lock dky_apb_regs dky_commit_ctrl dky_cfg_staged dky_link
   dky_neighbor_keep dky_cfg_selftest dky_input_capture dky_cfg_regs dky_event_builder_lane \
   dky_event_builder dky_latency_buffer dky_derandomizer
 
-# A unit's parameters for a reduced size, if any, are -G lines of syn/units/UNIT.f
+# A unit's parameters for a reduced size, if any, are -G lines of syn/units/UNIT.f. A unit laid
+# out apart from its submodules names them in syn/units/UNIT.boxes: they stay black boxes in
+# synthesis, syn/cut_boxes.py turns their pins into ports for the layout, and puts them back
+# into the routed netlist for the equivalence check.
+PNR_BOXES = $(strip $(shell cat syn/units/$(UNIT).boxes 2>/dev/null))
+PNR_BOX_SOURCES = $(foreach box,$(PNR_BOXES),rtl/$(box).sv)
 PNR_SYNTH_ENV = SYNTH_OUT=$(PNR_DIR)/synth SYNTH_TOP=$(UNIT) SYNTH_SDC=syn/unit.sdc \
   SYNTH_LISTS="rtl/dky_rtl.f $(wildcard syn/units/$(UNIT).f)" \
   SYNTH_LIBS="$(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS))" \
   SYNTH_MACRO_LIBS="$(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)" \
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=$(SYNTH_EFFORT) \
-  SYNTH_MEM_MAX_BITS=$(SYNTH_MEM_MAX_BITS)
+  SYNTH_MEM_MAX_BITS=$(SYNTH_MEM_MAX_BITS) SYNTH_BOXES="$(PNR_BOXES)"
 
 # The flow would synthesize again unless make is told that its synthesis outputs are made
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -42,6 +47,9 @@ pnr-synth:
 	$(PNR_SYNTH_ENV) nice -n 10 $(SYNTH) tools/synth_unit.tcl > $(PNR_DIR)/synth/synth.log 2>&1 || \
 	  { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@cat $(PNR_DIR)/synth/results.txt
+	$(if $(PNR_BOXES),mv $(PNR_DIR)/synth/$(UNIT).v $(PNR_DIR)/synth/$(UNIT).boxed.v && \
+	  $(PYTHON) syn/cut_boxes.py cut $(PNR_DIR)/synth/$(UNIT).boxed.v $(PNR_DIR)/synth/$(UNIT).v \
+	  $(PNR_DIR)/synth/boxes.json --rtl $(PNR_BOX_SOURCES))
 
 pnr-flow:
 	@test -s $(PNR_DIR)/synth/$(UNIT).v || { echo "pnr: no netlist of $(UNIT); run make pnr-synth"; exit 1; }
@@ -78,7 +86,8 @@ pnr-eq:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist of $(UNIT)"; exit 1; }
 	@rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
 	@cp $(PNR_DIR)/synth/reference.v $(PNR_DIR)/synth/reference.v.boxes $(PNR_EQ)/in/
-	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v
+	@$(if $(PNR_BOXES),$(PYTHON) syn/cut_boxes.py paste $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v \
+	  $(PNR_DIR)/synth/boxes.json,cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v)
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQ)/in/stages
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \

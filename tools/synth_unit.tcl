@@ -22,6 +22,11 @@ foreach list_file $::env(SYNTH_LISTS) {
   }
   close $channel
 }
+
+# Submodules named in SYNTH_BOXES stay instances, for a unit laid out apart from its submodules
+foreach box [expr {[info exists ::env(SYNTH_BOXES)] ? $::env(SYNTH_BOXES) : {}}] {
+  read_rtl -blackbox $box
+}
 read_rtl -top $top {*}$sources
 
 # The reference for the equivalence check is the unit as read, before any optimisation
