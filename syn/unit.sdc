@@ -1,7 +1,14 @@
 # CLOCK
 set clk_period 2272
-# The staged configuration copies take gated clocks, which are the same clock
-create_clock -name clk -period $clk_period [get_ports -quiet {clk *_clk}]
+# The staged configuration copies take gated clocks, which are the same clock. A gated clock
+# that leaves a unit for its submodules is an output and no source.
+set clock_ports {}
+foreach port [get_ports -quiet {clk *_clk}] {
+  if {[get_property $port direction] eq "input"} {
+    lappend clock_ports $port
+  }
+}
+create_clock -name clk -period $clk_period $clock_ports
 set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT CLASSES
@@ -13,6 +20,8 @@ set input_classes {
   {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
   {^edge_(left|right)_in}                                 0.6  0
   {^pl_(all_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
+  {^(pl_lane_realign|pl_hist_realign|pz_flush|hf_flush)$}  0.6  0.02
+  {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 0.02
   {^pl_}                                                   0.15 0.02
   {^cfg_}                                                  0.25 0.02
   {.}                                                      0.4  0.02
@@ -30,7 +39,13 @@ set output_classes {
 # clock-to-output time and the wire across the die come before them (0.15). Its capture,
 # realign, strobe and phase-error signals are decoded from adc_strobe in the same cycle, after
 # the 0.4 of the chip input and up to 0.2 of the phase lock's own logic (0.6). Configuration
-# values leave their registers through a majority voter or an address decode (0.25). Every other
+# values leave their registers through a majority voter or an address decode (0.25).
+#
+# Inside a lane the realign signal of the phase lock reaches the filter, hit finder and history
+# under their own port names, so those ports take its class (0.6). The pt_upd, pt_rd, hf_in,
+# pz_hist and hf_hist inputs of the lane units are driven straight by flops of the filter, the
+# hit finder or the lane itself, and the two readback slot inputs by the bank's request
+# register, so these take the class of a flop output (0.15). Every other
 # unit output leaves a flop through at most a select, a decode or a small compare, and takes up
 # to 0.4 of the period with the wire. The minimum input delay is the clock-to-output time of a flop at the
 # fast corner.
