@@ -22,11 +22,15 @@ set input_classes {
   {^pl_(all_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
   {^(pl_lane_realign|pl_hist_realign|pz_flush|hf_flush)$}  0.6  0.02
   {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 0.02
+  {^lane_hist_xing}                                        0.25 0.02
+  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.85 0.02
   {^pl_}                                                   0.15 0.02
   {^cfg_}                                                  0.25 0.02
   {.}                                                      0.4  0.02
 }
 set output_classes {
+  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.15 -0.02
+  {^lane_hist_xing}                                     0.75 -0.02
   {^(apb_p\w+|link_(data|valid|last)|cal_inject|alarm)}  0.4  0
   {^edge_(left|right)_out}                              0.4  0
   {.}                                                   0.4  -0.02
@@ -45,13 +49,20 @@ set output_classes {
 # under their own port names, so those ports take its class (0.6). The pt_upd, pt_rd, hf_in,
 # pz_hist and hf_hist inputs of the lane units are driven straight by flops of the filter, the
 # hit finder or the lane itself, and the two readback slot inputs by the bank's request
-# register, so these take the class of a flop output (0.15). Every other
-# unit output leaves a flop through at most a select, a decode or a small compare, and takes up
-# to 0.4 of the period with the wire. The minimum input delay is the clock-to-output time of a flop at the
-# fast corner.
+# register, so these take the class of a flop output (0.15).
 #
-# A unit output feeds a flop of its load through logic of up to 0.4 of the period. Its negative
-# minimum keeps the output 45 ps past the edge, for the hold time of the load flop and the skew
+# A few lane ports split the period by what lies on each side. The crossing count leaves the
+# lane through a four-bit increment by the phase lock's start, so the lane has 0.25 of the
+# period for it and the history the rest. The history's dropped-prime bits and the sample fields
+# of its update read reach the lane's registers through one gate, so the history has 0.85 for
+# them and the lane the rest.
+#
+# Every other unit output leaves a flop through at most a select, a decode or a small compare,
+# and takes up to 0.4 of the period with the wire. The minimum input delay is the
+# clock-to-output time of a flop at the fast corner.
+#
+# A unit output feeds a flop of its load through logic of up to 0.4 of the period. The negative
+# minimum keeps an output 45 ps past the edge, for the hold time of the load flop and the skew
 # between the clock trees of two units.
 proc port_delays {command ports classes} {
   global clk_period
