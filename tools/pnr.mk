@@ -72,7 +72,9 @@ pnr-timing:
 # EQUIVALENCE
 # eqcheck refuses inputs in its own folder and paths through links, so the reference, the
 # routed netlist and the synthesis stages are copied one folder down. Tap and filler cells have
-# no function and are dropped. Exit 0 alone is a pass.
+# no function and are dropped. The clocks are the inputs named clk or *_clk; with several, the
+# check of glitches on them is off, since the staged copies take two gated clocks of one source.
+# Exit 0 alone is a pass.
 PNR_EQ = $(abspath $(PNR_DIR))/eq
 pnr-eq:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist of $(UNIT)"; exit 1; }
@@ -89,7 +91,9 @@ pnr-eq:
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: [$(subst $(eval) ,$(comma),$(foreach clock,$(PNR_EQ_CLOCKS),'$(clock)'))]"; \
+	  clocks=$$(sed -n 's/^ *input \(\w*_clk\|clk\);$$/\1/p' $(PNR_EQ)/in/reference.v); \
+	  echo "clock: [$$(for clock in $$clocks; do printf "'%s'," $$clock; done | sed 's/,$$//')]"; \
+	  if [ $$(echo $$clocks | wc -w) -gt 1 ]; then echo "control_rule: off"; fi; \
 	  if grep -q 'input .*\btest_mode\b' $(PNR_EQ)/in/reference.v; then echo "constants: {test_mode: 0}"; fi; \
 	  echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"; \
 	  echo "hints: ['in/stages']"; \
@@ -102,7 +106,6 @@ pnr-eq:
 comma := ,
 PNR_EQ_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS)) \
   $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)
-PNR_EQ_CLOCKS = clk $(if $(filter dky_cfg_staged,$(UNIT)),staged_clk dirty_clk)
 
 # REPORT
 PNR_REPORT_UNITS ?= $(PNR_UNITS)
