@@ -13,8 +13,9 @@ export SYNTH_NETLIST_FILES ?= $(UNIT_BUILD)/synth/$(UNIT).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(DESIGN_DIR)/unit.sdc
 
-# The reset input is timed from clock tree synthesis on
+# The reset input is timed from clock tree synthesis on, and hold is repaired in full there
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # CORNERS
 # Setup is closed at the slow corner and hold is checked at both
@@ -28,5 +29,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.60
+
+# Most units have more port bits than a small die has pin slots on every second track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 -include $(DESIGN_DIR)/units/$(UNIT).mk

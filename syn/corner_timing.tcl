@@ -21,7 +21,10 @@ foreach corner {WC BC} {
       [worst_slack -corner $corner -$kind] [total_negative_slack -corner $corner -$kind]]
   }
 }
+puts $out [format "drive slew %d capacitance %d" [sta::max_slew_violation_count] \
+  [sta::max_capacitance_violation_count]]
 close $out
+report_check_types -max_slew -max_capacitance -violators > $::env(LAYOUT_TIMING).drive
 
 # Power with the default activity of the inputs
 foreach corner {WC BC} {
