@@ -33,4 +33,6 @@ export PLACE_DENSITY ?= 0.60
 # Most units have more port bits than a small die has pin slots on every second track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
--include $(DESIGN_DIR)/units/$(UNIT).mk
+# The flow sets DESIGN_DIR only after it has read this file, so the unit settings are found
+# from the file's own path
+-include $(dir $(DESIGN_CONFIG))units/$(UNIT).mk

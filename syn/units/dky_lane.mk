@@ -1,3 +1,3 @@
-# The lane's own logic has about 1,900 pins around some 1,500 cells, so the core is sized for
-# its pins rather than its cells
-export CORE_UTILIZATION = 10
+# The cut ports of the five lane units pass configuration straight through a select to the
+# filter, and the hold of those paths came out 1.3 ps short at the fast corner without a margin
+export HOLD_SLACK_MARGIN = 10
