@@ -1,5 +1,8 @@
 export PLATFORM = asap7
 
+# The flow sets DESIGN_DIR only after it has read this file
+SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
 # UNIT
 # One unit is laid out at a time, named by UNIT, from its own synthesized netlist. A unit with
 # settings of its own has them in syn/units/UNIT.mk.
@@ -33,4 +36,4 @@ export PLACE_DENSITY ?= 0.60
 # Most units have more port bits than a small die has pin slots on every second track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
--include $(DESIGN_DIR)/units/$(UNIT).mk
+-include $(SYN_DIR)/units/$(UNIT).mk
