@@ -158,3 +158,6 @@ include tools/power.mk
 
 # NETLIST TESTS
 include tools/netlist.mk
+
+# LAYOUT
+include tools/pnr.mk
