@@ -471,9 +471,11 @@ them and in the units around them, registers that load on a known event take a g
   pointer. The maximum tree and the ECC counts clock for the tree depth after the last
   occupancy change and until the counts return to zero. The descriptor queues clock only on a
   push or a pop. In PEDESTAL and OFF, once nothing is outstanding, none of these gates opens.
+- ``dky_trigger_timing``: the accept queue clocks only on a push or a pop, and in reset. With
+  nothing accepted and nothing popped it stays still in every mode.
 
-The derandomizer gates are also open in reset, so that the bound checkers of the queues and
-memories, which sample the gated clock, see the reset. Every gate goes through
+The derandomizer and accept-queue gates are also open in reset, so that the bound checkers of
+the queues and memories, which sample the gated clock, see the reset. Every gate goes through
 ``dky_clock_gate`` with ``test_mode``, and each unit's checker checks that the registers behind a
 closed gate hold.
 

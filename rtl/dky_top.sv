@@ -215,6 +215,7 @@ module dky_top
   ) u_trigger_timing (
     .clk                  (clk),
     .rst_n                (rst_n_core),
+    .test_mode            (test_mode),
     .pl_tt_phase          (pl_all_phase),
     .pl_tt_capture        (pl_all_capture),
     .pl_tt_start          (pl_all_start),

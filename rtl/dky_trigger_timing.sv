@@ -4,10 +4,12 @@ module dky_trigger_timing
 #(
   parameter int NUM_CHANNELS  = 128,
   parameter int LATENCY_DEPTH = 512,
+  parameter int ACCEPT_DEPTH  = MAX_OUTSTANDING,  // queue entries and outstanding limit
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
   input  logic                             clk,
   input  logic                             rst_n,
+  input  logic                             test_mode,
   /* verilator lint_off UNUSEDSIGNAL */  // crossing edges come from capture and start
   input  logic [PHASE_W-1:0]               pl_tt_phase,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -45,13 +47,13 @@ module dky_trigger_timing
   localparam int PED_BCID_W = 7;
   localparam int SINCE_W = SPACING_W + 1;
   localparam logic [SINCE_W-1:0] SINCE_NONE = '1;  // no accept since reset or RESYNC
-  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_FULL = OUTSTANDING_W'(MAX_OUTSTANDING);
+  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_FULL = OUTSTANDING_W'(ACCEPT_DEPTH);
   localparam int BCID_DIFF_W = BCID_W + 1;
   localparam int XDIFF_W = LB_XING_W + 1;
   localparam int THR_W = FILL_W + 1;
   localparam logic [THR_W-1:0] COVER_BIAS = THR_W'(D_KEEP);
   localparam int ACCEPT_W = $bits(accept_entry_t);
-  localparam int QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int QUEUE_COUNT_W = $clog2(ACCEPT_DEPTH + 1);
 
   typedef struct packed {
     logic [PED_BCID_W-1:0] bcid;
@@ -537,12 +539,25 @@ module dky_trigger_timing
   logic                     queue_full;
   logic [QUEUE_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                     queue_gate_open;
+  logic                     clk_queue;
+
+  // The gate stays open in reset, so that no history sampled on the queue
+  // clock spans a reset
+  assign queue_gate_open = !rst_n || entry2_valid_q || eb_tt_accept_pop;
+
+  dky_clock_gate u_queue_clock_gate (
+    .clk       (clk),
+    .cg_enable (queue_gate_open),
+    .test_mode (test_mode),
+    .gated_clk (clk_queue)
+  );
 
   dky_fifo #(
     .WIDTH (ACCEPT_W),
-    .DEPTH (MAX_OUTSTANDING)
+    .DEPTH (ACCEPT_DEPTH)
   ) u_accept_queue (
-    .clk            (clk),
+    .clk            (clk_queue),
     .rst_n          (rst_n),
     .fifo_push      (entry2_valid_q),
     .fifo_push_data (entry_push),
