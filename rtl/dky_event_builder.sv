@@ -4,6 +4,7 @@ module dky_event_builder
 #(
   parameter int NUM_CHANNELS  = 128,
   parameter int LATENCY_DEPTH = 512,
+  parameter int EVENT_DEPTH   = 4,  // events between accept pop and descriptor
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
   input  logic                                 clk,
@@ -34,7 +35,6 @@ module dky_event_builder
   localparam int RANK_W = 4;
   localparam int STAGE_DEPTH = 4;  // buffer words held per lane
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
-  localparam int EVENT_DEPTH = 4;  // events between accept pop and descriptor
   localparam int EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
   localparam int GROUP_LANES = 4;
   localparam int NUM_GROUPS = (NUM_LANES + GROUP_LANES - 1) / GROUP_LANES;

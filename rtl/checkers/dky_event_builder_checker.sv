@@ -158,12 +158,25 @@ module dky_event_builder_checker
     eb_dr_desc_push |-> (seq_desc_q != seq_read_q)
   );
 
+  desc_of_popped_event: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_dr_desc_push |-> (seq_desc_q != seq_pop_q)
+  );
+
   desc_in_accept_order: assert property (
     @(posedge clk) disable iff (!rst_n)
     eb_dr_desc_push |-> (eb_dr_desc.event_id == desc_entry.event_id) &&
                         (eb_dr_desc.bcid == desc_entry.bcid) &&
                         (eb_dr_desc.orbit == desc_entry.orbit) &&
-                        (eb_dr_desc.window_m1 == desc_entry.window_m1)
+                        (eb_dr_desc.window_m1 == desc_entry.window_m1) &&
+                        (eb_dr_desc.keep_all == desc_entry.keep_all) &&
+                        (eb_dr_desc.dropped_before == desc_entry.dropped_before)
+  );
+
+  desc_offset_within_window: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_dr_desc_push |-> eb_dr_desc.offset_mag == ((desc_entry.offset_mag > desc_entry.window_m1)
+                                                  ? desc_entry.window_m1 : desc_entry.offset_mag)
   );
 
   desc_never_full: assert property (

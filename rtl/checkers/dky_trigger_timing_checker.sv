@@ -3,7 +3,8 @@ module dky_trigger_timing_checker
   import dky_pkg::*;
 #(
   parameter int LATENCY_DEPTH = 512,
-  localparam int QUEUE_COUNT_W = $clog2(MAX_OUTSTANDING + 1)
+  parameter int ACCEPT_DEPTH  = MAX_OUTSTANDING,
+  localparam int QUEUE_COUNT_W = $clog2(ACCEPT_DEPTH + 1)
 ) (
   input logic                 clk,
   input logic                 rst_n,
@@ -20,6 +21,16 @@ module dky_trigger_timing_checker
   input logic [OUTSTANDING_W-1:0] tt_cfg_outstanding,
   input logic                 cal_inject,
   input logic [EVENT_ID_W-1:0] eval_id_q,
+  input logic [BCID_W-1:0]    eval_bcid_q,
+  input logic [ORBIT_W-1:0]   eval_orbit_q,
+  input logic [LB_XING_W-1:0] eval_xing_addr_q,
+  input logic                 accept_now,
+  /* verilator lint_off UNUSEDSIGNAL */  // window and orbit fields only
+  input trig_cfg_t            cfg_tt_trig,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [LATENCY_W-1:0] latency_clamped,
+  input logic [OFFSET_W-1:0]  offset_clamped,
+  input logic                 queue_gate_open,
   input logic                 entry2_valid_q,
   input accept_entry_t        entry_push,
   input logic [QUEUE_COUNT_W-1:0] queue_count
@@ -27,11 +38,13 @@ module dky_trigger_timing_checker
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
   localparam int TAG_W = $clog2(MAX_OUTSTANDING);
+  localparam int SEQ_W = 6;
+  localparam int SEQ_DEPTH = 1 << SEQ_W;
 
   // OUTSTANDING
   outstanding_limit: assert property (
     @(posedge clk) disable iff (!rst_n)
-    int'(tt_cfg_outstanding) <= MAX_OUTSTANDING
+    int'(tt_cfg_outstanding) <= ACCEPT_DEPTH
   );
 
   done_needs_outstanding: assert property (
@@ -114,6 +127,117 @@ module dky_trigger_timing_checker
     tt_eb_accept_valid |-> (tt_eb_accept == order_entry_q[order_pop_q])
   );
 
+  // DECISION TO POP
+  // Each accept is numbered at its decision with the fields it took, and pop
+  // number n must return accept number n with those fields.
+  typedef struct packed {
+    logic [EVENT_ID_W-1:0] event_id;
+    logic [BCID_W-1:0]     bcid;
+    logic [ORBIT_W-1:0]    orbit;
+    logic [LB_XING_W-1:0]  xing_addr;
+    logic [WINDOW_W-1:0]   window_m1;
+    logic [OFFSET_W-1:0]   offset_mag;
+    logic                  keep_all;
+  } decision_t;
+
+  decision_t        decision;
+  decision_t        popped;
+  decision_t        decision_q [SEQ_DEPTH];
+  logic [SEQ_W-1:0] accepted_q;
+  logic [SEQ_W-1:0] popped_q;
+  logic [SEQ_W-1:0] done_q;
+  logic             triggered_before_t0;
+
+  assign triggered_before_t0 = int'(eval_bcid_q) < int'(latency_clamped);
+
+  always_comb begin
+    decision.event_id = eval_id_q;
+    decision.bcid = triggered_before_t0
+        ? BCID_W'(int'(eval_bcid_q) + int'(cfg_tt_trig.orbit_len) - int'(latency_clamped))
+        : BCID_W'(int'(eval_bcid_q) - int'(latency_clamped));
+    decision.orbit = triggered_before_t0 ? eval_orbit_q - 1'b1 : eval_orbit_q;
+    decision.xing_addr = (int'(eval_xing_addr_q) < int'(latency_clamped))
+        ? LB_XING_W'(int'(eval_xing_addr_q) + BUFFER_CROSSINGS - int'(latency_clamped))
+        : LB_XING_W'(int'(eval_xing_addr_q) - int'(latency_clamped));
+    decision.window_m1 = cfg_tt_trig.window_m1;
+    decision.offset_mag = offset_clamped;
+    decision.keep_all = cfg_tt_trig.keep_all;
+  end
+
+  always_comb begin
+    popped.event_id = tt_eb_accept.event_id;
+    popped.bcid = tt_eb_accept.bcid;
+    popped.orbit = tt_eb_accept.orbit;
+    popped.xing_addr = tt_eb_accept.xing_addr;
+    popped.window_m1 = tt_eb_accept.window_m1;
+    popped.offset_mag = tt_eb_accept.offset_mag;
+    popped.keep_all = tt_eb_accept.keep_all;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+    end else if (accept_now) begin
+      accepted_q <= accepted_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_now) begin
+      decision_q[accepted_q] <= decision;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q <= '0;
+      done_q <= '0;
+    end else begin
+      if (eb_tt_accept_pop) begin
+        popped_q <= popped_q + 1'b1;
+      end
+      if (lf_tt_frame_done) begin
+        done_q <= done_q + 1'b1;
+      end
+    end
+  end
+
+  pop_of_accepted: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_tt_accept_pop |-> (popped_q != accepted_q)
+  );
+
+  pop_in_accept_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eb_tt_accept_pop |-> (popped == decision_q[popped_q])
+  );
+
+  accepts_within_depth: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    int'(SEQ_W'(accepted_q - done_q)) <= ACCEPT_DEPTH
+  );
+
+  done_after_pop: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done |-> (done_q != popped_q)
+  );
+
+  outstanding_until_done: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tt_cfg_outstanding == OUTSTANDING_W'(SEQ_W'(accepted_q - done_q))
+  );
+
+  // QUEUE CLOCK GATE
+  gate_open_on_change: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (entry2_valid_q || eb_tt_accept_pop) |-> queue_gate_open
+  );
+
+  queue_holds_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !$past(queue_gate_open) |-> $stable(queue_count) && $stable(tt_eb_accept)
+  );
+
   // ENTRY FIELDS
   entry_xing_in_range: assert property (
     @(posedge clk) disable iff (!rst_n)
@@ -166,5 +290,6 @@ module dky_trigger_timing_checker
 endmodule
 
 bind dky_trigger_timing dky_trigger_timing_checker #(
-  .LATENCY_DEPTH (LATENCY_DEPTH)
+  .LATENCY_DEPTH (LATENCY_DEPTH),
+  .ACCEPT_DEPTH  (ACCEPT_DEPTH)
 ) u_checker (.*);
