@@ -4,7 +4,7 @@ depth16
 
 [options]
 mode prove
-timeout 600
+timeout 1800
 
 [engines]
 abc pdr

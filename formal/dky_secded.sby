@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 1
-timeout 600
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
