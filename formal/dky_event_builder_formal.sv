@@ -108,11 +108,17 @@ module dky_event_builder_formal
     end
   end
 
-  pop_only_valid: assert property (@(posedge clk) !rst_n || !eb_tt_accept_pop || tt_eb_accept_valid);
+  pop_only_valid: assert property (
+    @(posedge clk) !rst_n || !eb_tt_accept_pop || tt_eb_accept_valid
+  );
 
-  push_of_popped_event: assert property (@(posedge clk) !rst_n || !eb_dr_desc_push || pending_q != '0);
+  push_of_popped_event: assert property (
+    @(posedge clk) !rst_n || !eb_dr_desc_push || pending_q != '0
+  );
 
-  pending_within_depth: assert property (@(posedge clk) !rst_n || int'(pending_q) <= EVENT_DEPTH + 1);
+  pending_within_depth: assert property (
+    @(posedge clk) !rst_n || int'(pending_q) <= EVENT_DEPTH + 1
+  );
 
   // Every popped event is in the event queue, captured, or being pushed
   logic pending_all_held;

@@ -124,7 +124,7 @@ status clock enable.
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, accept-queue accounting, TMR vote and scrub, SECDED single and double errors) | 4 of 4 proved, unbounded or exhaustive, in 2.5 minutes | all | `make formal` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop, the builder's descriptor order, TMR vote and scrub, SECDED single and double errors) | 5 of 5 proved, unbounded or exhaustive: the accept queue at depths 2 and 4 (depth 4 one field group a task), the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16. Longest task 1,288 s of wall-clock time on a machine at a load average of 15 to 24. The first depth-4 run of the descriptor queue stopped undecided at its 1,800 s limit and passed on a rerun in 397 s | all | `make formal` |
 | Deliberate one-line faults (mutants) | 30 rows: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 410 s at `MUTANT_JOBS=3` (the m32 proof in a second run of 3 rows) | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
