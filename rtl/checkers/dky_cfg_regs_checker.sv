@@ -27,6 +27,13 @@ module dky_cfg_regs_checker
   input logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] monitor_counter,
   input logic [COUNTER_W-1:0]         monitor_st_count,
   input logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0] monitor_st_mismatch,
+  input builder_events_t              eb_cfg_events,
+  input st_events_t                   st_cfg_events,
+  input logic [4:0]                   dr_cfg_corrected,
+  input logic [4:0]                   dr_cfg_uncorrectable,
+  input logic [NUM_LANES-1:0]         lane_cfg_tmr_corrected,
+  input logic                         global_corrected,
+  input logic                         selftest_corrected,
   input logic [DR_COUNT_W-1:0]        dr_cfg_high_water
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -131,6 +138,51 @@ module dky_cfg_regs_checker
     cfg_lane_req.valid |->
         ##CFGBUS_LATENCY lane_cfg_rsp[$past(cfg_lane_req.lane, CFGBUS_LATENCY)].valid
   );
+
+  // COVER POINTS
+  logic cover_coef_write;
+
+  assign cover_coef_write = cfg_lane_req.valid && cfg_lane_req.write
+      && cfg_lane_req.field inside {FIELD_COEF_A, FIELD_COEF_B, FIELD_COEF_G};
+
+  // The members that every covergroup is given are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup config_cover_cg @(posedge clk);
+    coefficient_write_while_running: coverpoint cover_coef_write && cfg_all_mode == MODE_RUN
+        iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    // Stage bits of a commit at the orbit boundary, one at a time while locked
+    commit_stage_at_orbit_boundary: coverpoint cfg_all_commit_stage iff (rst_n && pl_cfg_locked) {
+      bins stage_0 = {8'b0000_0001};
+      bins stage_1 = {8'b0000_0010};
+      bins stage_2 = {8'b0000_0100};
+      bins stage_3 = {8'b0000_1000};
+      bins stage_4 = {8'b0001_0000};
+      bins stage_5 = {8'b0010_0000};
+      bins stage_6 = {8'b0100_0000};
+      bins stage_7 = {8'b1000_0000};
+    }
+    buffer_single_error: coverpoint eb_cfg_events.lb_corrected != '0 iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    buffer_double_error: coverpoint eb_cfg_events.lb_uncorrectable != '0 iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    derandomizer_single_error: coverpoint dr_cfg_corrected != '0 iff (rst_n) {bins hit = {1'b1};}
+    derandomizer_double_error: coverpoint dr_cfg_uncorrectable != '0 iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    tmr_correction_global: coverpoint global_corrected iff (rst_n) {bins hit = {1'b1};}
+    tmr_correction_selftest: coverpoint selftest_corrected iff (rst_n) {bins hit = {1'b1};}
+    tmr_correction_channel: coverpoint lane_cfg_tmr_corrected != '0 iff (rst_n) {bins hit = {1'b1};}
+    replay_checked: coverpoint st_cfg_events.checked != '0 iff (rst_n) {bins hit = {1'b1};}
+    replay_suppressed: coverpoint st_cfg_events.suppressed != '0 iff (rst_n) {bins hit = {1'b1};}
+    replay_mismatched: coverpoint st_cfg_events.mismatch != '0 iff (rst_n) {bins hit = {1'b1};}
+  endgroup
+
+  config_cover_cg config_cover = new();
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 

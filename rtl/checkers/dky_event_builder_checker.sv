@@ -258,6 +258,37 @@ module dky_event_builder_checker
     );
   end : g_lane
 
+  // COVER POINTS
+  logic [NUM_LANES-1:0] cover_start_full;
+  logic                 cover_full_q;  // a lane started this event with its memory full
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      cover_start_full[lane] = lane_start[lane] && dr_eb_free[lane] == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_full_q <= 1'b0;
+    end else if (eb_dr_desc_push) begin
+      cover_full_q <= 1'b0;
+    end else if (cover_start_full != '0) begin
+      cover_full_q <= 1'b1;
+    end
+  end
+
+  // The members that every covergroup is given are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup builder_cover_cg @(posedge clk);
+    truncated_with_lane_full: coverpoint eb_cfg_events.truncated && cover_full_q iff (rst_n) {
+      bins hit = {1'b1};
+    }
+  endgroup
+
+  builder_cover_cg builder_cover = new();
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 

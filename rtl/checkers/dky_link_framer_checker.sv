@@ -188,6 +188,22 @@ module dky_link_framer_checker
     link_take && link_last |-> taken_selftest_q == selftest_seen_q
   );
 
+  // COVER POINTS
+  // The members that every covergroup is given are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup link_cover_cg @(posedge clk);
+    stall_inside_frame: coverpoint link_valid && !link_ready && !link_last && !link_first_q
+        iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    stall_at_last_word: coverpoint link_valid && !link_ready && link_last iff (rst_n) {
+      bins hit = {1'b1};
+    }
+  endgroup
+
+  link_cover_cg link_cover = new();
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
 
 bind dky_link_framer dky_link_framer_checker #(

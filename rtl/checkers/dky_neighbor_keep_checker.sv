@@ -26,6 +26,7 @@ module dky_neighbor_keep_checker
   input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p4_q,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][4:0] spatial_history_q,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_physics_q,
+  input logic [2*EDGE_W-1:0]                      remote_p4_q,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_shadow_q
 );
 
@@ -249,6 +250,19 @@ module dky_neighbor_keep_checker
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = &{1'b0, tt_nk_xing, hit_p3_q, hit_p4_q};
+
+  // COVER POINTS
+  // The members that every covergroup is given are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup edge_cover_cg @(posedge clk);
+    hit_sent_left: coverpoint edge_left_out != '0 iff (rst_n) {bins hit = {1'b1};}
+    hit_sent_right: coverpoint edge_right_out != '0 iff (rst_n) {bins hit = {1'b1};}
+    hit_from_left: coverpoint remote_p4_q[EDGE_W-1:0] != '0 iff (rst_n) {bins hit = {1'b1};}
+    hit_from_right: coverpoint remote_p4_q[2*EDGE_W-1:EDGE_W] != '0 iff (rst_n) {bins hit = {1'b1};}
+  endgroup
+
+  edge_cover_cg edge_cover = new();
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 

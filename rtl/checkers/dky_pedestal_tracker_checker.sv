@@ -157,6 +157,18 @@ module dky_pedestal_tracker_checker
     (noise_moved(noise_slots, $past(noise_slots)) & $past(held_slots, NOISE_DELAY)) == '0
   );
 
+  // COVER POINTS
+  // The members that every covergroup is given are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup pedestal_cover_cg @(posedge clk);
+    saturated_in_gate: coverpoint pt_upd_valid && pt_upd_saturated && pt_upd_gate iff (rst_n) {
+      bins hit = {1'b1};
+    }
+  endgroup
+
+  pedestal_cover_cg pedestal_cover = new();
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
 
 bind dky_pedestal_tracker dky_pedestal_tracker_checker u_checker (.*);

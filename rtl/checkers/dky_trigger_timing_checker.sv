@@ -22,6 +22,7 @@ module dky_trigger_timing_checker
   input logic [EVENT_ID_W-1:0] eval_id_q,
   input logic                 entry2_valid_q,
   input accept_entry_t        entry_push,
+  input logic                 bcid_borrow,
   input logic [QUEUE_COUNT_W-1:0] queue_count
 );
 
@@ -162,6 +163,89 @@ module dky_trigger_timing_checker
     @(posedge clk) disable iff (!rst_n)
     pl_tt_start |-> $past(pl_tt_capture)
   );
+
+  // COVER POINTS
+  // Window starts of the last two accepts, to see windows of two and three accepts overlap
+  logic        [    LB_XING_W-1:0] cover_start;
+  logic        [    LB_XING_W-1:0] cover_start_q       [2];
+  logic        [     WINDOW_W-1:0] cover_window_q      [2];
+  logic        [              1:0] cover_pushed_q;
+  int unsigned                     cover_gap_one;
+  int unsigned                     cover_gap_two;
+  logic                            cover_overlap_two;
+  logic                            cover_overlap_three;
+  logic        [OUTSTANDING_W-1:0] cover_outstanding_q;
+  run_mode_e                       cover_mode_q;
+  logic                            cover_mode_change;
+
+  assign cover_start = LB_XING_W'((int'(entry_push.xing_addr) + BUFFER_CROSSINGS
+      - int'(entry_push.offset_mag)) % BUFFER_CROSSINGS);
+  assign cover_gap_one = (int'(cover_start) + BUFFER_CROSSINGS - int'(cover_start_q[0]))
+      % BUFFER_CROSSINGS;
+  assign cover_gap_two = (int'(cover_start) + BUFFER_CROSSINGS - int'(cover_start_q[1]))
+      % BUFFER_CROSSINGS;
+  assign cover_overlap_two = entry2_valid_q && cover_pushed_q[0]
+      && cover_gap_one <= int'(cover_window_q[0]);
+  assign cover_overlap_three = cover_overlap_two && cover_pushed_q[1]
+      && cover_gap_two <= int'(cover_window_q[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_pushed_q <= '0;
+    end else if (entry2_valid_q) begin
+      cover_pushed_q <= {cover_pushed_q[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry2_valid_q) begin
+      cover_start_q[0]  <= cover_start;
+      cover_start_q[1]  <= cover_start_q[0];
+      cover_window_q[0] <= entry_push.window_m1;
+      cover_window_q[1] <= cover_window_q[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_outstanding_q <= '0;
+      cover_mode_q <= MODE_OFF;
+    end else begin
+      cover_outstanding_q <= tt_cfg_outstanding;
+      cover_mode_q <= tt_all_xing.mode;
+    end
+  end
+
+  assign cover_mode_change = tt_all_xing.mode != cover_mode_q && tt_cfg_outstanding != '0;
+
+  // The members that every covergroup is given are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup trigger_cover_cg @(posedge clk);
+    windows_overlap_two: coverpoint cover_overlap_two iff (rst_n) {bins hit = {1'b1};}
+    windows_overlap_three: coverpoint cover_overlap_three iff (rst_n) {bins hit = {1'b1};}
+    accept_at_orbit_wrap: coverpoint entry2_valid_q && bcid_borrow iff (rst_n) {bins hit = {1'b1};}
+    accept_with_fifteen_outstanding: coverpoint tt_cfg_events.accept
+        && int'(cover_outstanding_q) == MAX_OUTSTANDING - 1 iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    l1a_with_sixteen_outstanding: coverpoint tt_cfg_events.reject_full iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    // Mode of the last crossing and of this one, on a change with events outstanding
+    mode_change_with_events_outstanding: coverpoint {
+      cover_mode_q, tt_all_xing.mode
+    } iff (rst_n && cover_mode_change) {
+      bins off_to_pedestal = {{MODE_OFF, MODE_PEDESTAL}};
+      bins off_to_run = {{MODE_OFF, MODE_RUN}};
+      bins pedestal_to_off = {{MODE_PEDESTAL, MODE_OFF}};
+      bins pedestal_to_run = {{MODE_PEDESTAL, MODE_RUN}};
+      bins run_to_off = {{MODE_RUN, MODE_OFF}};
+      bins run_to_pedestal = {{MODE_RUN, MODE_PEDESTAL}};
+    }
+  endgroup
+
+  trigger_cover_cg trigger_cover = new();
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 
