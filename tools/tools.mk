@@ -34,7 +34,7 @@ ELAB_CMD = $(SYNTH_LINT) --rules chip --no-latches --blackbox dky_clock_gate \
   --ours $(ASAP7_SEQ_CELLS) \
   --ours rtl/wrappers/macros/fakeram7_256x32.sv \
   --ours rtl/wrappers/macros/fakeram7_2048x39.sv
-COVERAGE_FLAGS = --coverage-line --coverage-underscore
+COVERAGE_FLAGS = --coverage-line --coverage-user --coverage-underscore
 
 # Equivalence of a mutant: its unit synthesized, then checked against the unmodified unit and
 # against itself, with the synthesis libraries
