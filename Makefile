@@ -121,14 +121,19 @@ long:
 # PLAIN VERILATOR AND COVERAGE
 # The same units and runs, built with plain Verilator. Coverage data come from the
 # top-level runs; bound checkers and the behavioural macro models are left out of the
-# figures, because they are testbench code, not part of the design.
+# figures, because they are testbench code, not part of the design. The cover points
+# of the checkers are counted, and the functions of the exclusion list are left out.
 PLAIN_DIR := $(BUILD_DIR)/plain
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_EXCLUDE := --exclude rtl/checkers/ --exclude rtl/wrappers/macros/
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
+# test-plain runs the binaries of the coverage run, so that one build serves both
+# targets. Its runs keep their coverage data beside their logs, which are not merged.
 test-plain:
-	@$(MAKE) --no-print-directory test BUILD_DIR=$(PLAIN_DIR) SIM_VERILATE="$(VERILATOR)" \
-	  OPT_FLAGS="$(PLAIN_OPT_FLAGS)"
+	@$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) RESULTS=$(PLAIN_DIR)/results \
+	  SIM_VERILATE="$(VERILATOR)" OPT_FLAGS="$(PLAIN_OPT_FLAGS) $(COVERAGE_FLAGS)" \
+	  COVERAGE_RUN=1
 
 coverage:
 	@status=0; \
@@ -145,6 +150,7 @@ coverage:
 	  $(COVERAGE_DIR)/merged.dat && \
 	$(PYTHON) dv/coverage_summary.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUDE) \
 	  --files $(RTL_LIST) --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/test_plan.rst \
 	  | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	exit $$status
 

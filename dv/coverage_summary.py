@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import re
 import sys
 
 parser = argparse.ArgumentParser()
@@ -10,6 +11,8 @@ parser.add_argument("--exclude", action="append", default=[], help="path prefix 
 parser.add_argument("--files", action="append", default=[], help="file list (.f) of the design, to name the files with no coverage point")
 parser.add_argument("--target", type=float, default=90.0)
 parser.add_argument("--uncovered", metavar="FILE", help="write the lines and branches not hit to FILE, least covered file first")
+parser.add_argument("--exclusions", metavar="LIST", help="lines FILE FUNCTION REASON: constant functions left out of the figures")
+parser.add_argument("--plan", metavar="RST", help="test plan whose section 'Cover points not hit' lists the cover points allowed to miss")
 args = parser.parse_args()
 
 # READ COVERAGE POINTS
@@ -21,6 +24,7 @@ args = parser.parse_args()
 # apart, and counts every line with points from two builds as a branch.
 lines = collections.defaultdict(dict)  # file -> line -> hits
 branches = collections.defaultdict(dict)  # file -> (line, column, arm) -> hits
+covers = {}  # name -> [checker file, hits]
 with open(args.data, errors="replace") as data:
     for record in data:
         if record.startswith("#"):
@@ -36,6 +40,19 @@ with open(args.data, errors="replace") as data:
         source = source[marker:]
         line = int(keys["l"])
         hits = int(count)
+
+        # A covergroup bin is named group.point.bin and an SVA cover by its label. Both
+        # are merged over instances and builds; a bin named hit is the point itself.
+        kind = keys.get("t")
+        if kind in ("covergroup", "user"):
+            if kind == "covergroup":
+                name = keys["h"].split(".", 1)[1].removesuffix(".hit")
+            else:
+                name = keys.get("o", "")
+            if not name:
+                sys.exit(f"cover point without a name in {args.data}: {record.strip()}")
+            covers.setdefault(name, [source, 0])[1] += hits
+            continue
         covered = {line}
         for span in keys.get("S", keys["l"]).split(","):
             first, _, last = span.partition("-")
@@ -49,6 +66,44 @@ with open(args.data, errors="replace") as data:
 
 def excluded(name):
     return any(name.startswith(prefix) for prefix in args.exclude)
+
+
+# EXCLUDED FUNCTIONS
+# Each listed function is found in its file, from its header to endfunction. Its lines
+# and branches leave the figures, and any of them that was hit stops the run, because
+# then the function is not elaboration-only.
+problems = []
+left_out = []
+if args.exclusions:
+    with open(args.exclusions) as listing:
+        for entry in listing:
+            fields = entry.split("#")[0].split(None, 2)
+            if not fields:
+                continue
+            if len(fields) < 3:
+                sys.exit(f"exclusion without a reason in {args.exclusions}: {entry.strip()}")
+            source, function, reason = fields
+            with open(source) as text:
+                body = text.read().split("\n")
+            header = re.compile(rf"^\s*function\b.*\b{re.escape(function)}\s*\(")
+            first = next((n for n, text in enumerate(body, 1) if header.search(text)), None)
+            if first is None:
+                sys.exit(f"excluded function {function} not found in {source}")
+            last = next((n for n, text in enumerate(body, 1)
+                         if n > first and re.match(r"\s*endfunction\b", text)), None)
+            if last is None:
+                sys.exit(f"no endfunction after {function} in {source}")
+            span = set(range(first, last + 1))
+            hit = [n for n in span if lines[source].get(n)]
+            hit += [key[0] for key, count in branches[source].items() if key[0] in span and count]
+            if hit:
+                problems.append(f"excluded function {function} in {source} was run, at lines {sorted(set(hit))}")
+            count = sum(1 for n in span if n in lines[source])
+            for n in span:
+                lines[source].pop(n, None)
+            for key in [key for key in branches[source] if key[0] in span]:
+                del branches[source][key]
+            left_out.append(f"{source} {function} ({count} lines): {reason.strip()}")
 
 
 files = sorted(f for f in set(lines) | set(branches) if not excluded(f))
@@ -102,6 +157,8 @@ for name, (line_hit, line_total, branch_hit, branch_total) in rows:
           f"  {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
 if args.exclude:
     print("left out: " + ", ".join(args.exclude))
+for item in left_out:
+    print(f"excluded: {item}")
 if unseen:
     print("no coverage points: " + ", ".join(unseen))
 
@@ -126,8 +183,50 @@ if args.uncovered:
                 print("  branches " + ", ".join(f"{line} ({' '.join(sorted(kinds))})"
                                              for line, kinds in sorted(missed_branches.items())), file=listing)
 
+# COVER POINTS
+# The test plan lists a point that no test can reach as ``name`` in a table row, with
+# its reason in the next cell.
+waived = {}
+if args.plan:
+    with open(args.plan) as plan:
+        text = plan.read().split("\n")
+    start = next((n for n, line in enumerate(text) if line.strip() == "Cover points not hit"), None)
+    if start is None:
+        sys.exit(f"no section 'Cover points not hit' in {args.plan}")
+    for n in range(start + 2, len(text)):
+        if n + 1 < len(text) and re.match(r"^[-=~]{4,}$", text[n + 1]) and text[n].strip():
+            break
+        match = re.match(r"^\s*\* - ``([\w.]+)``\s*$", text[n])
+        if match:
+            reason = re.match(r"^\s*- (\S.*)$", text[n + 1]) if n + 1 < len(text) else None
+            if not reason:
+                sys.exit(f"cover point {match.group(1)} listed in {args.plan} without a reason")
+            waived[match.group(1)] = reason.group(1)
+
+if not covers:
+    problems.append("no cover points in the coverage data")
+print()
+print(f"{'cover point':<52} {'hits':>9}  checker")
+for name in sorted(covers, key=lambda name: (covers[name][0], name)):
+    source, hits = covers[name]
+    note = ""
+    if hits == 0:
+        note = "  listed as not hit" if name in waived else "  NOT HIT"
+        if name not in waived:
+            problems.append(f"cover point {name} was never hit")
+    elif name in waived:
+        note = "  hit, to be taken off the list of points not hit"
+    print(f"{name:<52} {hits:>9}  {source.removeprefix(args.root + 'checkers/')}{note}")
+for name in sorted(set(waived) - set(covers)):
+    problems.append(f"cover point {name} listed in {args.plan} is not in the data")
+hit_count = sum(1 for source, hits in covers.values() if hits)
+print(f"cover points: {hit_count} of {len(covers)} hit, {len(waived)} listed as not hit")
+
 line_percent = percent(totals[0], totals[1])
 branch_percent = percent(totals[2], totals[3])
 if min(line_percent, branch_percent) < args.target:
-    print(f"coverage below {args.target:.0f}%: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+    problems.append(f"coverage below {args.target:.0f}%: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+for problem in problems:
+    print(problem)
+if problems:
     sys.exit(1)
