@@ -91,7 +91,22 @@ DKY_TEST(tmr_scrub) {
     bench.steps(uint64_t(bench.random.range(5, 60)));
   }
   std::printf("slowest repair: %lld cycles\n", (long long)slowest);
-  review::expect_register(bench, review::TMR_CORRECTED, upsets, "TMR_CORRECTED");
+
+  // One upset in each table, since the random picks can miss the small ones
+  int directed = 0;
+  for (const char* table : {".u_global.", ".u_selftest.", ".u_cfg_tmr"}) {
+    const auto found = std::find_if(groups.begin(), groups.end(), [&](const Triple& t) {
+      return t.instance.name.find(table) != std::string::npos;
+    });
+    if (found == groups.end()) throw dky::Failure(std::string("no triplicated group matching ") + table);
+    review::flip(found->copy[1], 0);
+    const int64_t cycles = wait_repair(bench, *found, 300);
+    if (cycles < 0 || cycles > 256)
+      bench.error("upset in " + found->instance.name + " not repaired within 256 cycles");
+    directed++;
+    bench.steps(uint64_t(bench.random.range(5, 60)));
+  }
+  review::expect_register(bench, review::TMR_CORRECTED, upsets + directed, "TMR_CORRECTED");
   if (!(review::read(bench, reg::STICKY) >> 5 & 1)) bench.error("STICKY TMR_CORRECTED not set");
   if (bench.top->alarm) bench.error("alarm raised by a corrected upset");
 

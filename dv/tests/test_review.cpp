@@ -211,6 +211,22 @@ DKY_TEST(mode_pause) {
   const int64_t back = bench.captured() + 1;
   for (int64_t delay : {1, 10, 40}) review::l1a_at(bench, back + delay);
   bench.run_crossings(80);
+
+  // Every change between the three modes, with two events held outstanding by a stalled link
+  const dky::ReadyPattern ready = bench.ready_pattern;
+  bench.ready_pattern = dky::READY_STALLED;
+  const int64_t held = review::next_crossing(bench) + 1;
+  for (int i = 0; i < 2; i++) review::l1a_at(bench, held + 2 * i);
+  while (bench.captured() < held + 3) bench.step();
+  for (int mode : {dky::MODE_OFF, dky::MODE_PEDESTAL, dky::MODE_OFF, dky::MODE_RUN, dky::MODE_PEDESTAL,
+                   dky::MODE_RUN}) {
+    dky::set_mode(bench, mode);
+    bench.run_crossings(4);
+  }
+  if (review::read(bench, reg::OUTSTANDING) < 2) bench.error("the two held events were not outstanding to the end");
+  bench.ready_pattern = ready;
+  review::drain(bench);
+  bench.run_crossings(40);
   review::finish(bench, setup.latency);
 
   if (bench.frames.size() < 6) return;
