@@ -225,7 +225,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Run mode RUN, PEDESTAL, RUN with events in flight
      - ``mode_pause``
      - written
-     - L1A right after the return; windows reaching into the unwritten crossings of a pause
+     - L1A right after the return; windows reaching into the unwritten crossings of a pause;
+       every change between OFF, PEDESTAL and RUN with two events held by a stalled link
    * - Fill count after a pause with nothing outstanding
      - ``pause_refill``
      - written
@@ -322,16 +323,26 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written
-     - single and double errors per memory; scrub rewrite; commit in the scrub's cycle
+     - single and double errors per memory; scrub rewrite, with one upset in each
+       configuration table; commit in the scrub's cycle
 
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds the default, minimum, partial and public builds with plain Verilator
-and line coverage, runs every unit test and top-level run of ``make test`` on them and merges
-the coverage data of the top-level runs. It fails when a run fails or leaves no data. The
-figures count the RTL under ``rtl/``. The bound checkers and the macro models are testbench
-code and are left out, and no other line is excluded.
+``make coverage`` builds the default, minimum, partial and public builds with plain Verilator,
+line coverage and the cover points, runs every unit test and top-level run of ``make test`` on
+them and merges the coverage data of the top-level runs. CI runs it after ``make test``. It
+fails when a run fails or leaves no data, when lines or branches fall below 90%, and when a
+cover point is never hit and not listed under cover points not hit. ``make test-plain`` runs
+the same binaries.
+
+The figures count the RTL under ``rtl/``. The bound checkers and the macro models are testbench
+code and are left out of the figures. The only other lines left out are the bodies of the
+constant functions that compute parameters and tables. They are called in ``localparam``
+initialisers and generate conditions, so they run at elaboration and never in simulation.
+Each is named with its reason in ``dv/coverage_exclusions.list``, and the summary fails if any
+line of a listed function was hit, because such a function does run in simulation and must be
+counted.
 
 A line is hit when any instance of its module executed it in any build. A branch is one arm
 of an ``if`` or of a conditional operator. Case items and ``else if`` arms count as lines.
@@ -339,8 +350,10 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-Over the 154 top-level runs of the four builds, 2,679 of 2,783 lines (96.3%) and 766 of 784
-branches (97.7%) were hit.
+Over the 154 top-level runs of the four builds, ``make coverage`` hit 2,680 of 2,690 lines
+(99.6%) and 766 of 780 branches (98.2%), with the 94 lines of the excluded functions left out,
+and every one of the 38 cover points below. All 158 unit and top-level runs passed but the two
+listed known issues.
 
 .. list-table::
    :header-rows: 1
@@ -352,40 +365,40 @@ branches (97.7%) were hit.
      - 19 of 19 (100.0%)
      - 10 of 10 (100.0%)
    * - ``dky_cfg_global``
-     - 69 of 101 (68.3%)
+     - 69 of 69 (100.0%)
      - 4 of 4 (100.0%)
    * - ``dky_cfg_regs``
-     - 174 of 188 (92.6%)
-     - 26 of 28 (92.9%)
+     - 174 of 174 (100.0%)
+     - 26 of 26 (100.0%)
    * - ``dky_cfg_selftest``
-     - 20 of 32 (62.5%)
+     - 20 of 20 (100.0%)
      - 4 of 4 (100.0%)
    * - ``dky_cfg_staged``
      - 12 of 12 (100.0%)
      - 4 of 4 (100.0%)
    * - ``dky_channel_bank``
-     - 163 of 167 (97.6%)
+     - 163 of 163 (100.0%)
      - 66 of 66 (100.0%)
    * - ``dky_commit_ctrl``
      - 41 of 43 (95.3%)
      - 16 of 16 (100.0%)
    * - ``dky_derandomizer``
-     - 95 of 95 (100.0%)
+     - 96 of 96 (100.0%)
      - 36 of 36 (100.0%)
    * - ``dky_event_builder``
      - 165 of 167 (98.8%)
      - 47 of 48 (97.9%)
    * - ``dky_event_builder_lane``
-     - 114 of 120 (95.0%)
+     - 114 of 115 (99.1%)
      - 46 of 46 (100.0%)
    * - ``dky_hit_finder``
      - 92 of 92 (100.0%)
      - 24 of 24 (100.0%)
    * - ``dky_input_capture``
-     - 68 of 77 (88.3%)
+     - 68 of 68 (100.0%)
      - 14 of 18 (77.8%)
    * - ``dky_lane``
-     - 113 of 121 (93.4%)
+     - 113 of 115 (98.3%)
      - 46 of 46 (100.0%)
    * - ``dky_lane_history``
      - 95 of 95 (100.0%)
@@ -400,13 +413,13 @@ branches (97.7%) were hit.
      - 67 of 67 (100.0%)
      - 22 of 22 (100.0%)
    * - ``dky_link_walker``
-     - 75 of 82 (91.5%)
-     - 16 of 18 (88.9%)
+     - 75 of 75 (100.0%)
+     - 16 of 16 (100.0%)
    * - ``dky_monitor``
      - 47 of 47 (100.0%)
      - 2 of 4 (50.0%)
    * - ``dky_neighbor_keep``
-     - 112 of 117 (95.7%)
+     - 112 of 112 (100.0%)
      - 33 of 34 (97.1%)
    * - ``dky_pedestal_tracker``
      - 196 of 196 (100.0%)
@@ -445,7 +458,7 @@ branches (97.7%) were hit.
      - 16 of 16 (100.0%)
      - 8 of 8 (100.0%)
 
-The lines and branches that were not hit are sorted by reason below, from the run before this one, which missed 104 lines and 20 branches. None of them is excluded.
+The lines and branches that were not hit are sorted by reason below. None of them is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -454,16 +467,6 @@ The lines and branches that were not hit are sorted by reason below, from the ru
      - Lines
      - Branches
      - Where and what
-   * - Tied-off parameter
-     - 94
-     - 4
-     - Bodies of constant functions that compute parameters and tables (used-slot masks,
-       register field masks and reset values, channel routes, the lane of each channel), which
-       run only at elaboration. They are every line missed in ``dky_cfg_global`` (32),
-       ``dky_cfg_regs`` (14 and 2 branches), ``dky_cfg_selftest`` (12), ``dky_link_walker`` (7
-       and 2 branches) and ``dky_channel_bank`` (4), and 9 lines of ``dky_input_capture``, 6
-       of ``dky_lane``, 5 of ``dky_event_builder_lane`` and 5 of ``dky_neighbor_keep``.
-       Without them the same data give 99.6% of lines and 97.9% of branches.
    * - Unreachable
      - 6
      - 0
@@ -472,16 +475,16 @@ The lines and branches that were not hit are sorted by reason below, from the ru
        (1).
    * - No test drives ``test_mode``
      - 0
-     - 10
+     - 9
      - The ``else`` arms of flop enables whose clock gate opens on the same condition, in
-       ``dky_monitor`` (5), ``dky_input_capture`` (4) and ``dky_neighbor_keep`` (1). Only
-       ``test_mode`` opens such a gate without the enable, and every test holds it at 0. One
-       monitor arm is also taken by a self-test mismatch with its ``ST_MISMATCH`` count
-       saturated.
+       ``dky_input_capture`` (4), ``dky_monitor`` (2), ``dky_latency_buffer`` (1),
+       ``dky_neighbor_keep`` (1) and ``dky_sat_counter`` (1). Only ``test_mode`` opens such a
+       gate without the enable, and every test holds it at 0.
    * - No test drives counter saturation
      - 0
-     - 2
-     - Saturation of the 32-bit event counters and of ``ST_COUNT`` in ``dky_monitor``.
+     - 1
+     - The saturating arm of ``dky_sat_counter``, which holds the 32-bit event counters and
+       ``ST_COUNT``.
    * - No test drives a large window offset
      - 1
      - 2
@@ -502,6 +505,108 @@ The lines and branches that were not hit are sorted by reason below, from the ru
      - 1
      - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
        is a question for the unit's designer.
+
+Cover points
+------------
+
+The cover points of the plan are covergroups at the end of the bound checkers, one
+covergroup per checker, so that a checker bound to many instances adds one object per
+instance to the simulator's load, not one per point. Each point is a bin, named below as
+``point`` or ``point.bin``. Verilator counts them in the ``make coverage`` build and merges
+the counts over instances, builds and runs. The simulator of ``make test`` builds the
+covergroups but writes no counts.
+
+The last column of the feature table names what each test drives and checks. Only the
+points below are counted from the coverage data. The rest of that column is not yet written
+as cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Hit when
+     - Tests that aim at it
+   * - ``windows_overlap_two``
+     - trigger timing
+     - an accept's window starts inside the window of the accept before it
+     - ``overlap``
+   * - ``windows_overlap_three``
+     - trigger timing
+     - the same, and the window also starts inside the window of the accept before that
+     - ``overlap``
+   * - ``accept_at_orbit_wrap``
+     - trigger timing
+     - an accept whose triggered crossing lies in the previous orbit
+     - ``bcid_wrap``
+   * - ``accept_with_fifteen_outstanding``
+     - trigger timing
+     - an accept with 15 events outstanding, which fills the queue
+     - ``sixteen_outstanding``, ``overlap``
+   * - ``l1a_with_sixteen_outstanding``
+     - trigger timing
+     - an L1A rejected because 16 events are outstanding
+     - ``sixteen_outstanding``, ``overlap``
+   * - ``mode_change_with_events_outstanding.FROM_to_TO``
+     - trigger timing
+     - the run mode of a crossing differs from that of the crossing before, with events
+       outstanding, for each of the six changes between OFF, PEDESTAL and RUN
+     - ``mode_pause``, ``pause_refill``, ``random_config``
+   * - ``truncated_with_lane_full``
+     - event builder
+     - a truncated event in which a lane started with no free item in its derandomizer memory
+     - ``sixteen_outstanding``, ``throughput``
+   * - ``stall_inside_frame``
+     - link framer
+     - ``link_ready`` low on a word that is neither the first nor the last of a frame
+     - ``e2e_backpressure``, ``throughput``
+   * - ``stall_at_last_word``
+     - link framer
+     - ``link_ready`` low on the last word of a frame
+     - ``e2e_backpressure``, ``throughput``
+   * - ``hit_sent_left``, ``hit_sent_right``
+     - neighbor-keep
+     - a hit of an edge channel driven to the left or right chip
+     - ``edge_offset``
+   * - ``hit_from_left``, ``hit_from_right``
+     - neighbor-keep
+     - an edge bit of the left or right chip taken into the spatial OR
+     - ``edge_offset``
+   * - ``saturated_in_gate``
+     - pedestal tracker
+     - a saturated sample whose pedestal update is also gated by a hit
+     - ``saturated_gate``
+   * - ``coefficient_write_while_running``
+     - configuration registers
+     - a write of a filter coefficient while the run mode is RUN
+     - ``commit_running``
+   * - ``commit_stage_at_orbit_boundary.stage_N``
+     - configuration registers
+     - copy stage N (0 to 7) of a commit taken at crossing B, with the phase locked
+     - ``commit_running``, ``commit_channel``
+   * - ``buffer_single_error``, ``buffer_double_error``
+     - configuration registers
+     - a latency-buffer read counted as corrected or as uncorrectable
+     - ``secded_inject``
+   * - ``derandomizer_single_error``, ``derandomizer_double_error``
+     - configuration registers
+     - a derandomizer read counted as corrected or as uncorrectable
+     - ``secded_inject``
+   * - ``tmr_correction_global``, ``tmr_correction_selftest``, ``tmr_correction_channel``
+     - configuration registers
+     - a scrub correction in the global table, the self-test table or a channel table
+     - ``tmr_scrub``
+   * - ``replay_checked``, ``replay_suppressed``, ``replay_mismatched``
+     - configuration registers
+     - a self-test verdict of each kind on any shadow channel
+     - ``shadow``, ``shadow_commit``, ``counter_clear_edge``
+
+Cover points not hit
+--------------------
+
+``make coverage`` fails on a cover point that no run hits unless it is listed here, in a table
+row that gives the point as ``name`` and its reason in the next cell. No point is listed,
+because every point was hit in the last run.
 
 Model readings
 --------------

@@ -74,7 +74,7 @@ The C register header is `sw/dky_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
@@ -85,15 +85,17 @@ outside the clock gate, loops, and undriven or multiply driven nets. `make test`
 testbenches under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator,
 with assertions on and a random initial state. It ends with a line `test: N passed, N failed`;
 the tests that fail for a listed reason are counted apart and named in
-`dv/tests/known_issues.list`. `make formal` runs the proofs of `formal/`, and `make mutants`
-the deliberate test faults of `dv/mutants/mutants.tsv` with the equivalence proofs named there.
+`dv/tests/known_issues.list`. `make coverage` runs the same suite in plain Verilator, the
+second simulator, with line, branch and cover-point coverage, and fails below 90% of lines or
+branches or on a cover point of the test plan that no run hits. `make formal` runs the proofs
+of `formal/`, and `make mutants` the deliberate test faults of `dv/mutants/mutants.tsv` with
+the equivalence proofs named there.
 
 Outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make coverage` | the unit and top-level suite built with plain Verilator, with line and branch coverage, a summary by file and a list of the lines and branches not hit; this is the suite's run in the second simulator |
-| `make test-plain` | the same suite in plain Verilator without coverage |
+| `make test-plain` | the suite on the binaries of `make coverage`, without the coverage summary |
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
@@ -119,7 +121,8 @@ status clock enable.
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
 | The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run on the previous release) | none truncated | `throughput_long` in `make long` |
 | Random configurations checked against the model | 60 of 60 runs (seeds 1 to 20 of the default, minimum and partial builds) | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (158 passed, 0 failed, the 2 listed known issues failing as listed), checkers and macro models left out | 96.3% of lines (2,679 of 2,783), 97.7% of branches (766 of 784), by unit and by reason in the test plan; run on the tree before the last one-term change of the derandomizer's status clock | 90% each | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (158 passed, 0 failed, the 2 listed known issues failing as listed), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,680 of 2,690), 98.2% of branches (766 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
+| Cover points of the test plan, counted from the coverage data | 38 of 38 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
@@ -196,7 +199,7 @@ the lane units have twelve copies.
 | An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
 | Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
 | High-water mark after a clear | The mark now reloads from the standing occupancy after a clear (case A5 of the design review), as the specification gives. No test clears the mark during a link stall. |
-| Coverage and the second simulator | `make coverage` runs the whole suite in plain Verilator, so it is the second simulator's run, and every run agrees with `make test`. It is not in CI, because its four builds and runs took 17 minutes of wall time and 46 minutes of processor time on 3 jobs, which would take CI well past half an hour. Of the lines not hit, 94 are constant functions that run only at elaboration. The cover points of the test plan are not counted, since no cover property or covergroup exists. |
+| Time of the coverage run | `make coverage` is now in CI. From an empty build folder it took 66.6 minutes of wall time and 4,833 s of processor time on 3 jobs of the shared 8-core machine at a load average of 18 to 34, about 40 minutes on two free cores. Its builds cost about 2,800 s of processor time and its runs about 2,000 s. The whole of `.ci/run` has not been timed with it. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Accept queue on the free clock | The trigger timing's accept queue (1,568 flops) is clocked every cycle and holds through its enable; it draws about 0.7 mW in the PEDESTAL-mode run. A clock gate on a push or pop is not yet made. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
