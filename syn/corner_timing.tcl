@@ -23,6 +23,19 @@ foreach corner {WC BC} {
 }
 puts $out [format "drive slew %d capacitance %d" [sta::max_slew_violation_count] \
   [sta::max_capacitance_violation_count]]
+
+# Clock gates drive the clock of the flops behind them, so their output slew is listed alone
+set gates 0
+set gate_slew 0.0
+foreach cell [get_cells *] {
+  if {[string match ICG* [get_property $cell ref_name]]} {
+    incr gates
+    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+      set gate_slew [expr {max($gate_slew, [get_property $pin slew_max])}]
+    }
+  }
+}
+puts $out [format "gates %d worst slew %.1f" $gates $gate_slew]
 close $out
 report_check_types -max_slew -max_capacitance -violators > $::env(LAYOUT_TIMING).drive
 

@@ -32,6 +32,7 @@ def read_json(unit, path, keys):
 # Lines "setup WC worst -1.00 total -2.00" from corner_timing.tcl, every check at both corners
 TIMING_LINE = re.compile(r"^(setup|hold) (WC|BC) worst (-?[0-9.]+|INF) total (-?[0-9.]+)$")
 DRIVE_LINE = re.compile(r"^drive slew (\d+) capacitance (\d+)$")
+GATE_LINE = re.compile(r"^gates (\d+) worst slew ([0-9.]+)$")
 
 
 def read_timing(unit, path):
@@ -44,13 +45,17 @@ def read_timing(unit, path):
         if drive:
             slack["drive"] = int(drive.group(1)) + int(drive.group(2))
             continue
+        gates = GATE_LINE.match(line)
+        if gates:
+            slack["gates"] = f"{gates.group(1)} / {float(gates.group(2)):.0f}"
+            continue
         match = TIMING_LINE.match(line)
         if not match:
             fail(unit, f"unparsed line in {path}: {line}")
             return None
         check, corner, worst, total = match.groups()
         slack[check, corner] = float(worst.replace("INF", "inf"))
-    wanted = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")] + ["drive"]
+    wanted = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")] + ["drive", "gates"]
     if any(key not in slack for key in wanted):
         fail(unit, f"{path} lacks a check or a corner")
         return None
@@ -127,11 +132,12 @@ for folder in map(Path, args.units):
         continue
     cells, area, utilization, macros = design
     drive = slack.pop("drive")
+    gates = slack.pop("gates")
     closed = (min(slack.values()) >= 0 and unrouted == 0 and drc[0] == 0)
     rows.append([unit, f"{cells:.0f}", f"{macros:.0f}", f"{area:.0f}", f"{100 * utilization:.1f}",
                  f"{slack['setup', 'WC']:.1f}", f"{slack['hold', 'WC']:.1f}",
                  f"{slack['setup', 'BC']:.1f}", f"{slack['hold', 'BC']:.1f}",
-                 str(unrouted), f"{drc[0]:.0f}", str(drive), f"{1000 * power:.3f}",
+                 str(unrouted), f"{drc[0]:.0f}", str(drive), gates, f"{1000 * power:.3f}",
                  "pass" if equivalence == "0" else f"exit {equivalence}",
                  "yes" if closed else "no"])
     if not closed:
@@ -140,7 +146,7 @@ for folder in map(Path, args.units):
         fail(unit, f"equivalence check ended with exit {equivalence}")
 
 header = ["unit", "cells", "macros", "area um2", "util %", "setup WC", "hold WC", "setup BC",
-          "hold BC", "unrouted", "DRC", "slew/cap", "power mW", "equivalence", "closed"]
+          "hold BC", "unrouted", "DRC", "slew/cap", "gates/slew", "power mW", "equivalence", "closed"]
 widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
 for row in [header] + rows:
     print("  ".join(cell.rjust(width) if column else cell.ljust(width)
