@@ -97,6 +97,8 @@ Outside CI:
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
+| `make pnr UNIT=NAME` | synthesis and layout of one unit to a routed design, its timing at the WC and BC corners, the equivalence check of the routed netlist against the unit's RTL, and its row of the layout table |
+| `make pnr-all` | `make pnr` for every unit of `PNR_UNITS`, then the whole table |
 
 The tools behind each step are listed in `tools/README.rst`.
 
@@ -184,14 +186,93 @@ the lane units have twelve copies.
 | `u_trigger_timing` | 1 | 2,363 | 6,372 | 1,164 |
 | total | | 193,616 | 903,736 | 226,168 |
 
+### Layout by unit
+
+The default build is about 900,000 cells, so the layout runs unit by unit from one flow
+configuration (`syn/config.mk`) and one SDC (`syn/unit.sdc`), with the unit chosen by `UNIT`.
+Each unit is synthesized alone, with the libraries and dont-use list of `make synth`, and then
+placed, routed and timed at 2272 ps. The SDC gives every unit port a maximum and a minimum
+delay by port class, named after the unit that drives or loads the port, with the reason for
+each class. The reset is timed from clock tree synthesis on. Units with macros have their
+floorplan settings in `syn/units/`.
+
+We laid out every unit type outside the lane at the default parameters (128 channels,
+8 neighbours, 512 crossings of latency). No unit outside the lane is over 40,000 cells in its
+synthesized netlist, so none is split or reduced. The link framer was laid out whole, and its
+walker and packer also on their own. The configuration units (global registers, commit control,
+self-test configuration, staged copy, monitor) were laid out one by one. The configuration
+registers as a whole (`dky_cfg_regs`, with its own decode and readback logic) were not laid out
+(see the known issues). The event builder was laid out whole and its per-lane part also on its own. The
+lane's units are not in this table.
+
+The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
+each unit.
+
+| unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dky_phase_lock` | 151 | 0 | 14 | 73.7 | 40.0 | 41.1 | 239.2 | 6.1 | 0 | 0 | 0 | 0 / 0 | 0.024 | pass | yes |
+| `dky_apb_regs` | 812 | 0 | 75 | 99.2 | 591.0 | 43.1 | 672.6 | 3.2 | 0 | 0 | 0 | 0 / 0 | 0.056 | pass | yes |
+| `dky_commit_ctrl` | 132 | 0 | 11 | 67.1 | 161.2 | 38.1 | 296.4 | 1.5 | 0 | 0 | 0 | 0 / 0 | 0.011 | pass | yes |
+| `dky_cfg_staged` | 415 | 0 | 40 | 79.3 | 1068.7 | 18.6 | 1200.2 | 4.2 | 0 | 0 | 0 | 0 / 0 | 0.036 | pass | yes |
+| `dky_link_walker` | 2669 | 0 | 283 | 50.0 | 765.3 | 31.0 | 1058.7 | 7.1 | 0 | 0 | 0 | 0 / 0 | 0.545 | pass | yes |
+| `dky_link_packer` | 1868 | 0 | 238 | 49.1 | 743.9 | 44.4 | 1044.1 | 5.7 | 0 | 0 | 0 | 0 / 0 | 4.997 | pass | yes |
+| `dky_self_test` | 4093 | 0 | 445 | 64.3 | 410.8 | 44.9 | 641.6 | 7.1 | 0 | 0 | 0 | 1 / 22 | 0.097 | pass | yes |
+| `dky_monitor` | 4861 | 0 | 571 | 52.4 | 463.8 | 30.1 | 913.8 | 5.8 | 0 | 0 | 0 | 21 / 31 | 0.495 | pass | yes |
+| `dky_cfg_global` | 9134 | 0 | 1087 | 51.9 | 176.5 | 44.5 | 480.2 | 5.6 | 0 | 0 | 0 | 5 / 40 | 0.507 | pass | yes |
+| `dky_cfg_selftest` | 37674 | 0 | 4534 | 51.6 | 51.1 | 69.3 | 423.6 | 5.5 | 0 | 0 | 0 | 5 / 30 | 1.847 | pass | yes |
+| `dky_trigger_timing` | 13904 | 0 | 1736 | 52.4 | 92.4 | 60.3 | 513.4 | 5.5 | 0 | 0 | 0 | 0 / 0 | 1.843 | pass | yes |
+| `dky_link_framer` | 12326 | 0 | 1353 | 60.5 | 107.6 | 65.0 | 268.5 | 5.3 | 0 | 0 | 0 | 1 / 19 | 6.785 | pass | yes |
+| `dky_event_builder_lane` | 3816 | 0 | 441 | 54.4 | 275.2 | 47.3 | 343.6 | 5.4 | 0 | 0 | 0 | 0 / 0 | 0.548 | pass | yes |
+| `dky_event_builder` | 51048 | 0 | 6150 | 56.9 | 130.6 | 68.7 | 279.3 | 4.6 | 0 | 0 | 0 | 1 / 22 | 4.893 | pass | yes |
+| `dky_input_capture` | 51070 | 0 | 6044 | 76.0 | 73.5 | 69.5 | 245.4 | 4.3 | 0 | 0 | 0 | 133 / 28 | 2.848 | pass | yes |
+| `dky_neighbor_keep` | 22959 | 0 | 2675 | 47.3 | 482.0 | 44.9 | 754.7 | 7.2 | 0 | 0 | 0 | 14 / 31 | 0.841 | pass | yes |
+| `dky_latency_buffer` | 53732 | 24 | 85743 | 51.8 | 91.4 | 64.1 | 798.6 | 7.0 | 0 | 0 | 0 | 15 / 62 | 12.428 | pass | yes |
+
+- Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
+  without fillers. Utilization is that of the core.
+- Slacks are in ps, from OpenSTA on the routed netlist with the extracted parasitics and
+  propagated clocks. Slew/cap counts the nets over a slew or capacitance limit at either
+  corner.
+- Power is the WC-corner figure of OpenSTA with its default activity on every input, not the
+  activity of a test run. It ranks the units and is not the routed power of the requirements.
+- Equivalence is the check of the routed netlist against the unit's RTL. Only a pass counts.
+- The synthesized netlist of the trigger timing misses setup by 117.6 ps with ideal clocks and
+  wire loads, and its routed layout meets it with 92.4 ps at WC.
+
+The synthesized netlists, before layout, have these sizes (`make pnr-synth UNIT=NAME`, slow
+corner, ideal clocks):
+
+| Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) |
+|---|---|---|---|---|
+| `dky_phase_lock` | 55 | 12 | 8 | 123.8 |
+| `dky_apb_regs` | 199 | 52 | 32 | 570.1 |
+| `dky_commit_ctrl` | 56 | 7 | 7 | 206.2 |
+| `dky_cfg_staged` | 133 | 33 | 21 | 947.7 |
+| `dky_link_walker` | 1,881 | 186 | 229 | 447.0 |
+| `dky_link_packer` | 1,263 | 221 | 197 | 545.6 |
+| `dky_self_test` | 1,824 | 224 | 279 | 326.0 |
+| `dky_monitor` | 2,969 | 586 | 440 | 223.1 |
+| `dky_cfg_global` | 5,923 | 1,072 | 844 | 144.9 |
+| `dky_cfg_selftest` | 25,040 | 4,482 | 3,520 | 159.6 |
+| `dky_trigger_timing` | 8,672 | 2,362 | 1,328 | -117.6 |
+| `dky_link_framer` | 6,256 | 970 | 897 | 57.6 |
+| `dky_event_builder_lane` | 2,294 | 554 | 328 | 214.5 |
+| `dky_event_builder` | 30,150 | 7,454 | 4,333 | 267.4 |
+| `dky_input_capture` | 19,160 | 4,868 | 3,189 | 87.1 |
+| `dky_neighbor_keep` | 17,292 | 1,363 | 2,270 | 137.9 |
+| `dky_latency_buffer` | 11,050 | 1,860 | 82,085 | 542.5 |
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power, place and route, equivalence of the netlist | Not run: `make pnr` and the equivalence check of the whole netlist do not exist yet, so every power and timing figure is from the synthesized netlist with ideal clocks. The equivalence checker runs only on the units of the mutant proofs. |
-| Drive limits in the synthesis report | The latency buffer's shared address (1,844 ps of slew before) is now registered per lane memory and is no longer in `drv.txt`. The report still lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps; these were not examined further (`make synth`). |
+| Routed power, lane layout, netlist tests | The units outside the lane are laid out, timed at both corners and proved equal to their RTL by `make pnr` (table above). Routed power with the activity of the two runs of `dv/tests/power.list` was not run, so every power figure against the targets is still from the synthesized netlist with ideal clocks, and the power column of the layout table uses the default input activity of OpenSTA. The lane's units and the tests of the synthesized netlist in the simulator are not covered here. |
+| Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units outside the lane no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 62 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout table). The flow's repair buffers those nets, so no RTL change was made for them. |
+| Hold padding in the layout | The SDC's 50 ps clock uncertainty applies to hold as well as setup, and the top-level inputs have a minimum delay of 0 against a unit clock tree with its own latency, so the layout pads hold with buffers: 26,460 of the 51,070 cells of the routed input capture, 16,319 of the 51,048 of the event builder and 8,657 of the 37,674 of the self-test configuration (`make pnr`). The latency buffer, whose hold repair keeps 30 ps in hand, grows from 11,050 synthesized cells to 53,732. Their area and power include these buffers. A hold uncertainty of its own and minimum input delays that follow the clock tree latency were not tried. |
+| Configuration registers as a whole | `dky_cfg_regs` with its submodules was not laid out: its run was stopped at global placement to keep to one large layout run at a time. Its submodules were laid out one by one, so its own decode, request and readback logic (about 8,300 cells in `make synth`) has no routed figure. |
+| Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period). The classes were written from the port names and the phase lock's RTL; they were not checked against a timing run of the whole chip, so a path between two units that each meet their budget can still miss at the top level. |
 | Pedestal updates around a realignment | The reference model does not model a realignment's effect on the pedestal, and no test reads the pedestal across one. Cases A1 and A2 of the design review are open: a realigning strobe at phase p drops the updates that the rest of its period would have made, and two updates of one slot that a realignment brings within four cycles form their error and noise step from values before the earlier one lands. |
 | An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
 | Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
