@@ -27,12 +27,10 @@ puts $out [format "drive slew %d capacitance %d" [sta::max_slew_violation_count]
 # Clock gates drive the clock of the flops behind them, so their output slew is listed alone
 set gates 0
 set gate_slew 0.0
-foreach cell [get_cells *] {
-  if {[string match ICG* [get_property $cell ref_name]]} {
-    incr gates
-    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
-      set gate_slew [expr {max($gate_slew, [get_property $pin slew_max])}]
-    }
+foreach cell [get_cells -quiet -filter "ref_name =~ ICG*" *] {
+  incr gates
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    set gate_slew [expr {max($gate_slew, [get_property $pin slew_max])}]
   }
 }
 puts $out [format "gates %d worst slew %.1f" $gates $gate_slew]
