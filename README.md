@@ -272,7 +272,7 @@ corner, ideal clocks):
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
 | Routed power, lane layout, netlist tests | The units outside the lane are laid out, timed at both corners and proved equal to their RTL by `make pnr` (table above). Routed power with the activity of the two runs of `dv/tests/power.list` was not run, so every power figure against the targets is still from the synthesized netlist with ideal clocks, and the power column of the layout table uses the default input activity of OpenSTA. The lane's units and the tests of the synthesized netlist in the simulator are not covered here. |
 | Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units outside the lane no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 62 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout table). The flow's repair buffers those nets, so no RTL change was made for them. |
-| Derandomizer hold after layout | The routed derandomizer misses hold at two write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps and `wd_in[15]` by 55.7 ps at WC, 89.0 ps at BC, total -145 ps at WC). Every other end meets hold, setup meets with 86.1 ps at WC, and the routed netlist is proved equal to the RTL (`make pnr UNIT=dky_derandomizer`). A second run with 30 ps of hold margin in `syn/units/dky_derandomizer.mk` had not finished at this release, so the figures are those of the first run. The unit also grows from 35,788 synthesized cells to 79,944 with hold buffers. |
+| Derandomizer hold after layout | The routed derandomizer misses hold at two write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps and `wd_in[15]` by 55.7 ps at WC, 89.0 ps at BC, total -145 ps at WC). Every other end meets hold, setup meets with 86.1 ps at WC, and the routed netlist is proved equal to the RTL (`make pnr UNIT=dky_derandomizer`). A second run with 30 ps of hold margin (`HOLD_SLACK_MARGIN`) missed by more, 98.5 ps at WC and 94.5 ps at BC on the same memory, so the settings and figures are those of the first run. The next step is a register or a delay cell on those write-data bits in the RTL or a look at the macro's clock pin latency in the floorplan. The unit also grows from 35,788 synthesized cells to 79,944 with hold buffers. |
 | Hold padding in the layout | The SDC's 50 ps clock uncertainty applies to hold as well as setup, and the top-level inputs have a minimum delay of 0 against a unit clock tree with its own latency, so the layout pads hold with buffers: 26,460 of the 51,070 cells of the routed input capture, 16,319 of the 51,048 of the event builder and 8,657 of the 37,674 of the self-test configuration (`make pnr`). The latency buffer, whose hold repair keeps 30 ps in hand, grows from 11,050 synthesized cells to 53,732. Their area and power include these buffers. A hold uncertainty of its own and minimum input delays that follow the clock tree latency were not tried. |
 | Configuration registers as a whole | `dky_cfg_regs` with its submodules was not laid out: its run was stopped at global placement to keep to one large layout run at a time. Its submodules were laid out one by one, so its own decode, request and readback logic (about 8,300 cells in `make synth`) has no routed figure. |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period). The classes were written from the port names and the phase lock's RTL. They were not checked against a timing run of the whole chip, so a path between two units that each meet their budget can still miss at the top level. |
