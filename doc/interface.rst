@@ -402,6 +402,54 @@ own crossing. While acquiring, its hit bit
 edge output) and its hit counter does not count. A new acquisition start abandons the one in
 progress.
 
+Updates around a realignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The updates of one crossing are spread over two periods. The update of slot ``s`` of crossing
+``t`` is prepared ``s + 5`` cycles after the start of ``P(t+7)``, that is at phase ``s + 5`` of
+``P(t+7)`` for slots 0 to 5 and at phase ``s - 6`` of ``P(t+8)`` for slots 6 to 10.
+
+A realigning strobe at phase ``p`` of ``P(n)`` (``p`` from 0 to 9) ends ``P(n)`` in that cycle,
+so the updates prepared from phase ``p`` of ``P(n)`` on are never made. These are the updates of
+crossing ``n - 8`` of slots ``p + 6`` to 10 and those of crossing ``n - 7`` of slots
+``max(p - 5, 0)`` to 5:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``p``
+     - Slots not updated for ``n - 8``
+     - Slots not updated for ``n - 7``
+   * - 0
+     - 6 to 10
+     - 0 to 5
+   * - 1 to 4
+     - ``p + 6`` to 10
+     - 0 to 5
+   * - 5
+     - none
+     - 0 to 5
+   * - 6 to 9
+     - none
+     - ``p - 5`` to 5
+
+An update that is not made leaves ``A``, ``R``, ``N``, ``RN`` and the acquisition state of the
+slot as they were. It counts neither as applied nor as skipped in the rules of Acquisition, so
+it does not break a run of step 4. Every other update of ``n - 8`` and ``n - 7`` is made, and so
+is every update of a later crossing. The updates of slots 6 to 10 of ``n - 7`` are prepared at
+phases 0 to 4 of ``P(n + 1)``, ``p + 1`` cycles after those of ``n - 8`` of the same slots.
+
+Two updates of one slot apply in sequence, each from the values the earlier one left, when they
+are four cycles apart or more. After a realignment at ``p = 1`` (slot 6) or ``p = 2`` (slots 6
+and 7) they are two or three cycles apart. The update of ``n - 7`` of such a slot is then not
+made, as above, when the update of ``n - 8`` of the slot was applied or loaded, unless it is
+itself a load (step 2 of Acquisition), which is made. When the update of ``n - 8`` was skipped,
+the update of ``n - 7`` is made as usual.
+
+When the load of an acquisition (step 2) is among the updates that a realignment does not make,
+the slot stays acquiring until its next acquisition start. Its later updates follow the
+acquisition state that the slot had before that start, and no later sample primes the filter.
+
 Hit finder
 ~~~~~~~~~~
 
