@@ -573,10 +573,17 @@ counter. The L1A of crossing ``T`` is rejected, in this order of causes, when th
 ``T`` is not RUN (``REJECTED_MODE``), when 16 events are outstanding (``REJECTED_FULL``), or
 when fewer than ``TRIGGER.MIN_SPACING`` crossings have passed since the last accepted L1A
 (``T - T_last < MIN_SPACING``, a spacing of 0 acts as 1; ``REJECTED_SPACING``). The decision
-is taken at phase 1 of ``P(T)``: an event whose last word the link took up to phase 0 of
-``P(T)`` no longer counts as outstanding. A rejection
+is taken in the *decision cycle*, phase 1 of ``P(T)``: an event whose last word the link took up
+to phase 0 of ``P(T)`` no longer counts as outstanding. A rejection
 counts once, under its first cause, and sets the *dropped-before* flag of the next accepted
 event. An event is outstanding from its accept until the link takes its last word.
+
+A realigning strobe in ``P(T)`` never loses the L1A of ``T``. It is accepted or rejected by the
+rules above, with the same outstanding events, spacing and fill counts as without the strobe.
+A strobe at phase 1 to 9 leaves the decision cycle at phase 1. When the strobe is at phase 0,
+phase 1 of ``P(T)`` never comes, and the decision cycle is the cycle after the strobe (phase 0
+of ``P(T + 1)``). The L1A of ``T + 1``, taken with the realigning strobe, is decided after it,
+at phase 1 of ``P(T + 1)``, and sees the event of ``T`` as outstanding when it was accepted.
 
 An accepted L1A at crossing ``T`` with latency ``L = clamp(LATENCY, 16, LATENCY_DEPTH)``
 triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
@@ -593,6 +600,13 @@ triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
 - per lane, *writing* (the lane wrote crossing ``T - 7``) and *covered* (writing, and its fill
   count at the start of ``P(T)`` is at least ``L + off - 6``, so every crossing of the window
   was written since the lane last started).
+
+A lane wrote crossing ``t`` when it wrote word 2 of ``t``, at phase 10 of ``P(t + 6)``. The fill
+count at the start of ``P(T)`` is the one before any realignment in ``P(T)``, which clears it
+only at the end of the strobe cycle. For the L1A taken with a realigning strobe at phase 0 to 9
+of ``P(T - 1)``, phase 10 of ``P(T - 1)`` never came, so no lane wrote ``T - 7``: the event is
+accepted or rejected as usual, no lane is writing or covered, and its frame carries no channel
+and is not flagged partial.
 
 Event building
 ~~~~~~~~~~~~~~
