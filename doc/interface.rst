@@ -1074,6 +1074,56 @@ phase. When a counted event changes a counter at that same edge (the self-test v
 included), the clear wins and the counter reads 0 afterwards. When an event sets a sticky bit
 at the edge of a ``STICKY`` write that clears the bit, the bit stays set.
 
+Every counted event has an *event cycle*, and its counter changes at a fixed edge after it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event cycle
+     - The counter changes at the edge that ends
+   * - ``ACCEPTED``, ``REJECTED_MODE``, ``REJECTED_FULL``, ``REJECTED_SPACING``
+     - decision cycle of the L1A (see Accepting an L1A)
+     - the second cycle after the event cycle
+   * - ``BCR_MISALIGNED``
+     - capture cycle of the BCR
+     - the second cycle after the event cycle
+   * - ``STROBE_PHASE_ERRORS``
+     - cycle of the ignored strobe, a realigning one included
+     - the cycle after the event cycle
+   * - ``PHASE_REALIGNS``
+     - cycle of the realigning strobe
+     - the cycle after the event cycle
+   * - ``ST_COUNT``, ``ST_MISMATCH_0..3``
+     - verdict cycle, the capture cycle of ``t_15 + 9`` (see Shadow self-test)
+     - the cycle after the event cycle (phase 0 of ``P(t_15 + 9)``)
+   * - ``TRUNCATED_EVENTS``, ``LB_CORRECTED``, ``LB_UNCORRECTABLE``, ``DR_CORRECTED``,
+       ``DR_UNCORRECTABLE``, ``TMR_CORRECTED``
+     - cycle in which the builder, the derandomizer or the scrubber reports the event, which the
+       ports do not show
+     - the cycle after the event cycle
+
+Let cycle ``c`` be the last cycle of a ``COUNTER_CLEAR`` access phase, so that the clear acts at
+the edge that ends ``c``. An event whose counter changes at that edge or earlier is cleared, and
+one whose counter changes later counts from 0. For an event in the last three cycles of the
+access this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event in ``c - 2``
+     - Event in ``c - 1``
+     - Event in ``c``
+   * - L1A counters and ``BCR_MISALIGNED``
+     - cleared
+     - counted, reads 1
+     - counted, reads 1
+   * - all other counters
+     - cleared
+     - cleared
+     - counted, reads 1
+
 Per-channel registers sit at ``0x1000 + 0x20 * ch`` and lane-resident values at ``0x3000 +
 0x10 * ch``, for channel index ``ch`` (physics 0 to ``NUM_CHANNELS - 1``, shadow 128 to 131).
 Reads of staged registers, global and per-channel, return the staged value.
