@@ -625,8 +625,13 @@ Events are built and framed in accept order. For each event:
 Each lane has a derandomizer memory of 256 items (one item is one 14-bit sample, with a (20,14)
 SECDED code). When an event starts in a lane and ``F`` items are free, only the first
 ``floor(F / W)`` of the lane's selected channels are shipped, the rest are dropped, the frame is
-flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. Items are freed as the
-link framer fetches them. Lanes never stall and the builder never waits on the link, so
+flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. An item is *occupied*
+from the cycle its event's part in the lane is complete until the lane's prefetcher reads it
+from the memory into the lane's prefetch queue, and ``F`` is 256 less the occupied items. The
+prefetch queue holds 8 items. The prefetcher keeps it full, in event order, and the link framer
+takes its items from the queue.
+
+Lanes never stall and the builder never waits on the link, so
 truncation depends on link timing; the testbench accepts a truncated frame when its flag is set
 and every shipped channel matches the prediction. An uncorrectable derandomizer item is shipped
 as read, counts in ``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's
