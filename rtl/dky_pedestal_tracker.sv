@@ -101,6 +101,8 @@ module dky_pedestal_tracker
   logic                      valid_u2;
   logic                      valid_u3;
   logic                      valid_u4;
+  logic        [ SLOT_W-1:0] slot_u2;
+  logic        [ SLOT_W-1:0] slot_u3;
 
   // STAGE 0: DECISION AND ERROR
   // Updates of crossings from before a start keep the phase of the acquisition
@@ -184,12 +186,23 @@ module dky_pedestal_tracker
     end
   end
 
+  // CLOSE UPDATES
+  // A slot updated again two or three cycles after an applied update, which
+  // only a realignment gives, would form e and m - N from values the first has
+  // not written yet. Such an update is not made at all, unless it loads.
+  logic close_u0;
+  logic take_u0;
+
+  assign close_u0 = !pt_upd_prime
+      && ((valid_u2 && slot_u2 == pt_upd_slot) || (valid_u3 && slot_u3 == pt_upd_slot));
+  assign take_u0 = pt_upd_valid && !close_u0;
+
   // A skipped update, decimated or gated, loads no stage register: stages 1 to 4
   // clock only for an applied update. The subtractor inputs are not isolated,
   // because the decision would sit in front of the subtractor on a path without slack.
   logic apply_u0;
 
-  assign apply_u0 = pt_upd_valid && (action_u0 != ACTION_SKIP);
+  assign apply_u0 = take_u0 && (action_u0 != ACTION_SKIP);
   assign y_scaled_u0 = {pt_upd_y, 2'b00};
   assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_q[pt_upd_slot]});
 
@@ -215,14 +228,12 @@ module dky_pedestal_tracker
   logic [SLOTS_PER_LANE-1:0] slot_clock_enable;
   logic [SLOTS_PER_LANE-1:0] slot_clk;
   logic [SLOTS_PER_LANE-1:0] slot_select_u3;  // one-hot slot_u3
-  logic [        SLOT_W-1:0] slot_u2;
-  logic [        SLOT_W-1:0] slot_u3;
   logic [        SLOT_W-1:0] slot_u4;
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_clock
     assign slot_clock_enable[slot] =
       (pt_start_valid && pt_start_slot == SLOT_W'(slot))
-      || (pt_upd_valid && pt_upd_slot == SLOT_W'(slot)
+      || (take_u0 && pt_upd_slot == SLOT_W'(slot)
           && (pt_upd_prime || phase_u0 != ACQ_DONE))
       || (valid_u2 && slot_u2 == SLOT_W'(slot))
       || (valid_u3 && slot_u3 == SLOT_W'(slot))
@@ -251,7 +262,7 @@ module dky_pedestal_tracker
     assign acq_run_q[slot] = slot_acq_run_q;
 
     assign start_here = pt_start_valid && pt_start_slot == SLOT_W'(slot);
-    assign update_here = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
+    assign update_here = take_u0 && pt_upd_slot == SLOT_W'(slot);
 
     always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
@@ -364,8 +375,8 @@ module dky_pedestal_tracker
   assign acc_rem_next_u2 = load_u2 ? LOAD_REMAINDER : sum_u2[REM_W-1:0] & k_mask_u2;
 
   // The add of stage 3 takes the accumulator read here, out of its path. Two
-  // updates of a slot are at least two cycles apart, even across a realignment,
-  // so this read always follows the slot's last write and needs no forward.
+  // applied updates of a slot are at least four cycles apart unless the second
+  // loads, which does not use this read, so it needs no forward.
   assign acc_read_u2 = acc_q[slot_u2];
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_acc_rem
@@ -384,9 +395,7 @@ module dky_pedestal_tracker
 
   // STAGE 3: ACCUMULATOR AND NOISE REMAINDER SUM
   // The accumulator lands four cycles after its update, one cycle after its
-  // remainder. A slot updated again within four cycles, which only a
-  // realignment can cause, forms its error from the accumulator before the
-  // first update and adds its step to the accumulator after it.
+  // remainder.
   logic                        load_u3;
   logic        [      K_W-1:0] k_u3;
   logic        [    ACC_W-1:0] y_scaled_u3;

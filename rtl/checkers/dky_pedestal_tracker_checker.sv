@@ -27,6 +27,10 @@ module dky_pedestal_tracker_checker
     input logic                             valid_u2,
     input logic                             valid_u3,
     input logic                             valid_u4,
+    input logic                             load_u1,
+    input logic        [        SLOT_W-1:0] slot_u1,
+    input logic        [        SLOT_W-1:0] slot_u3,
+    input logic        [        SLOT_W-1:0] slot_u4,
     input logic signed [           ACC_W:0] error_u1,
     input logic signed [         ACC_W+1:0] sum_u2,
     input logic signed [         ACC_W+1:0] step_u3,
@@ -64,6 +68,12 @@ module dky_pedestal_tracker_checker
   no_update_of_same_slot_next_cycle: assert property (
     @(posedge clk) disable iff (!rst_n)
     pt_upd_valid |=> !(pt_upd_valid && pt_upd_slot == $past(pt_upd_slot))
+  );
+
+  // An update two or three cycles after an applied one of its slot is not made, unless it loads
+  close_update_not_applied: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    valid_u1 && !load_u1 |-> !(valid_u3 && slot_u3 == slot_u1) && !(valid_u4 && slot_u4 == slot_u1)
   );
 
   prime_only_in_acquisition: assert property (
