@@ -283,7 +283,10 @@ module dky_latency_buffer
             fill_q[l] <= fill_q[l] + 1'b1;
           end
         end
-        if (word_last_phase) begin
+        // A realignment cuts the word-2 write of the cut period, which falls at phase 10
+        if (pl_lb_realign) begin
+          writing_q[l] <= 1'b0;
+        end else if (word_last_phase) begin
           writing_q[l] <= ram_write[l];
         end
       end

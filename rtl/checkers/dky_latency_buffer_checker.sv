@@ -15,6 +15,7 @@ module dky_latency_buffer_checker
   input lb_read_req_t                         eb_lb_read,
   input lb_read_rsp_t [NUM_LANES-1:0]         lb_eb_read,
   input logic [NUM_LANES-1:0][FILL_W-1:0]     lb_tt_fill,
+  input logic [NUM_LANES-1:0]                 lb_tt_writing,
   input logic                                 write_phase_q,
   input logic [NUM_LANES-1:0]                 ram_write,
   input logic [NUM_LANES-1:0]                 ram_enable,
@@ -73,6 +74,11 @@ module dky_latency_buffer_checker
     fill_cleared_on_realign: assert property (
       @(posedge clk) disable iff (!rst_n)
       pl_lb_realign |=> lb_tt_fill[l] == '0
+    );
+
+    writing_cleared_on_realign: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      pl_lb_realign |=> !lb_tt_writing[l]
     );
   end
 
