@@ -22,7 +22,11 @@ module dky_trigger_timing_checker
   input logic [EVENT_ID_W-1:0] eval_id_q,
   input logic                 entry2_valid_q,
   input accept_entry_t        entry_push,
-  input logic [QUEUE_COUNT_W-1:0] queue_count
+  input logic [QUEUE_COUNT_W-1:0] queue_count,
+  input logic                 cmd_l1a,
+  input logic                 eval_valid_q,
+  input logic                 accept_now,
+  input logic                 reject_now
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -156,6 +160,19 @@ module dky_trigger_timing_checker
     @(posedge clk) disable iff (!rst_n)
     $onehot0({tt_cfg_events.accept, tt_cfg_events.reject_mode,
               tt_cfg_events.reject_full, tt_cfg_events.reject_spacing})
+  );
+
+  // An L1A is decided two cycles after its capture, a realigning capture in
+  // between or not, and reaches the monitor in the cycle after its decision
+  l1a_always_decided: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cmd_l1a |-> ##2 eval_valid_q && (accept_now != reject_now)
+  );
+
+  decision_reaches_monitor: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    eval_valid_q |=> (tt_cfg_events.accept || tt_cfg_events.reject_mode
+                      || tt_cfg_events.reject_full || tt_cfg_events.reject_spacing)
   );
 
   start_after_capture: assert property (
