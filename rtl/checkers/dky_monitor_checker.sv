@@ -14,6 +14,7 @@ module dky_monitor_checker
   input st_events_t                              st_mon_events,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                                    step_enable,
+  input logic [NUM_COUNTERS-1:0][4:0]            step,
   input logic [NUM_COUNTERS-1:0][4:0]            step_q,
   input logic [NUM_COUNTERS-1:0][COUNTER_W-1:0]  counter_q,
   input logic                                    sticky_enable,
@@ -65,6 +66,24 @@ module dky_monitor_checker
     );
   end
 
+  // COUNT EDGE
+  // An event at the monitor's inputs changes its counter at the edge that ends
+  // the following cycle, unless a clear acts on that edge
+  function automatic logic [COUNTER_W-1:0] add_saturated(input logic [COUNTER_W-1:0] value,
+                                                         input logic [4:0] increment);
+    logic [COUNTER_W:0] sum;
+    sum = {1'b0, value} + (COUNTER_W + 1)'(increment);
+    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+  endfunction
+
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_count_edge
+    counter_changes_after_event: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !cfg_mon_counter_clear |=>
+          counter_q[index] == add_saturated($past(counter_q[index]), $past(step[index], 2))
+    );
+  end
+
   // COUNTER CLEAR
   // The clear wins over every count that lands on its edge
   clear_empties_counters: assert property (
@@ -100,6 +119,7 @@ bind dky_monitor dky_monitor_checker #(
   .cfg_mon_sticky_clear  (cfg_mon_sticky_clear),
   .st_mon_events         (st_mon_events),
   .step_enable           (step_enable),
+  .step                  (step),
   .step_q                (step_q),
   .counter_q             (counter_q),
   .sticky_enable         (sticky_enable),
