@@ -70,6 +70,14 @@ Crossing signals
 outstanding at the capture cycle). ``tt_lane_ped_cal_gate`` and ``tt_lane_ped_bcid`` describe
 crossing ``n - 7`` during ``P(n)``, for the pedestal update.
 
+An L1A is snapshot with the fill counts and writing flags in the ``pl_all_start`` cycle after
+its capture and decided in the next cycle, so it never waits for a phase number. When a
+realigning strobe falls at phase 0 of ``P(T)``, the snapshot of ``T`` is taken in the strobe
+cycle, before the realignment clears the fill counts, and the decision comes in the cycle
+after, in which the snapshot of ``T + 1`` is loaded. ``eval_ahead_q`` marks that the spacing
+count has already stepped for ``T + 1``. The decision events are registered once more before
+the monitor.
+
 Commit stages
 -------------
 
@@ -219,15 +227,21 @@ passes four more stages, and a skipped one loads none of them.
      - ``N + (un >>> k)`` clamped; ``N`` and ``RN`` written
 
 The add of stage 3 starts from the register loaded in stage 2, so the eleven-way select of
-``A`` lies in stage 2 and not in front of the 27-bit add and its clamp. That register needs no
-forward, because two updates of one slot are never closer than two cycles. Outside a
-realignment a slot comes back after eleven cycles. A realigning strobe at phase ``p`` repeats
-the updates of the ``p`` slots prepared just before it after ``p + 1`` cycles, and ``p = 0``
-repeats none. The tracker's checker asserts the spacing.
+``A`` lies in stage 2 and not in front of the 27-bit add and its clamp. Outside a realignment a
+slot comes back after eleven cycles. A realigning strobe at phase ``p`` cuts the update order,
+and the slots whose update was prepared in the ``p`` cycles before it (slots 6 to ``p + 5`` for
+``p`` up to 5) come back after ``p + 1`` cycles. The update prepared in the strobe cycle is
+dropped, so ``p = 0`` repeats none.
 
-An update that follows one of the same slot within four cycles, which only a realignment
-gives, forms ``e`` from ``A`` before the earlier update lands and adds its step to ``A`` after
-it. The same holds for ``N`` in ``m - N`` when the two updates are two cycles apart.
+``A`` lands four cycles after its update and ``N`` five, so a second update two or three cycles
+after an applied one would form ``e`` from the old ``A``, and at two cycles also ``m - N`` from
+the old ``N``. We do not forward. Stage 0 compares the slot with those of stages 2 and 3 and
+drops such an update whole, acquisition state included, unless it loads, because a load reads
+neither value and lands after the first update. Forwarding would put a subtract in front of the
+``u`` sum in stage 1 and a second one in front of ``|e|``, and a pedestal that loses one update
+after a realignment, which is itself an error, does no harm. At four cycles every value has
+landed. The checker asserts that no two applied updates of one slot, a load aside, are closer
+than four cycles.
 
 Buffer words
 ~~~~~~~~~~~~
@@ -309,7 +323,8 @@ Latency buffer
   cycle and the buffer drops a word presented in it, so only the words presented before the
   strobe are written.
 - The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
-  realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written.
+  realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written, and
+  clears on realignment, because the strobe came before the word-2 write of the cut period.
 - Each lane memory has an address register of its own, because one net cannot drive the address
   pins of every macro within their slew limit. The copies load in the cycle before the access,
   with the write address in a presentation cycle and otherwise with the builder's next request
@@ -406,7 +421,10 @@ set``, so a set on the clearing edge holds.
 
 The event counters see their events through the one-cycle increment stage. An event in the last
 cycle of the access phase therefore enters the stage at the clearing edge and counts at the
-next, and its counter then reads 1. The self-test counters have no such stage, so a verdict on
+next, and its counter then reads 1. The L1A decisions and the BCR check reach the monitor
+through the trigger unit's event register, one cycle after the decision or the capture, so
+their counters change one cycle later than the strobe counters. The monitor checker asserts
+for every counter that it changes at the edge that ends the cycle after its input. The self-test counters have no such stage, so a verdict on
 the clearing edge is lost to the clear. The register file checker asserts that the pulses line up
 with the end of the access phase and that every cleared counter reads 0 after it. The monitor
 checker asserts both sticky outcomes.
