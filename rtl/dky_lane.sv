@@ -457,11 +457,12 @@ module dky_lane
     end
   end
 
+  // A realigning capture ends the period early and loads them as phase 10 would
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
       cal_gate_held <= 1'b0;
       bcid_held <= '0;
-    end else if (pl_lane_phase == PHASE_W'(PHASE_LAST)) begin
+    end else if (pl_lane_phase == PHASE_W'(PHASE_LAST) || pl_lane_realign) begin
       cal_gate_held <= tt_lane_ped_cal_gate;
       bcid_held <= tt_lane_ped_bcid;
     end

@@ -19,6 +19,11 @@ module dky_lane_checker
   input logic [SLOT_W-1:0]         upd_slot,
   input logic                      upd_use_held,
   input logic                      hist_lane_upd_late,
+  input logic                      pl_lane_realign,
+  input logic                      tt_lane_ped_cal_gate,
+  input logic [6:0]                tt_lane_ped_bcid,
+  input logic                      cal_gate_held,
+  input logic [6:0]                bcid_held,
   input lb_write_t                 lane_lb_write
 );
 
@@ -89,6 +94,15 @@ module dky_lane_checker
     upd_use_held |-> hist_lane_upd_late && pl_lane_phase != '0
   );
 
+  // PEDESTAL UPDATE SETTINGS
+  // The late updates of a period take the calibration gate and BCID of their
+  // own crossing, also after a realigning capture
+  held_settings_at_capture: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ic_lane_enable && (pl_lane_phase == PHASE_W'(PHASE_LAST) || pl_lane_realign)
+      |=> cal_gate_held == $past(tt_lane_ped_cal_gate) && bcid_held == $past(tt_lane_ped_bcid)
+  );
+
   // BUFFER WORDS
   // Word 2, which carries the keep vector, is formed at phase 8, inside the
   // window from phase 1 of P(t+6) to phase 0 of P(t+7)
@@ -123,5 +137,10 @@ bind dky_lane dky_lane_checker u_checker (
   .upd_slot           (upd_s0.slot),
   .upd_use_held       (upd_use_held),
   .hist_lane_upd_late (hist_lane_upd_late),
+  .pl_lane_realign    (pl_lane_realign),
+  .tt_lane_ped_cal_gate (tt_lane_ped_cal_gate),
+  .tt_lane_ped_bcid   (tt_lane_ped_bcid),
+  .cal_gate_held      (cal_gate_held),
+  .bcid_held          (bcid_held),
   .lane_lb_write      (lane_lb_write)
 );
