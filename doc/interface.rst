@@ -181,8 +181,22 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   and their pedestal and noise do not update. This does not count as a mask for the acquisition
   rules, so the next crossing starts no acquisition. Their filter state stays as it was, and an
   acquisition prime that they carried is taken by the slot's next sample. The hit bits
-  ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10, because
-  their look-ahead sample was dropped. The time over threshold of every slot restarts.
+  ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10. Slots
+  ``p + 2`` to 10 lost their look-ahead sample, so their ``peak(n - 2)`` is 0 as well. Slot
+  ``p + 1`` kept it: its ``peak(n - 2)`` is formed and the hit counter counts it as usual, but
+  its hit bit leaves the hit finder in the strobe cycle and is lost. The time over threshold of
+  every slot restarts.
+- The strobe also cuts the neighbour-keep stages of ``P(n)``. ``S(q, n - 4)`` is formed only in
+  slots 0 to ``p`` and is 0 in slots ``p + 1`` to 10. The edge inputs of crossing ``n - 3`` are
+  sampled only when ``p >= 5`` and are 0 otherwise. ``S(q, n - 3)`` is 0 in slot 0 of every
+  lane, because that slot's spatial OR is formed in the first cycle of ``P(n + 1)``, before the
+  hit bits of ``n - 3`` are in place. ``keep`` and ``gate`` follow from these values by their
+  formulas (see Keep and gate), and nothing else about them changes.
+- The edge outputs carry ``H(n - 3)`` from the start of ``P(n)`` to the end of the first cycle
+  of ``P(n + 1)``, and ``H(n - 2)`` (with the zeros above) from then to the end of ``P(n + 1)``.
+  The realigning boundary is thus seen one cycle late at the edge outputs.
+- The words of crossing ``n - 6`` presented before the strobe are written, the others are not.
+  Because the fill counts restart, no event ever reads them.
 
 Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
 orbit number and a run mode, fixed at its capture cycle.
