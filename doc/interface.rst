@@ -172,7 +172,8 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
 - Realignment: when three ignored strobes arrive in a row exactly 11 cycles apart (the same
   wrong phase, with no strobe at phase 10 between them), the third is taken as a capture cycle.
   Its fast commands are taken, the phase counter restarts from it, the sticky ``REALIGN`` bit is
-  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane is cleared. Each of the three
+  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane restarts (see Latency
+  buffer). Each of the three
   strobes also counts in ``STROBE_PHASE_ERRORS``. An isolated stray strobe never moves the phase.
 - A realigning strobe at phase ``p`` of ``P(n)`` keeps only the slots whose processing was
   complete before it. Slots ``0`` to ``p - 1`` of crossing ``n`` and slots ``p + 2`` to 10 of
@@ -550,8 +551,13 @@ active for that crossing when its run mode is RUN, or when at least one event is
 its capture cycle. An event counts there when it was accepted at an earlier crossing and the
 link had not taken its last word before the capture cycle, so a last word taken in the capture
 cycle itself still counts. A lane's *fill count* is the number of consecutive crossings it has
-written, up to the most recent; a crossing not written clears it, and so do reset and
-realignment.
+written, up to the most recent; a crossing not written clears it, and so does reset.
+
+A realigning strobe in ``P(n)`` clears the fill count at the end of the strobe cycle, and the
+count stays 0 while the lanes write crossings ``n - 5`` to ``n``, so it counts from crossing
+``n + 1`` on. Slots ``p`` to 10 of crossing ``n`` never reach the lanes (see Phase lock), and
+their records in the buffer are not the samples of ``n``, so no window that reaches ``n`` or an
+earlier crossing is ever covered, and its frame is flagged partial when the lane is writing.
 
 Trigger and timing
 ------------------
@@ -592,12 +598,11 @@ to phase 0 of ``P(T)`` no longer counts as outstanding. A rejection
 counts once, under its first cause, and sets the *dropped-before* flag of the next accepted
 event. An event is outstanding from its accept until the link takes its last word.
 
-A realigning strobe in ``P(T)`` never loses the L1A of ``T``. It is accepted or rejected by the
-rules above, with the same outstanding events, spacing and fill counts as without the strobe.
-A strobe at phase 1 to 9 leaves the decision cycle at phase 1. When the strobe is at phase 0,
-phase 1 of ``P(T)`` never comes, and the decision cycle is the cycle after the strobe (phase 0
-of ``P(T + 1)``). The L1A of ``T + 1``, taken with the realigning strobe, is decided after it,
-at phase 1 of ``P(T + 1)``, and sees the event of ``T`` as outstanding when it was accepted.
+An L1A always ends in an accept or a rejection. Its decision cycle is phase 1 of its own period,
+which a realigning strobe cannot cut: an L1A of ``T`` comes with the strobe at the capture cycle
+of ``T``, which ends any row of ignored strobes, so no strobe in ``P(T)`` realigns. The L1A
+taken with a realigning strobe at phase ``p`` of ``P(T - 1)`` is the L1A of ``T``, the crossing
+that strobe captures, and is decided at phase 1 of ``P(T)`` by the rules above.
 
 An accepted L1A at crossing ``T`` with latency ``L = clamp(LATENCY, 16, LATENCY_DEPTH)``
 triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
@@ -615,12 +620,10 @@ triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
   count at the start of ``P(T)`` is at least ``L + off - 6``, so every crossing of the window
   was written since the lane last started).
 
-A lane wrote crossing ``t`` when it wrote word 2 of ``t``, at phase 10 of ``P(t + 6)``. The fill
-count at the start of ``P(T)`` is the one before any realignment in ``P(T)``, which clears it
-only at the end of the strobe cycle. For the L1A taken with a realigning strobe at phase 0 to 9
-of ``P(T - 1)``, phase 10 of ``P(T - 1)`` never came, so no lane wrote ``T - 7``: the event is
-accepted or rejected as usual, no lane is writing or covered, and its frame carries no channel
-and is not flagged partial.
+A lane wrote crossing ``t`` when it wrote word 2 of ``t``, at phase 10 of ``P(t + 6)``. For the
+L1A taken with a realigning strobe at phase 0 to 9 of ``P(T - 1)``, phase 10 of ``P(T - 1)``
+never came, so no lane wrote ``T - 7``: the event is accepted or rejected as usual, no lane is
+writing or covered, and its frame carries no channel and is not flagged partial.
 
 Event building
 ~~~~~~~~~~~~~~
