@@ -71,12 +71,11 @@ outstanding at the capture cycle). ``tt_lane_ped_cal_gate`` and ``tt_lane_ped_bc
 crossing ``n - 7`` during ``P(n)``, for the pedestal update.
 
 An L1A is snapshot with the fill counts and writing flags in the ``pl_all_start`` cycle after
-its capture and decided in the next cycle, so it never waits for a phase number. When a
-realigning strobe falls at phase 0 of ``P(T)``, the snapshot of ``T`` is taken in the strobe
-cycle, before the realignment clears the fill counts, and the decision comes in the cycle
-after, in which the snapshot of ``T + 1`` is loaded. ``eval_ahead_q`` marks that the spacing
-count has already stepped for ``T + 1``. The decision events are registered once more before
-the monitor.
+its capture and decided in the next cycle, so it never waits for a phase number. A realigning
+strobe cannot fall in the period of an L1A, because the L1A's own strobe ends the row of
+ignored strobes. The L1A taken with a realigning strobe is snapshot after the strobe has
+cleared the fill counts and writing flags, so it finds no lane writing. The decision events are
+registered once more before the monitor.
 
 Commit stages
 -------------
@@ -325,6 +324,10 @@ Latency buffer
 - The fill count of a lane counts at the word-2 write and clears when word 2 is not written, on
   realignment and at reset. ``lb_tt_writing[l]`` says whether the last word 2 was written, and
   clears on realignment, because the strobe came before the word-2 write of the cut period.
+- After a realignment in ``P(n)`` the fill count stays 0 for the next six word-2 writes
+  (crossings ``n - 5`` to ``n``), counted down in ``cut_left_q``. The history never receives
+  the records of slots ``p`` to 10 of crossing ``n``, and its entries there still hold an
+  older crossing, so a window that reached ``n`` would ship stale samples.
 - Each lane memory has an address register of its own, because one net cannot drive the address
   pins of every macro within their slew limit. The copies load in the cycle before the access,
   with the write address in a presentation cycle and otherwise with the builder's next request

@@ -29,6 +29,8 @@ module dky_latency_buffer
   localparam logic [LB_XING_W-1:0] XING_BACK = LB_XING_W'(WRITE_DELAY);
   localparam logic [LB_XING_W-1:0] XING_WRAP = LB_XING_W'(BUFFER_CROSSINGS - WRITE_DELAY);
   localparam logic [FILL_W-1:0] FILL_MAX = FILL_W'(BUFFER_CROSSINGS);
+  localparam int CUT_W = 3;
+  localparam logic [CUT_W-1:0] CUT_CROSSINGS = CUT_W'(D_KEEP);  // n - 5 to n after a cut P(n)
 
   logic                                    present_phase;
   logic                                    write_phase_next;
@@ -59,6 +61,7 @@ module dky_latency_buffer
   logic [NUM_LANES-1:0]                    read_uncorrectable_q;
   logic [NUM_LANES-1:0][FILL_W-1:0]        fill_q;
   logic [NUM_LANES-1:0]                    writing_q;
+  logic [CUT_W-1:0]                        cut_left_q;
 
   // PHASES
   assign present_phase = (pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_0 - 1)) ||
@@ -268,6 +271,19 @@ module dky_latency_buffer
   end
 
   // FILL COUNTS
+  // Slots p to 10 of the crossing whose period a realignment cuts never reach
+  // the history, so their records are stale. The count therefore restarts only
+  // after that crossing is written, and no window that reaches it is covered.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_left_q <= '0;
+    end else if (pl_lb_realign) begin
+      cut_left_q <= CUT_CROSSINGS;
+    end else if (word_last_phase && cut_left_q != '0) begin
+      cut_left_q <= cut_left_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
@@ -277,7 +293,7 @@ module dky_latency_buffer
         if (pl_lb_realign) begin
           fill_q[l] <= '0;
         end else if (word_last_phase) begin
-          if (!ram_write[l]) begin
+          if (!ram_write[l] || cut_left_q != '0) begin
             fill_q[l] <= '0;
           end else if (fill_q[l] != FILL_MAX) begin
             fill_q[l] <= fill_q[l] + 1'b1;

@@ -27,7 +27,8 @@ module dky_latency_buffer_checker
   input logic [NUM_LANES-1:0]                 write_pending_q,
   input logic [LB_ADDR_W-1:0]                 write_addr_q,
   input logic                                 read_p1_q,
-  input logic                                 read_p2_q
+  input logic                                 read_p2_q,
+  input logic [2:0]                           cut_left_q
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -80,7 +81,18 @@ module dky_latency_buffer_checker
       @(posedge clk) disable iff (!rst_n)
       pl_lb_realign |=> !lb_tt_writing[l]
     );
+
+    // The count restarts after the cut crossing, six word-2 writes after the strobe
+    fill_held_after_realign: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      cut_left_q != '0 |=> lb_tt_fill[l] == '0
+    );
   end
+
+  cut_count_loaded_on_realign: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_lb_realign |=> cut_left_q == 3'(D_KEEP)
+  );
 
   // PHASE SEPARATION
   read_off_write_phases: assert property (

@@ -162,8 +162,8 @@ module dky_trigger_timing_checker
               tt_cfg_events.reject_full, tt_cfg_events.reject_spacing})
   );
 
-  // An L1A is decided two cycles after its capture, a realigning capture in
-  // between or not, and reaches the monitor in the cycle after its decision
+  // An L1A is decided two cycles after its capture, and the decision reaches
+  // the monitor in the next cycle
   l1a_always_decided: assert property (
     @(posedge clk) disable iff (!rst_n)
     cmd_l1a |-> ##2 eval_valid_q && (accept_now != reject_now)
