@@ -71,20 +71,9 @@ module dky_input_capture
   end
 
   // CROSSING MODE
-  logic mode_prev_off;
   logic mode_live;
-  logic mode_first;
-
-  always_ff @(posedge capture_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_prev_off <= 1'b1;
-    end else if (pl_ic_capture) begin
-      mode_prev_off <= !pl_ic_locked || (tt_ic_xing.mode == MODE_OFF);
-    end
-  end
 
   assign mode_live = tt_ic_xing.mode != MODE_OFF;
-  assign mode_first = mode_live && mode_prev_off;
 
   // A realigning capture ends the period early. Its slot would reach the lane
   // in phase 0 of the new period, out of order, so it is dropped.
@@ -105,6 +94,7 @@ module dky_input_capture
     logic [SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] sample_prev;
     logic [SLOTS_PER_LANE-1:0][SINCE_W-1:0]  since;
     logic [SLOTS_PER_LANE-1:0]               mask_prev;
+    logic [SLOTS_PER_LANE-1:0]               live_prev;
 
     // Select stage, phase s
     // One slot index per lane, kept so that synthesis does not merge them
@@ -122,6 +112,7 @@ module dky_input_capture
     logic [SAMPLE_W-1:0]             mux_sample_prev;
     logic [SINCE_W-1:0]              mux_since;
     logic                            mux_mask_prev;
+    logic                            mux_live_prev;
     logic                            mux_used;
 
     // Presentation stage, phase s + 1
@@ -153,6 +144,7 @@ module dky_input_capture
       mux_sample_prev = '0;
       mux_since = '0;
       mux_mask_prev = 1'b0;
+      mux_live_prev = 1'b0;
       mux_used = 1'b0;
       for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
         if (phase_slot[slot]) begin
@@ -160,6 +152,7 @@ module dky_input_capture
           mux_sample_prev = sample_prev[slot];
           mux_since = since[slot];
           mux_mask_prev = mask_prev[slot];
+          mux_live_prev = live_prev[slot];
           mux_used = USED[slot];
         end
       end
@@ -184,7 +177,7 @@ module dky_input_capture
           sel_since_s0 <= mux_since;
           sel_mask_prev_s0 <= mux_mask_prev;
           sel_live_s0 <= mode_live;
-          sel_first_s0 <= mode_first;
+          sel_first_s0 <= mode_live && !mux_live_prev;
         end
       end
     end
@@ -221,6 +214,7 @@ module dky_input_capture
       logic [SAMPLE_W-1:0] slot_sample_prev_q;
       logic [SINCE_W-1:0]  slot_since_q;
       logic                slot_mask_prev_q;
+      logic                slot_live_prev_q;  // mode of the slot's last presented crossing
 
       assign state_write = sel_present_s0 && (sel_slot_s0 == SLOT_W'(slot)) && USED[slot];
       assign state_clock_enable[lane][slot] = state_write;
@@ -228,6 +222,7 @@ module dky_input_capture
       assign sample_prev[slot] = slot_sample_prev_q;
       assign since[slot] = slot_since_q;
       assign mask_prev[slot] = slot_mask_prev_q;
+      assign live_prev[slot] = slot_live_prev_q;
 
       dky_clock_gate u_state_gate (
         .clk       (clk),
@@ -241,11 +236,13 @@ module dky_input_capture
           slot_sample_prev_q <= '0;
           slot_since_q <= SINCE_MAX;
           slot_mask_prev_q <= 1'b0;
+          slot_live_prev_q <= 1'b0;
         end else if (state_write) begin
           slot_sample_prev_q <= sel_sample_s0;
           slot_since_q <= out_rise_s1 ? '0
                                       : (slot_since_q == SINCE_MAX) ? SINCE_MAX : slot_since_q + 1'b1;
           slot_mask_prev_q <= out_masked_s1;
+          slot_live_prev_q <= sel_live_s0;
         end
       end
     end
