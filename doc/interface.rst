@@ -181,7 +181,10 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   These slots are treated as masked for their crossing: they give no hit bit and no keep bit,
   and their pedestal and noise do not update. This does not count as a mask for the acquisition
   rules, so the next crossing starts no acquisition. Their filter state stays as it was, and an
-  acquisition prime that they carried is taken by the slot's next sample. The hit bits
+  acquisition prime that they carried is taken by the slot's next sample. An acquisition that
+  starts at ``n`` (see Acquisition) also starts in slots ``p`` to 10, which never see crossing
+  ``n``, and their first sample, that of ``n + 1``, primes the filter when it is unmasked and
+  not saturated. The hit bits
   ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10. Slots
   ``p + 2`` to 10 lost their look-ahead sample, so their ``peak(n - 2)`` is 0 as well. Slot
   ``p + 1`` kept it: its ``peak(n - 2)`` is formed and the hit counter counts it as usual, but
