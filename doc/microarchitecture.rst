@@ -200,7 +200,10 @@ Peak-only and the minimum time over threshold are taken when a crossing's sample
 lane and travel with it to the hit finder, because they apply to the previous crossing's hit
 bit. So does a bit that says whether the previous crossing was processed; without
 it the previous crossing has no look-ahead, and the hit counter does not count its peak. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
-cycle it presents the slot, since stage-0 values change at the end of phase 0.
+cycle it presents the slot, since stage-0 values change at the end of phase 0. The start on
+leaving OFF compares the mode with that of the slot's own last presented crossing, like the
+unmask start with the slot's last mask, so a start whose crossing a realignment cut reaches the
+slot with its next sample.
 
 Tracker stages
 ~~~~~~~~~~~~~~
