@@ -172,7 +172,8 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
 - Realignment: when three ignored strobes arrive in a row exactly 11 cycles apart (the same
   wrong phase, with no strobe at phase 10 between them), the third is taken as a capture cycle.
   Its fast commands are taken, the phase counter restarts from it, the sticky ``REALIGN`` bit is
-  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane is cleared. Each of the three
+  set, ``PHASE_REALIGNS`` counts, and the fill count of every lane restarts (see Latency
+  buffer). Each of the three
   strobes also counts in ``STROBE_PHASE_ERRORS``. An isolated stray strobe never moves the phase.
 - A realigning strobe at phase ``p`` of ``P(n)`` keeps only the slots whose processing was
   complete before it. Slots ``0`` to ``p - 1`` of crossing ``n`` and slots ``p + 2`` to 10 of
@@ -180,9 +181,26 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   These slots are treated as masked for their crossing: they give no hit bit and no keep bit,
   and their pedestal and noise do not update. This does not count as a mask for the acquisition
   rules, so the next crossing starts no acquisition. Their filter state stays as it was, and an
-  acquisition prime that they carried is taken by the slot's next sample. The hit bits
-  ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10, because
-  their look-ahead sample was dropped. The time over threshold of every slot restarts.
+  acquisition prime that they carried is taken by the slot's next sample. An acquisition that
+  starts at ``n`` (see Acquisition) also starts in slots ``p`` to 10, which never see crossing
+  ``n``, and their first sample, that of ``n + 1``, primes the filter when it is unmasked and
+  not saturated. The hit bits
+  ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10. Slots
+  ``p + 2`` to 10 lost their look-ahead sample, so their ``peak(n - 2)`` is 0 as well. Slot
+  ``p + 1`` kept it: its ``peak(n - 2)`` is formed and the hit counter counts it as usual, but
+  its hit bit leaves the hit finder in the strobe cycle and is lost. The time over threshold of
+  every slot restarts.
+- The strobe also cuts the neighbour-keep stages of ``P(n)``. ``S(q, n - 4)`` is formed only in
+  slots 0 to ``p`` and is 0 in slots ``p + 1`` to 10. The edge inputs of crossing ``n - 3`` are
+  sampled only when ``p >= 5`` and are 0 otherwise. ``S(q, n - 3)`` is 0 in slot 0 of every
+  lane, because that slot's spatial OR is formed in the first cycle of ``P(n + 1)``, before the
+  hit bits of ``n - 3`` are in place. ``keep`` and ``gate`` follow from these values by their
+  formulas (see Keep and gate), and nothing else about them changes.
+- The edge outputs carry ``H(n - 3)`` from the start of ``P(n)`` to the end of the first cycle
+  of ``P(n + 1)``, and ``H(n - 2)`` (with the zeros above) from then to the end of ``P(n + 1)``.
+  The realigning boundary is thus seen one cycle late at the edge outputs.
+- The words of crossing ``n - 6`` presented before the strobe are written, the others are not.
+  Because the fill counts restart, no event ever reads them.
 
 Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
 orbit number and a run mode, fixed at its capture cycle.
@@ -402,6 +420,54 @@ own crossing. While acquiring, its hit bit
 edge output) and its hit counter does not count. A new acquisition start abandons the one in
 progress.
 
+Updates around a realignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The updates of one crossing are spread over two periods. The update of slot ``s`` of crossing
+``t`` is prepared ``s + 5`` cycles after the start of ``P(t+7)``, that is at phase ``s + 5`` of
+``P(t+7)`` for slots 0 to 5 and at phase ``s - 6`` of ``P(t+8)`` for slots 6 to 10.
+
+A realigning strobe at phase ``p`` of ``P(n)`` (``p`` from 0 to 9) ends ``P(n)`` in that cycle,
+so the updates prepared from phase ``p`` of ``P(n)`` on are never made. These are the updates of
+crossing ``n - 8`` of slots ``p + 6`` to 10 and those of crossing ``n - 7`` of slots
+``max(p - 5, 0)`` to 5:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``p``
+     - Slots not updated for ``n - 8``
+     - Slots not updated for ``n - 7``
+   * - 0
+     - 6 to 10
+     - 0 to 5
+   * - 1 to 4
+     - ``p + 6`` to 10
+     - 0 to 5
+   * - 5
+     - none
+     - 0 to 5
+   * - 6 to 9
+     - none
+     - ``p - 5`` to 5
+
+An update that is not made leaves ``A``, ``R``, ``N``, ``RN`` and the acquisition state of the
+slot as they were. It counts neither as applied nor as skipped in the rules of Acquisition, so
+it does not break a run of step 4. Every other update of ``n - 8`` and ``n - 7`` is made, and so
+is every update of a later crossing. The updates of slots 6 to 10 of ``n - 7`` are prepared at
+phases 0 to 4 of ``P(n + 1)``, ``p + 1`` cycles after those of ``n - 8`` of the same slots.
+
+Two updates of one slot apply in sequence, each from the values the earlier one left, when they
+are four cycles apart or more. After a realignment at ``p = 1`` (slot 6) or ``p = 2`` (slots 6
+and 7) they are two or three cycles apart. The update of ``n - 7`` of such a slot is then not
+made, as above, when the update of ``n - 8`` of the slot was applied or loaded, unless it is
+itself a load (step 2 of Acquisition), which is made. When the update of ``n - 8`` was skipped,
+the update of ``n - 7`` is made as usual.
+
+When the load of an acquisition (step 2) is among the updates that a realignment does not make,
+the slot stays acquiring until its next acquisition start. Its later updates follow the
+acquisition state that the slot had before that start, and no later sample primes the filter.
+
 Hit finder
 ~~~~~~~~~~
 
@@ -488,8 +554,13 @@ active for that crossing when its run mode is RUN, or when at least one event is
 its capture cycle. An event counts there when it was accepted at an earlier crossing and the
 link had not taken its last word before the capture cycle, so a last word taken in the capture
 cycle itself still counts. A lane's *fill count* is the number of consecutive crossings it has
-written, up to the most recent; a crossing not written clears it, and so do reset and
-realignment.
+written, up to the most recent; a crossing not written clears it, and so does reset.
+
+A realigning strobe in ``P(n)`` clears the fill count at the end of the strobe cycle, and the
+count stays 0 while the lanes write crossings ``n - 5`` to ``n``, so it counts from crossing
+``n + 1`` on. Slots ``p`` to 10 of crossing ``n`` never reach the lanes (see Phase lock), and
+their records in the buffer are not the samples of ``n``, so no window that reaches ``n`` or an
+earlier crossing is ever covered, and its frame is flagged partial when the lane is writing.
 
 Trigger and timing
 ------------------
@@ -525,10 +596,16 @@ counter. The L1A of crossing ``T`` is rejected, in this order of causes, when th
 ``T`` is not RUN (``REJECTED_MODE``), when 16 events are outstanding (``REJECTED_FULL``), or
 when fewer than ``TRIGGER.MIN_SPACING`` crossings have passed since the last accepted L1A
 (``T - T_last < MIN_SPACING``, a spacing of 0 acts as 1; ``REJECTED_SPACING``). The decision
-is taken at phase 1 of ``P(T)``: an event whose last word the link took up to phase 0 of
-``P(T)`` no longer counts as outstanding. A rejection
+is taken in the *decision cycle*, phase 1 of ``P(T)``: an event whose last word the link took up
+to phase 0 of ``P(T)`` no longer counts as outstanding. A rejection
 counts once, under its first cause, and sets the *dropped-before* flag of the next accepted
 event. An event is outstanding from its accept until the link takes its last word.
+
+An L1A always ends in an accept or a rejection. Its decision cycle is phase 1 of its own period,
+which a realigning strobe cannot cut: an L1A of ``T`` comes with the strobe at the capture cycle
+of ``T``, which ends any row of ignored strobes, so no strobe in ``P(T)`` realigns. The L1A
+taken with a realigning strobe at phase ``p`` of ``P(T - 1)`` is the L1A of ``T``, the crossing
+that strobe captures, and is decided at phase 1 of ``P(T)`` by the rules above.
 
 An accepted L1A at crossing ``T`` with latency ``L = clamp(LATENCY, 16, LATENCY_DEPTH)``
 triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
@@ -545,6 +622,11 @@ triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
 - per lane, *writing* (the lane wrote crossing ``T - 7``) and *covered* (writing, and its fill
   count at the start of ``P(T)`` is at least ``L + off - 6``, so every crossing of the window
   was written since the lane last started).
+
+A lane wrote crossing ``t`` when it wrote word 2 of ``t``, at phase 10 of ``P(t + 6)``. For the
+L1A taken with a realigning strobe at phase 0 to 9 of ``P(T - 1)``, phase 10 of ``P(T - 1)``
+never came, so no lane wrote ``T - 7``: the event is accepted or rejected as usual, no lane is
+writing or covered, and its frame carries no channel and is not flagged partial.
 
 Event building
 ~~~~~~~~~~~~~~
@@ -563,8 +645,13 @@ Events are built and framed in accept order. For each event:
 Each lane has a derandomizer memory of 256 items (one item is one 14-bit sample, with a (20,14)
 SECDED code). When an event starts in a lane and ``F`` items are free, only the first
 ``floor(F / W)`` of the lane's selected channels are shipped, the rest are dropped, the frame is
-flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. Items are freed as the
-link framer fetches them. Lanes never stall and the builder never waits on the link, so
+flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. An item is *occupied*
+from the cycle its event's part in the lane is complete until the lane's prefetcher reads it
+from the memory into the lane's prefetch queue, and ``F`` is 256 less the occupied items. The
+prefetch queue holds 8 items. The prefetcher keeps it full, in event order, and the link framer
+takes its items from the queue.
+
+Lanes never stall and the builder never waits on the link, so
 truncation depends on link timing; the testbench accepts a truncated frame when its flag is set
 and every shipped channel matches the prediction. An uncorrectable derandomizer item is shipped
 as read, counts in ``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's
@@ -1011,6 +1098,56 @@ A write to ``COUNTER_CLEAR`` or ``STICKY`` takes effect at the rising edge that 
 phase. When a counted event changes a counter at that same edge (the self-test verdict
 included), the clear wins and the counter reads 0 afterwards. When an event sets a sticky bit
 at the edge of a ``STICKY`` write that clears the bit, the bit stays set.
+
+Every counted event has an *event cycle*, and its counter changes at a fixed edge after it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event cycle
+     - The counter changes at the edge that ends
+   * - ``ACCEPTED``, ``REJECTED_MODE``, ``REJECTED_FULL``, ``REJECTED_SPACING``
+     - decision cycle of the L1A (see Accepting an L1A)
+     - the second cycle after the event cycle
+   * - ``BCR_MISALIGNED``
+     - capture cycle of the BCR
+     - the second cycle after the event cycle
+   * - ``STROBE_PHASE_ERRORS``
+     - cycle of the ignored strobe, a realigning one included
+     - the cycle after the event cycle
+   * - ``PHASE_REALIGNS``
+     - cycle of the realigning strobe
+     - the cycle after the event cycle
+   * - ``ST_COUNT``, ``ST_MISMATCH_0..3``
+     - verdict cycle, the capture cycle of ``t_15 + 9`` (see Shadow self-test)
+     - the cycle after the event cycle (phase 0 of ``P(t_15 + 9)``)
+   * - ``TRUNCATED_EVENTS``, ``LB_CORRECTED``, ``LB_UNCORRECTABLE``, ``DR_CORRECTED``,
+       ``DR_UNCORRECTABLE``, ``TMR_CORRECTED``
+     - cycle in which the builder, the derandomizer or the scrubber reports the event, which the
+       ports do not show
+     - the cycle after the event cycle
+
+Let cycle ``c`` be the last cycle of a ``COUNTER_CLEAR`` access phase, so that the clear acts at
+the edge that ends ``c``. An event whose counter changes at that edge or earlier is cleared, and
+one whose counter changes later counts from 0. For an event in the last three cycles of the
+access this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event in ``c - 2``
+     - Event in ``c - 1``
+     - Event in ``c``
+   * - L1A counters and ``BCR_MISALIGNED``
+     - cleared
+     - counted, reads 1
+     - counted, reads 1
+   * - all other counters
+     - cleared
+     - cleared
+     - counted, reads 1
 
 Per-channel registers sit at ``0x1000 + 0x20 * ch`` and lane-resident values at ``0x3000 +
 0x10 * ch``, for channel index ``ch`` (physics 0 to ``NUM_CHANNELS - 1``, shadow 128 to 131).
