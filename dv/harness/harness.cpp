@@ -243,6 +243,8 @@ void Bench::decide_commands(CrossingInput& input, int64_t crossing) {
 
 void Bench::start_strobes() {
   strobing_ = true;
+  rebase_pending_ = false;
+  silent_crossings.clear();
   first_strobe_ = cycle;
   model.crossings.clear();
   drive_samples(0);
@@ -267,9 +269,21 @@ void Bench::step() {
   // Strobe, fast commands and samples
   top->adc_strobe = 0;
   top->fcmd_bcr = top->fcmd_ecr = top->fcmd_resync = top->fcmd_cal = top->fcmd_l1a = 0;
+  if (rebase_pending_ && cycle == rebase_cycle_) {
+    first_strobe_ = rebase_first_;
+    rebase_pending_ = false;
+    drive_samples(last_capture_ + 1);
+  }
   if (strobing_ && cycle >= first_strobe_) {
     const uint64_t since = cycle - first_strobe_;
-    if (since % 11 == 0) {
+    if (since % 11 == 0 && silent_crossings.count(int64_t(since / 11))) {
+      const int64_t crossing = int64_t(since / 11);
+      generate(crossing);
+      model.crossings[size_t(crossing)].capture_cycle = cycle;
+      model.crossings[size_t(crossing)].strobe = false;
+      bcid_ = bcid_ + 1 >= orbit_length ? 0 : bcid_ + 1;
+      last_capture_ = crossing;
+    } else if (since % 11 == 0) {
       const int64_t crossing = int64_t(since / 11);
       generate(crossing);
       CrossingInput& input = model.crossings[size_t(crossing)];
@@ -394,6 +408,8 @@ void Bench::assert_reset_outputs() {
 // The block unlocks, so the record of the model starts again after a reset
 void Bench::reset(int cycles, bool access_in_reset) {
   strobing_ = false;
+  rebase_pending_ = false;
+  silent_crossings.clear();
   last_capture_ = -1;
   last_l1a_ = -1000000;
   bcid_ = 0;
@@ -435,6 +451,20 @@ void Bench::run_crossings(int64_t count) { steps(uint64_t(count) * 11); }
 void Bench::wait_phase(int phase) {
   if (!strobing_) return;
   while ((cycle - first_strobe_ + 10) % 11 != uint64_t(phase)) step();
+}
+
+int64_t Bench::realign(int phase) {
+  if (!strobing_ || phase < 0 || phase > 9) throw Failure("realignment needs strobes and a phase of 0 to 9");
+  const int64_t n = last_capture_ + 3;
+  const uint64_t cut = capture_cycle(n) + 1 + uint64_t(phase);
+  stray_strobes.insert(cut - 22);
+  stray_strobes.insert(cut - 11);
+  silent_crossings.insert(n - 1);
+  silent_crossings.insert(n);
+  rebase_pending_ = true;
+  rebase_cycle_ = cut;
+  rebase_first_ = cut - 11 * uint64_t(n + 1);
+  return n + 1;
 }
 
 // APB MASTER

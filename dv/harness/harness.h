@@ -135,6 +135,12 @@ class Bench {
   void wait_phase(int phase);
   std::set<uint64_t> stray_strobes;
 
+  // Moves the strobe for good to phase p of P(n), n three crossings ahead: two ignored strobes
+  // at that phase, captures n - 1 and n without a strobe, then the realigning strobe. Returns
+  // its crossing n + 1. capture_cycle() then holds from n + 1 on only.
+  int64_t realign(int phase);
+  std::set<int64_t> silent_crossings;  // captured at phase 10 without a strobe
+
   // Fast commands
   double l1a_rate = 0;  // per crossing
   int l1a_min_spacing = 1;
@@ -174,6 +180,8 @@ class Bench {
   int64_t last_capture_ = -1;
   int64_t last_l1a_ = -1000000;
   int64_t bcid_ = 0;
+  bool rebase_pending_ = false;
+  uint64_t rebase_cycle_ = 0, rebase_first_ = 0;
 
   bool apb_sel_ = false, apb_enable_ = false, apb_write_ = false;
   uint32_t apb_address_ = 0, apb_data_ = 0, apb_strobe_ = 0;

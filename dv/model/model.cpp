@@ -67,6 +67,13 @@ void Model::timing_pass() {
   std::vector<std::vector<uint8_t>> wrote(count, std::vector<uint8_t>(size_t(lanes), 0));
   event_counter = 0;
 
+  // A capture less than a period after the previous one is a realigning strobe
+  realign_phase.assign(count, -1);
+  for (size_t n = 1; n < count; n++) {
+    const uint64_t gap = crossings[n].capture_cycle - crossings[n - 1].capture_cycle;
+    if (gap >= 1 && gap < 11) realign_phase[n] = int(gap) - 1;
+  }
+
   for (size_t n = 0; n < count; n++) {
     const uint64_t capture = crossings[n].capture_cycle;
 
@@ -213,6 +220,7 @@ void Model::timing_pass() {
         fill[size_t(l)] = writes_now ? fill[size_t(l)] + 1 : 0;
       }
     }
+    if (realign_phase[n] >= 0) std::fill(fill.begin(), fill.end(), 0);
   }
 }
 
@@ -265,6 +273,23 @@ void Model::lane_pass() {
   edge_left_out.assign(count, 0);
   edge_right_out.assign(count, 0);
 
+  // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
+  // dropped. H(n - 1) and, in slots p + 1 to 10, H(n - 2) lose their look-ahead.
+  dropped = grid8();
+  Grid<uint8_t> lookahead_lost = grid8();
+  for (size_t k = 2; k < count; k++) {
+    const int p = realign_phase[k];
+    if (p < 0) continue;
+    const size_t n = k - 1;
+    for (int q = 0; q < slots; q++) {
+      const int s = q / params_.lanes();
+      dropped[n][size_t(q)] = 1;
+      dropped[n - 1][size_t(q)] = s >= p + 2;
+      lookahead_lost[n - 1][size_t(q)] = 1;
+      if (n >= 2 && s >= p + 1) lookahead_lost[n - 2][size_t(q)] = 1;
+    }
+  }
+
   // Pedestal update of crossing t, in P(t+7)
   auto update = [&](size_t t) {
     if (mode[t] == MODE_OFF) return;
@@ -281,7 +306,7 @@ void Model::lane_pass() {
         slot.fast = 0;
         slot.over_run = 0;
       }
-      const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)];
+      const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)] && !dropped[t][size_t(q)];
       const int64_t y = y_scaled[t][size_t(q)];
       switch (slot.acquire) {
         case ACQ_WAIT_LOAD:
@@ -347,6 +372,8 @@ void Model::lane_pass() {
       std::vector<uint8_t> lane_gated(size_t(params_.lanes()), 1);
       for (int q = 0; q < slots; q++)
         if (params_.index_of_slot(q) >= 0 && !config.of_slot(params_, q).mask) lane_gated[size_t(q % params_.lanes())] = 0;
+      if (realign_phase[n] >= 0)
+        for (SlotState& slot : state) slot.last_tot = 0;
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
         if (index < 0) {
@@ -376,6 +403,12 @@ void Model::lane_pass() {
           slot.wait_prime = true;
           slot.last_start = int64_t(n);
           slot.starts.push_back(int64_t(n));
+        }
+
+        // A dropped slot keeps its filter state and any prime it waits for
+        if (dropped[n][size_t(q)]) {
+          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+          continue;
         }
         int64_t y;
         if (slot.wait_prime && !ch.mask && !sat[n][size_t(q)]) {
@@ -409,7 +442,7 @@ void Model::lane_pass() {
       const Config config = config_at(int64_t(t));
       const bool next_processed = n < count && mode[n] != MODE_OFF;
       for (int q = 0; q < slots; q++) {
-        if (params_.index_of_slot(q) < 0 || !over[t][size_t(q)] || !next_processed) continue;
+        if (params_.index_of_slot(q) < 0 || !over[t][size_t(q)] || !next_processed || lookahead_lost[t][size_t(q)]) continue;
         const int64_t d = d_value[t][size_t(q)];
         const bool next_over = next_processed && over[n][size_t(q)];
         const bool peak = d >= d_before[t][size_t(q)] && d > d_value[n][size_t(q)];
@@ -449,7 +482,7 @@ void Model::lane_pass() {
       const size_t t = n - 2;
       const bool keep_all = config_at(int64_t(t)).keep_all;
       for (int q = 0; q < slots; q++) {
-        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || mode[t] == MODE_OFF) continue;
+        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || dropped[t][size_t(q)] || mode[t] == MODE_OFF) continue;
         keep[t][size_t(q)] = s_at(int64_t(t) - 1, q) | s_at(int64_t(t), q) | s_at(int64_t(t) + 1, q) | keep_all;
       }
     }

@@ -176,6 +176,8 @@ class Model {
   std::vector<std::vector<uint16_t>> samples; // [crossing][slot] captured sample
   std::vector<std::vector<uint8_t>> saturated, pileups;
   std::vector<std::vector<uint8_t>> acquiring;  // [crossing][slot]
+  std::vector<int> realign_phase;  // [crossing] phase of P(n - 1) at which a strobe realigned, else -1
+  std::vector<std::vector<uint8_t>> dropped;  // [crossing][slot] cut by a realignment
   SelfTestModel selftest;
   uint32_t accepted = 0, rejected_mode = 0, rejected_full = 0, rejected_spacing = 0;
   uint32_t bcr_misaligned = 0, event_counter = 0;
