@@ -402,6 +402,54 @@ own crossing. While acquiring, its hit bit
 edge output) and its hit counter does not count. A new acquisition start abandons the one in
 progress.
 
+Updates around a realignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The updates of one crossing are spread over two periods. The update of slot ``s`` of crossing
+``t`` is prepared ``s + 5`` cycles after the start of ``P(t+7)``, that is at phase ``s + 5`` of
+``P(t+7)`` for slots 0 to 5 and at phase ``s - 6`` of ``P(t+8)`` for slots 6 to 10.
+
+A realigning strobe at phase ``p`` of ``P(n)`` (``p`` from 0 to 9) ends ``P(n)`` in that cycle,
+so the updates prepared from phase ``p`` of ``P(n)`` on are never made. These are the updates of
+crossing ``n - 8`` of slots ``p + 6`` to 10 and those of crossing ``n - 7`` of slots
+``max(p - 5, 0)`` to 5:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``p``
+     - Slots not updated for ``n - 8``
+     - Slots not updated for ``n - 7``
+   * - 0
+     - 6 to 10
+     - 0 to 5
+   * - 1 to 4
+     - ``p + 6`` to 10
+     - 0 to 5
+   * - 5
+     - none
+     - 0 to 5
+   * - 6 to 9
+     - none
+     - ``p - 5`` to 5
+
+An update that is not made leaves ``A``, ``R``, ``N``, ``RN`` and the acquisition state of the
+slot as they were. It counts neither as applied nor as skipped in the rules of Acquisition, so
+it does not break a run of step 4. Every other update of ``n - 8`` and ``n - 7`` is made, and so
+is every update of a later crossing. The updates of slots 6 to 10 of ``n - 7`` are prepared at
+phases 0 to 4 of ``P(n + 1)``, ``p + 1`` cycles after those of ``n - 8`` of the same slots.
+
+Two updates of one slot apply in sequence, each from the values the earlier one left, when they
+are four cycles apart or more. After a realignment at ``p = 1`` (slot 6) or ``p = 2`` (slots 6
+and 7) they are two or three cycles apart. The update of ``n - 7`` of such a slot is then not
+made, as above, when the update of ``n - 8`` of the slot was applied or loaded, unless it is
+itself a load (step 2 of Acquisition), which is made. When the update of ``n - 8`` was skipped,
+the update of ``n - 7`` is made as usual.
+
+When the load of an acquisition (step 2) is among the updates that a realignment does not make,
+the slot stays acquiring until its next acquisition start. Its later updates follow the
+acquisition state that the slot had before that start, and no later sample primes the filter.
+
 Hit finder
 ~~~~~~~~~~
 
@@ -525,10 +573,17 @@ counter. The L1A of crossing ``T`` is rejected, in this order of causes, when th
 ``T`` is not RUN (``REJECTED_MODE``), when 16 events are outstanding (``REJECTED_FULL``), or
 when fewer than ``TRIGGER.MIN_SPACING`` crossings have passed since the last accepted L1A
 (``T - T_last < MIN_SPACING``, a spacing of 0 acts as 1; ``REJECTED_SPACING``). The decision
-is taken at phase 1 of ``P(T)``: an event whose last word the link took up to phase 0 of
-``P(T)`` no longer counts as outstanding. A rejection
+is taken in the *decision cycle*, phase 1 of ``P(T)``: an event whose last word the link took up
+to phase 0 of ``P(T)`` no longer counts as outstanding. A rejection
 counts once, under its first cause, and sets the *dropped-before* flag of the next accepted
 event. An event is outstanding from its accept until the link takes its last word.
+
+A realigning strobe in ``P(T)`` never loses the L1A of ``T``. It is accepted or rejected by the
+rules above, with the same outstanding events, spacing and fill counts as without the strobe.
+A strobe at phase 1 to 9 leaves the decision cycle at phase 1. When the strobe is at phase 0,
+phase 1 of ``P(T)`` never comes, and the decision cycle is the cycle after the strobe (phase 0
+of ``P(T + 1)``). The L1A of ``T + 1``, taken with the realigning strobe, is decided after it,
+at phase 1 of ``P(T + 1)``, and sees the event of ``T`` as outstanding when it was accepted.
 
 An accepted L1A at crossing ``T`` with latency ``L = clamp(LATENCY, 16, LATENCY_DEPTH)``
 triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
@@ -545,6 +600,13 @@ triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
 - per lane, *writing* (the lane wrote crossing ``T - 7``) and *covered* (writing, and its fill
   count at the start of ``P(T)`` is at least ``L + off - 6``, so every crossing of the window
   was written since the lane last started).
+
+A lane wrote crossing ``t`` when it wrote word 2 of ``t``, at phase 10 of ``P(t + 6)``. The fill
+count at the start of ``P(T)`` is the one before any realignment in ``P(T)``, which clears it
+only at the end of the strobe cycle. For the L1A taken with a realigning strobe at phase 0 to 9
+of ``P(T - 1)``, phase 10 of ``P(T - 1)`` never came, so no lane wrote ``T - 7``: the event is
+accepted or rejected as usual, no lane is writing or covered, and its frame carries no channel
+and is not flagged partial.
 
 Event building
 ~~~~~~~~~~~~~~
@@ -563,8 +625,13 @@ Events are built and framed in accept order. For each event:
 Each lane has a derandomizer memory of 256 items (one item is one 14-bit sample, with a (20,14)
 SECDED code). When an event starts in a lane and ``F`` items are free, only the first
 ``floor(F / W)`` of the lane's selected channels are shipped, the rest are dropped, the frame is
-flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. Items are freed as the
-link framer fetches them. Lanes never stall and the builder never waits on the link, so
+flagged *truncated* and ``TRUNCATED_EVENTS`` counts once for the event. An item is *occupied*
+from the cycle its event's part in the lane is complete until the lane's prefetcher reads it
+from the memory into the lane's prefetch queue, and ``F`` is 256 less the occupied items. The
+prefetch queue holds 8 items. The prefetcher keeps it full, in event order, and the link framer
+takes its items from the queue.
+
+Lanes never stall and the builder never waits on the link, so
 truncation depends on link timing; the testbench accepts a truncated frame when its flag is set
 and every shipped channel matches the prediction. An uncorrectable derandomizer item is shipped
 as read, counts in ``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's
@@ -1011,6 +1078,56 @@ A write to ``COUNTER_CLEAR`` or ``STICKY`` takes effect at the rising edge that 
 phase. When a counted event changes a counter at that same edge (the self-test verdict
 included), the clear wins and the counter reads 0 afterwards. When an event sets a sticky bit
 at the edge of a ``STICKY`` write that clears the bit, the bit stays set.
+
+Every counted event has an *event cycle*, and its counter changes at a fixed edge after it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event cycle
+     - The counter changes at the edge that ends
+   * - ``ACCEPTED``, ``REJECTED_MODE``, ``REJECTED_FULL``, ``REJECTED_SPACING``
+     - decision cycle of the L1A (see Accepting an L1A)
+     - the second cycle after the event cycle
+   * - ``BCR_MISALIGNED``
+     - capture cycle of the BCR
+     - the second cycle after the event cycle
+   * - ``STROBE_PHASE_ERRORS``
+     - cycle of the ignored strobe, a realigning one included
+     - the cycle after the event cycle
+   * - ``PHASE_REALIGNS``
+     - cycle of the realigning strobe
+     - the cycle after the event cycle
+   * - ``ST_COUNT``, ``ST_MISMATCH_0..3``
+     - verdict cycle, the capture cycle of ``t_15 + 9`` (see Shadow self-test)
+     - the cycle after the event cycle (phase 0 of ``P(t_15 + 9)``)
+   * - ``TRUNCATED_EVENTS``, ``LB_CORRECTED``, ``LB_UNCORRECTABLE``, ``DR_CORRECTED``,
+       ``DR_UNCORRECTABLE``, ``TMR_CORRECTED``
+     - cycle in which the builder, the derandomizer or the scrubber reports the event, which the
+       ports do not show
+     - the cycle after the event cycle
+
+Let cycle ``c`` be the last cycle of a ``COUNTER_CLEAR`` access phase, so that the clear acts at
+the edge that ends ``c``. An event whose counter changes at that edge or earlier is cleared, and
+one whose counter changes later counts from 0. For an event in the last three cycles of the
+access this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event in ``c - 2``
+     - Event in ``c - 1``
+     - Event in ``c``
+   * - L1A counters and ``BCR_MISALIGNED``
+     - cleared
+     - counted, reads 1
+     - counted, reads 1
+   * - all other counters
+     - cleared
+     - cleared
+     - counted, reads 1
 
 Per-channel registers sit at ``0x1000 + 0x20 * ch`` and lane-resident values at ``0x3000 +
 0x10 * ch``, for channel index ``ch`` (physics 0 to ``NUM_CHANNELS - 1``, shadow 128 to 131).
