@@ -104,6 +104,13 @@ void Model::timing_pass() {
       }
     }
 
+    // A realigning strobe ends P(n - 1) before its phase 10, so word 2 of n - 7 is never
+    // written, and the fill counts are cleared at the end of the strobe cycle
+    if (realign_phase[n] >= 0) {
+      if (n >= 7) std::fill(wrote[n - 7].begin(), wrote[n - 7].end(), 0);
+      std::fill(fill.begin(), fill.end(), 0);
+    }
+
     // Crossing counters
     const Config& previous = active_.back().second;
     const CrossingInput& in = crossings[n];
@@ -220,7 +227,6 @@ void Model::timing_pass() {
         fill[size_t(l)] = writes_now ? fill[size_t(l)] + 1 : 0;
       }
     }
-    if (realign_phase[n] >= 0) std::fill(fill.begin(), fill.end(), 0);
   }
 }
 
@@ -241,6 +247,12 @@ struct SlotState {
   int64_t machine_start = -1;
   bool machine_done = true;
   int fast = 0, over_run = 0;
+
+  // Machine before the latest start, taken back when a realignment cuts the load
+  Acquire saved_acquire = ACQ_NONE;
+  bool saved_done = true;
+  int saved_fast = 0, saved_over_run = 0;
+  int64_t stuck_start = -1;  // start whose load a realignment cut
 };
 
 template <typename T>
@@ -275,8 +287,11 @@ void Model::lane_pass() {
 
   // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
   // dropped. H(n - 1) and, in slots p + 1 to 10, H(n - 2) lose their look-ahead.
+  // The cut also ends the updates prepared from phase p of P(n) on: slots p + 6 to 10 of
+  // n - 8 and max(p - 5, 0) to 5 of n - 7. Slots 6 to p + 5 of n - 7 follow an update of n - 8
+  // of their slot by p + 1 cycles, too close to apply in sequence.
   dropped = grid8();
-  Grid<uint8_t> lookahead_lost = grid8();
+  Grid<uint8_t> lookahead_lost = grid8(), update_cut = grid8(), update_close = grid8();
   for (size_t k = 2; k < count; k++) {
     const int p = realign_phase[k];
     if (p < 0) continue;
@@ -287,6 +302,9 @@ void Model::lane_pass() {
       dropped[n - 1][size_t(q)] = s >= p + 2;
       lookahead_lost[n - 1][size_t(q)] = 1;
       if (n >= 2 && s >= p + 1) lookahead_lost[n - 2][size_t(q)] = 1;
+      if (n >= 8 && s >= p + 6) update_cut[n - 8][size_t(q)] = 1;
+      if (n >= 7 && s >= std::max(p - 5, 0) && s <= 5) update_cut[n - 7][size_t(q)] = 1;
+      if (n >= 7 && p + 1 < 4 && s >= 6 && s <= p + 5) update_close[n - 7][size_t(q)] = 1;
     }
   }
 
@@ -300,6 +318,10 @@ void Model::lane_pass() {
       PedestalState& ped = pedestal[size_t(q)];
       if (slot.next_start < slot.starts.size() && slot.starts[slot.next_start] == int64_t(t)) {
         slot.next_start++;
+        slot.saved_acquire = slot.acquire;
+        slot.saved_done = slot.machine_done;
+        slot.saved_fast = slot.fast;
+        slot.saved_over_run = slot.over_run;
         slot.acquire = ACQ_WAIT_LOAD;
         slot.machine_start = int64_t(t);
         slot.machine_done = false;
@@ -308,6 +330,23 @@ void Model::lane_pass() {
       }
       const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)] && !dropped[t][size_t(q)];
       const int64_t y = y_scaled[t][size_t(q)];
+
+      // An update that is not made changes nothing, unless it was the load of an acquisition:
+      // the machine then goes back to its state before the start, and the slot stays acquiring
+      const bool prime_load = slot.acquire == ACQ_WAIT_LOAD && prime[t][size_t(q)];
+      const bool load = prime_load || (slot.acquire == ACQ_RELOAD && clean);
+      const bool close = update_close[t][size_t(q)] && t > 0 && updated[t - 1][size_t(q)] && !load;
+      if (update_cut[t][size_t(q)] || close) {
+        if (prime_load) {
+          slot.acquire = slot.saved_acquire;
+          slot.machine_done = slot.saved_done;
+          slot.fast = slot.saved_fast;
+          slot.over_run = slot.saved_over_run;
+          slot.stuck_start = slot.machine_start;
+        }
+        accumulator_history[size_t(q)][t] = ped.accumulator;
+        continue;
+      }
       switch (slot.acquire) {
         case ACQ_WAIT_LOAD:
           if (prime[t][size_t(q)]) {
@@ -407,7 +446,8 @@ void Model::lane_pass() {
 
         // A dropped slot keeps its filter state and any prime it waits for
         if (dropped[n][size_t(q)]) {
-          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
+                                                             slot.last_start == slot.stuck_start);
           continue;
         }
         int64_t y;
@@ -431,7 +471,8 @@ void Model::lane_pass() {
         d_before[n][size_t(q)] = slot.last_d;
         slot.last_d = d;
         slot.last_tot = tot[n][size_t(q)];
-        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
+                                                           slot.last_start == slot.stuck_start);
       }
     }
 
@@ -498,7 +539,8 @@ void Model::lane_pass() {
 
   for (int q = 0; q < slots; q++) {
     const SlotState& slot = state[size_t(q)];
-    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
+                                                        slot.last_start == slot.stuck_start);
   }
   samples = std::move(sample);
   saturated = std::move(sat);
