@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "Vdky_top.h"
+#include "review_cases.h"
 #include "review_util.h"
 
 namespace {
@@ -23,6 +24,11 @@ std::vector<int> lane_items(Bench& bench) {
     for (const dky::ShippedChannel& ch : event.shipped) items[size_t(ch.channel % bench.params.lanes())] += event.window;
   return items;
 }
+
+// Items stop being occupied when the prefetcher moves them into its queue of 8, so a lane with
+// nothing taken by the framer holds all but 8 of its items
+constexpr int PREFETCH_ITEMS = 8;
+int standing(int items) { return items - std::min(items, PREFETCH_ITEMS); }
 
 uint32_t high_water(Bench& bench) { return review::read(bench, reg::DR_HIGH_WATER) & 0x1FF; }
 
@@ -57,8 +63,11 @@ DKY_TEST(high_water_clear) {
   review::l1a_at(bench, first);
   review::l1a_at(bench, first + 3);
   bench.run_crossings(60);
+  // Several lanes tie at the largest count, and the framer, held on the first header word, has
+  // taken nothing from most of them. The first event's part is in the prefetch queue before the
+  // second is complete, so the mark seen before the clear is the standing occupancy too.
   const std::vector<int> items = lane_items(bench);
-  const int fullest = *std::max_element(items.begin(), items.end());
+  const int fullest = standing(*std::max_element(items.begin(), items.end()));
   std::printf("items per lane:");
   for (int count : items) std::printf(" %d", count);
   std::printf("\n");
@@ -83,7 +92,8 @@ DKY_TEST(high_water_clear) {
   bench.steps(20);
   review::expect_register(bench, reg::DR_HIGH_WATER, 0, "DR_HIGH_WATER after a clear with empty lanes");
 
-  // One more event in a second stall, seen by the mark as it fills
+  // One more event in a second stall, seen by the mark whole when its part completes, because
+  // the prefetch queue is empty then
   bench.ready_pattern = dky::READY_STALLED;
   const int64_t last = review::next_crossing(bench) + 1;
   review::l1a_at(bench, last);
@@ -98,3 +108,128 @@ DKY_TEST(high_water_clear) {
   dky::check_against_model(bench);
   review::expect_register(bench, reg::ACCEPTED, 1, "ACCEPTED after the second clear");
 }
+
+// CLEARS THAT MEET A COUNTED EVENT
+namespace dky {
+namespace monitor {
+
+namespace {
+constexpr uint32_t BCR_MISALIGNED = 0x0130;
+
+// Completes a COUNTER_CLEAR write in the given cycle. A first write 20 cycles earlier gives the
+// wait states to allow for, and clears whatever came before.
+void land_clear(Bench& bench, uint64_t cycle) {
+  const uint64_t probe = cycle - 20;
+  if (bench.cycle + 2 > probe) throw Failure("too late to place the clear in cycle " + std::to_string(cycle));
+  while (bench.cycle + 1 < probe) bench.step();
+  const int waits = bench.write(reg::COUNTER_CLEAR, 1).waits;
+  while (bench.cycle + 1 + uint64_t(waits) < cycle) bench.step();
+  bench.write(reg::COUNTER_CLEAR, 1);
+  const uint64_t done = bench.model.writes.back().cycle;
+  if (done != cycle)
+    bench.error("COUNTER_CLEAR completed in cycle " + std::to_string(done) + ", not in cycle " + std::to_string(cycle));
+}
+
+// Event in c - 2, c - 1 or c: counters that change two edges after their event count from c - 1
+// on, the others from c on
+void expect_landing(Bench& bench, uint32_t address, const std::string& name, int before, bool two_edges) {
+  const uint32_t want = before == 2 ? 0 : before == 1 ? (two_edges ? 1 : 0) : 1;
+  bench.steps(30);
+  review::expect_register(bench, address, want, name + " with its event in c - " + std::to_string(before));
+}
+
+int64_t crossing_ahead(Bench& bench, int64_t lead) { return bench.captured() + lead; }
+}  // namespace
+
+void clear_landings(Bench& bench) {
+  bench.budget = bench.cycle + 100000;
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  setup.edges = false;
+  setup.min_spacing = 4;
+  bench.reset();
+  bench.edge_probability = 0;
+  bench.ready_pattern = READY_ALWAYS;
+  dky::configure(bench, setup);
+  bench.start_strobes();
+  set_mode(bench, MODE_PEDESTAL);
+  bench.run_crossings(100);
+
+  // Event in each of the last three cycles of the access, for every counter the ports can time
+  for (int before = 2; before >= 0; before--) {
+    const int64_t t = crossing_ahead(bench, 12);
+    review::l1a_at(bench, t);
+    land_clear(bench, bench.capture_cycle(t) + 2 + uint64_t(before));
+    expect_landing(bench, reg::REJECTED_MODE, "REJECTED_MODE", before, true);
+  }
+  for (int before = 2; before >= 0; before--) {
+    const uint64_t stray = bench.capture_cycle(crossing_ahead(bench, 12)) + 5;
+    bench.stray_strobes.insert(stray);
+    land_clear(bench, stray + uint64_t(before));
+    expect_landing(bench, review::STROBE_PHASE_ERRORS, "STROBE_PHASE_ERRORS", before, false);
+  }
+  // BCID 0 falls on crossing 0 of every orbit until a BCR moves it
+  int64_t bcid_zero = 0;
+  for (int before = 2; before >= 0; before--) {
+    int64_t bcr = crossing_ahead(bench, 12);
+    if ((bcr - bcid_zero) % setup.orbit_length == 0) bcr++;
+    bench.scripted[bcr].bcr = true;
+    bcid_zero = bcr;
+    land_clear(bench, bench.capture_cycle(bcr) + uint64_t(before));
+    expect_landing(bench, BCR_MISALIGNED, "BCR_MISALIGNED", before, true);
+  }
+
+  set_mode(bench, MODE_RUN);
+  bench.run_crossings(setup.latency + 20);
+  for (int before = 2; before >= 0; before--) {
+    const int64_t t = crossing_ahead(bench, 12);
+    review::l1a_at(bench, t);
+    land_clear(bench, bench.capture_cycle(t) + 2 + uint64_t(before));
+    expect_landing(bench, reg::ACCEPTED, "ACCEPTED", before, true);
+  }
+  for (int before = 2; before >= 0; before--) {
+    const int64_t t = crossing_ahead(bench, 12);
+    review::l1a_at(bench, t - 1);
+    review::l1a_at(bench, t);
+    land_clear(bench, bench.capture_cycle(t) + 2 + uint64_t(before));
+    expect_landing(bench, reg::REJECTED_SPACING, "REJECTED_SPACING", before, true);
+  }
+
+  // Sixteen held on a stalled link, then one more L1A a round
+  review::drain(bench);
+  bench.ready_pattern = READY_STALLED;
+  const int64_t burst = crossing_ahead(bench, 3);
+  for (int i = 0; i < 16; i++) review::l1a_at(bench, burst + 4 * i);
+  bench.run_crossings(70);
+  review::expect_register(bench, reg::OUTSTANDING, 16, "OUTSTANDING before the REJECTED_FULL landings");
+  for (int before = 2; before >= 0; before--) {
+    const int64_t t = crossing_ahead(bench, 12);
+    review::l1a_at(bench, t);
+    land_clear(bench, bench.capture_cycle(t) + 2 + uint64_t(before));
+    expect_landing(bench, reg::REJECTED_FULL, "REJECTED_FULL", before, true);
+  }
+  bench.ready_pattern = READY_ALWAYS;
+  review::drain(bench);
+
+  // A realigning strobe counts in both strobe counters; the last rounds, because the crossing
+  // numbers of capture_cycle() restart from it
+  for (int before = 2; before >= 0; before--) {
+    const int phase = 3 + before;
+    const int64_t crossing = bench.realign(phase);
+    const uint64_t strobe = bench.capture_cycle(crossing - 1) + 1 + uint64_t(phase);
+    land_clear(bench, strobe + uint64_t(before));
+    bench.steps(30);
+    const uint32_t want = before == 0 ? 1 : 0;
+    const std::string when = " with the realigning strobe in c - " + std::to_string(before);
+    review::expect_register(bench, review::PHASE_REALIGNS, want, "PHASE_REALIGNS" + when);
+    review::expect_register(bench, review::STROBE_PHASE_ERRORS, want, "STROBE_PHASE_ERRORS" + when);
+    bench.run_crossings(5);
+  }
+
+  drain_and_stop(bench, setup.latency);
+  check_against_model(bench);
+}
+
+}  // namespace monitor
+}  // namespace dky

@@ -5,6 +5,7 @@
 #include <cstdio>
 
 #include "Vdky_top.h"
+#include "review_cases.h"
 #include "review_util.h"
 
 namespace {
@@ -496,6 +497,9 @@ DKY_TEST(phase_realign) {
   }
   if (new_frames == 0 || whole == 0) bench.error("no whole frame after realignment");
   if (review::read(bench, reg::ACCEPTED) != bench.frames.size()) bench.error("ACCEPTED differs from the frames seen");
+
+  // Pedestal and noise of every slot after a cut at each phase, from a fresh reset
+  dky::realign::pedestal_sweep(bench, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9});
 }
 
 // PEAK-ONLY HITS AND THE PEDESTAL GATE

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "Vdky_top.h"
+#include "review_cases.h"
 #include "tests.h"
 
 namespace {
@@ -803,4 +804,7 @@ DKY_TEST(counter_clear_edge) {
     check_selftest(bench, *trace, what);
   }
   finish(bench, *trace, setup.latency, nullptr);
+
+  // Every other counter whose event the ports can time, from a fresh reset
+  dky::monitor::clear_landings(bench);
 }
