@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 concrete cases through it and reported faults they could show. A second review of the plan added
 the cases R1 to R6. Cases S1 to S4 came from working the self-test's first description through
 concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
-the later architecture changes added the cases A1 to A5, of which A1 to A4 are still open. Each row gives
+the later architecture changes added the cases A1 to A5. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``; the Status column says
 whether the covering test has run and passed in ``make test``.
@@ -198,11 +198,15 @@ whether the covering test has run and passed in ``make test``.
        ``n - 8``. With ``K = 4`` and ``Y(n - 8)`` 8 counts above ``A`` and under threshold, the
        specification's pedestal of channel 60 (lane 0) ends 0.5 count above the plan's.
      - medium
-     - Open. The specification should list the updates a realignment loses, those of ``n - 8``
-       and ``n - 7`` that fall at or after the realigning capture, so that the model skips them
-       as the lanes do.
-     - ``phase_realign`` with pedestal readback of every slot at ``p = 0`` to 9
-     - not run
+     - Specified. A cut at phase ``p`` does not make the updates prepared from that phase on:
+       slots ``p + 6`` to 10 of ``n - 8`` and ``max(p - 5, 0)`` to 5 of ``n - 7``. The RTL and
+       the model follow the text.
+     - ``phase_realign``, pedestal, noise and hit counter of every slot after a cut at each
+       phase 0 to 9 (phase 10 is the capture phase), default and minimum builds
+     - fails: the hit counter of slot ``p + 1`` counts a peak of ``n - 2`` that the
+       specification drops, and neighbours of a hit near the cut differ in pedestal and noise,
+       because the spatial OR of ``n - 4`` after the cut phase is not the one the
+       specification gives
    * - A2
      - After a realigning strobe at phase 1, slot 5 takes two updates two cycles apart. The
        second forms ``m - N`` in its stage 2 in the cycle in which the first writes ``N`` in
@@ -210,10 +214,11 @@ whether the covering test has run and passed in ``make test``.
        ``k = 4`` and ``N`` near 0, a first error of 32 counts raises ``N`` by 2,048 and the
        second step comes out 128 too large (units of 2^-10 count).
      - low
-     - Open. Read ``N`` for ``m - N`` in stage 3, where it has landed for any spacing of two
-       cycles or more, or state the case with the known one for ``A``.
-     - ``phase_realign`` with noise readback of slot 5 at ``p = 1``
-     - not run
+     - Specified. The update of ``n - 7`` of a slot two or three cycles after an applied or
+       loaded update of ``n - 8`` (slot 6 at ``p = 1``, slots 6 and 7 at ``p = 2``) is not
+       made, unless it is itself a load.
+     - ``phase_realign``, as A1
+     - no difference in the close-update slots in either build; the test fails for A1
    * - A3
      - An L1A at crossing ``T`` and a realigning strobe at phase 0 of ``P(T)``. The
        specification takes the accept decision at phase 1 of ``P(T)``, which never comes, and
@@ -221,11 +226,13 @@ whether the covering test has run and passed in ``make test``.
        outcome for the L1A (accepted, rejected or lost) nor the fill counts that decide its
        coverage.
      - medium
-     - Open. The specification should decide such an L1A in the realigning capture cycle with
-       the fill counts of the start of ``P(T)``, as the self-test does with its opportunity,
-       and the first entry stage should do the same.
-     - new test with a realigning strobe at every phase of an L1A's period
-     - not written
+     - Specified. The L1A is never lost and is decided with the fill counts of the start of
+       its period, in the cycle after the strobe when the strobe is at phase 0. The L1A taken
+       with the realigning strobe is decided as usual, with no lane writing or covered.
+     - ``realign_l1a``, L1As with the last strobe before the cut, with the realigning strobe,
+       right after it and with a window over the cut, at each phase 0 to 9
+     - fails: decisions, counters and frames near the cut follow the model, but a frame whose
+       window reaches the cut crossing ships wrong samples for its slots ``p`` to 10
    * - A4
      - An ignored strobe in the cycle before the last cycle of a ``COUNTER_CLEAR`` access
        reaches ``STROBE_PHASE_ERRORS`` through the increment stage at the clearing edge and is
@@ -233,10 +240,13 @@ whether the covering test has run and passed in ``make test``.
        at which an event changes its counter only for the self-test verdict, so the testbench
        cannot predict either outcome.
      - low
-     - Open. The specification should give for each counter the cycle of its event and state
-       that the counter changes at the edge that ends the following cycle.
-     - ``counter_clear_edge`` with the event in each of the last three cycles of the access
-     - not run
+     - Specified. Each counter has an event cycle and a fixed edge after it, and the outcome
+       of a clear with the event in each of the last three cycles of the access is tabled.
+     - ``counter_clear_edge``, with the event of ``REJECTED_MODE``, ``STROBE_PHASE_ERRORS``,
+       ``BCR_MISALIGNED``, ``ACCEPTED``, ``REJECTED_SPACING``, ``REJECTED_FULL`` and
+       ``PHASE_REALIGNS`` in each of the last three cycles. The builder, ECC and scrub counters
+       are not landed, because the ports do not show their event cycle.
+     - passes
    * - A5
      - Lane 0 holds 100 committed items and the link is not ready, so no occupancy changes. A
        ``COUNTER_CLEAR`` then leaves ``DR_HIGH_WATER`` at 0 until some occupancy moves, because
@@ -244,6 +254,7 @@ whether the covering test has run and passed in ``make test``.
        occupancy seen since the clear, which is 100.
      - low
      - Fixed. The clear also keeps the tree's clock running for its depth, so that the standing
-       occupancy loads the mark again. The specification gives the mark after a clear.
-     - new test that clears the mark during a link stall
-     - not written
+       occupancy loads the mark again. The specification gives the mark after a clear, and
+       that an item stops being occupied when the prefetcher moves it into its queue of 8.
+     - ``high_water_clear``, clears in a link stall with up to 176 items standing
+     - passes

@@ -519,9 +519,15 @@ The model takes these readings where the specification is silent:
 - Reads of global staged registers return the staged value, and undefined bits read as zero.
 - The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
   have the same run mode.
-- The model has no realignment, so the realignment test follows the replay schedule by
-  crossing count after the slip, and its first replay after the slip comes about 100 crossings
+- The model finds a realignment from the capture cycles of the record, which the harness keeps
+  across the slip when it moves the strobe itself. Its self-test schedule has no realignment,
+  so the self-test realignment test starts the record again at the slip and follows the replay
+  schedule by crossing count, and its first replay after the slip comes about 100 crossings
   later.
+- A slot dropped by a realignment counts as masked in the run of step 4 of Acquisition. The
+  realignment tests hold ``PILEUP.WINDOW`` at 0 and the edge inputs at zero, because the
+  specification does not say how a cut moves the pile-up state or which edge bits the dropped
+  crossings and crossing ``n - 3`` take.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
