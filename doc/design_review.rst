@@ -205,8 +205,7 @@ whether the covering test has run and passed in ``make test``.
        phase 0 to 9 (phase 10 is the capture phase), default and minimum builds
      - fails: the hit counter of slot ``p + 1`` counts a peak of ``n - 2`` that the
        specification drops, and neighbours of a hit near the cut differ in pedestal and noise,
-       because the spatial OR of ``n - 4`` after the cut phase is not the one the
-       specification gives
+       where the specification does not give what the cut does to the spatial OR
    * - A2
      - After a realigning strobe at phase 1, slot 5 takes two updates two cycles apart. The
        second forms ``m - N`` in its stage 2 in the cycle in which the first writes ``N`` in
@@ -218,7 +217,8 @@ whether the covering test has run and passed in ``make test``.
        loaded update of ``n - 8`` (slot 6 at ``p = 1``, slots 6 and 7 at ``p = 2``) is not
        made, unless it is itself a load.
      - ``phase_realign``, as A1
-     - no difference in the close-update slots in either build; the test fails for A1
+     - no difference in slot 6 at ``p = 1`` nor in slots 6 and 7 at ``p = 2`` on either
+       build; the test fails for A1
    * - A3
      - An L1A at crossing ``T`` and a realigning strobe at phase 0 of ``P(T)``. The
        specification takes the accept decision at phase 1 of ``P(T)``, which never comes, and
