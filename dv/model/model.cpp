@@ -69,6 +69,7 @@ void Model::timing_pass() {
 
   // A capture less than a period after the previous one is a realigning strobe
   realign_phase.assign(count, -1);
+  int64_t fill_from = 0;
   for (size_t n = 1; n < count; n++) {
     const uint64_t gap = crossings[n].capture_cycle - crossings[n - 1].capture_cycle;
     if (gap >= 1 && gap < 11) realign_phase[n] = int(gap) - 1;
@@ -105,8 +106,10 @@ void Model::timing_pass() {
     }
 
     // A realigning strobe ends P(n - 1) before its phase 10, so word 2 of n - 7 is never
-    // written, and the fill counts are cleared at the end of the strobe cycle
+    // written. The fill counts are cleared at the end of the strobe cycle and stay 0 while the
+    // lanes write the crossings before n, whose records the cut spoils.
     if (realign_phase[n] >= 0) {
+      fill_from = int64_t(n);
       if (n >= 7) std::fill(wrote[n - 7].begin(), wrote[n - 7].end(), 0);
       std::fill(fill.begin(), fill.end(), 0);
     }
@@ -224,7 +227,7 @@ void Model::timing_pass() {
         }
         const bool writes_now = mode[t] != MODE_OFF && !lane_gated && back_end;
         wrote[t][size_t(l)] = writes_now;
-        fill[size_t(l)] = writes_now ? fill[size_t(l)] + 1 : 0;
+        fill[size_t(l)] = writes_now && int64_t(t) >= fill_from ? fill[size_t(l)] + 1 : 0;
       }
     }
   }
@@ -286,12 +289,16 @@ void Model::lane_pass() {
   edge_right_out.assign(count, 0);
 
   // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
-  // dropped. H(n - 1) and, in slots p + 1 to 10, H(n - 2) lose their look-ahead.
+  // dropped. H(n - 1) and, in slots p + 2 to 10, H(n - 2) lose their look-ahead; slot p + 1
+  // counts its peak of n - 2 but loses the hit bit. The neighbour stages of P(n) lose S(n - 4)
+  // in slots p + 1 to 10, S(n - 3) in slot 0 and, below phase 5, the edge inputs of n - 3.
   // The cut also ends the updates prepared from phase p of P(n) on: slots p + 6 to 10 of
   // n - 8 and max(p - 5, 0) to 5 of n - 7. Slots 6 to p + 5 of n - 7 follow an update of n - 8
   // of their slot by p + 1 cycles, too close to apply in sequence.
   dropped = grid8();
   Grid<uint8_t> lookahead_lost = grid8(), update_cut = grid8(), update_close = grid8();
+  Grid<uint8_t> hit_cut = grid8(), spatial_cut = grid8();
+  std::vector<uint8_t> edges_lost(count, 0);
   for (size_t k = 2; k < count; k++) {
     const int p = realign_phase[k];
     if (p < 0) continue;
@@ -301,11 +308,15 @@ void Model::lane_pass() {
       dropped[n][size_t(q)] = 1;
       dropped[n - 1][size_t(q)] = s >= p + 2;
       lookahead_lost[n - 1][size_t(q)] = 1;
-      if (n >= 2 && s >= p + 1) lookahead_lost[n - 2][size_t(q)] = 1;
+      if (n >= 2 && s >= p + 2) lookahead_lost[n - 2][size_t(q)] = 1;
+      if (n >= 2 && s == p + 1) hit_cut[n - 2][size_t(q)] = 1;
+      if (n >= 4 && s >= p + 1) spatial_cut[n - 4][size_t(q)] = 1;
+      if (n >= 3 && s == 0) spatial_cut[n - 3][size_t(q)] = 1;
       if (n >= 8 && s >= p + 6) update_cut[n - 8][size_t(q)] = 1;
       if (n >= 7 && s >= std::max(p - 5, 0) && s <= 5) update_cut[n - 7][size_t(q)] = 1;
       if (n >= 7 && p + 1 < 4 && s >= 6 && s <= p + 5) update_close[n - 7][size_t(q)] = 1;
     }
+    if (n >= 3 && p < 5) edges_lost[n - 3] = 1;
   }
 
   // Pedestal update of crossing t, in P(t+7)
@@ -491,7 +502,7 @@ void Model::lane_pass() {
         const bool tot_ok = config.min_tot == 0 || t_tot >= config.min_tot || (next_over && t_tot + 1 >= config.min_tot);
         const bool found = (!config.peak_only || peak) && tot_ok;
         if (acquiring[t][size_t(q)]) continue;
-        hit[t][size_t(q)] = found;
+        hit[t][size_t(q)] = found && !hit_cut[t][size_t(q)];
         if (peak && hit_count[size_t(q)] < 0xFFFF) hit_count[size_t(q)]++;
       }
       for (int q = 0; q < slots; q++) {
@@ -503,13 +514,13 @@ void Model::lane_pass() {
           const int entry = ch.neighbors[i];
           if (index < 128) {
             if (entry < channels) s |= hit[t][size_t(entry)];
-            else if (entry >= 0xE0 && entry <= 0xE7) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
-            else if (entry >= 0xE8 && entry <= 0xEF) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
+            else if (entry >= 0xE0 && entry <= 0xE7 && !edges_lost[t]) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
+            else if (entry >= 0xE8 && entry <= 0xEF && !edges_lost[t]) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
           } else if (entry >= 128 && entry < 132) {
             s |= hit[t][size_t(params_.slot_of_index(entry))];
           }
         }
-        spatial[t][size_t(q)] = s;
+        spatial[t][size_t(q)] = spatial_cut[t][size_t(q)] ? 0 : s;
       }
       for (int i = 0; i < 8; i++) {
         const int left = config.edge_left[i], right = config.edge_right[i];
