@@ -201,11 +201,11 @@ whether the covering test has run and passed in ``make test``.
      - Specified. A cut at phase ``p`` does not make the updates prepared from that phase on:
        slots ``p + 6`` to 10 of ``n - 8`` and ``max(p - 5, 0)`` to 5 of ``n - 7``. The RTL and
        the model follow the text.
+       The text also gives what the cut does to the hit counter of slot ``p + 1``, the spatial
+       OR of ``n - 4`` and ``n - 3`` and the edge inputs of ``n - 3``.
      - ``phase_realign``, pedestal, noise and hit counter of every slot after a cut at each
        phase 0 to 9 (phase 10 is the capture phase), default and minimum builds
-     - fails: the hit counter of slot ``p + 1`` counts a peak of ``n - 2`` that the
-       specification drops, and neighbours of a hit near the cut differ in pedestal and noise,
-       where the specification does not give what the cut does to the spatial OR
+     - passes
    * - A2
      - After a realigning strobe at phase 1, slot 5 takes two updates two cycles apart. The
        second forms ``m - N`` in its stage 2 in the cycle in which the first writes ``N`` in
@@ -217,8 +217,7 @@ whether the covering test has run and passed in ``make test``.
        loaded update of ``n - 8`` (slot 6 at ``p = 1``, slots 6 and 7 at ``p = 2``) is not
        made, unless it is itself a load.
      - ``phase_realign``, as A1
-     - no difference in slot 6 at ``p = 1`` nor in slots 6 and 7 at ``p = 2`` on either
-       build; the test fails for A1
+     - passes
    * - A3
      - An L1A at crossing ``T`` and a realigning strobe at phase 0 of ``P(T)``. The
        specification takes the accept decision at phase 1 of ``P(T)``, which never comes, and
@@ -226,13 +225,15 @@ whether the covering test has run and passed in ``make test``.
        outcome for the L1A (accepted, rejected or lost) nor the fill counts that decide its
        coverage.
      - medium
-     - Specified. The L1A is never lost and is decided with the fill counts of the start of
-       its period, in the cycle after the strobe when the strobe is at phase 0. The L1A taken
-       with the realigning strobe is decided as usual, with no lane writing or covered.
+     - Specified. The case cannot arise: the strobe that carries the L1A of ``T`` ends any row
+       of ignored strobes, so no strobe in ``P(T)`` realigns. The L1A taken with a realigning
+       strobe is decided at phase 1 of its period, with no lane writing or covered. The fill
+       counts restart after the cut crossing, because its records are not its samples, so no
+       window that reaches it is covered.
      - ``realign_l1a``, L1As with the last strobe before the cut, with the realigning strobe,
-       right after it and with a window over the cut, at each phase 0 to 9
-     - fails: decisions, counters and frames near the cut follow the model, but a frame whose
-       window reaches the cut crossing ships wrong samples for its slots ``p`` to 10
+       right after it and with a window over the cut, at each phase 0 to 9, and a row of
+       ignored strobes broken by a strobe with an L1A, default and minimum builds
+     - passes
    * - A4
      - An ignored strobe in the cycle before the last cycle of a ``COUNTER_CLEAR`` access
        reaches ``STROBE_PHASE_ERRORS`` through the increment stage at the clearing edge and is

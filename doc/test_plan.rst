@@ -525,9 +525,10 @@ The model takes these readings where the specification is silent:
   schedule by crossing count, and its first replay after the slip comes about 100 crossings
   later.
 - A slot dropped by a realignment counts as masked in the run of step 4 of Acquisition. The
-  realignment tests hold ``PILEUP.WINDOW`` at 0 and the edge inputs at zero, because the
-  specification does not say how a cut moves the pile-up state or which edge bits the dropped
-  crossings and crossing ``n - 3`` take.
+  realignment tests hold ``PILEUP.WINDOW`` at 0, because the specification does not say how a
+  cut moves the pile-up state. They leave the edge selects and inputs at zero, because the edge
+  outputs show the realigning boundary one cycle late and the harness takes one edge value per
+  period.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
