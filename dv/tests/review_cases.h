@@ -12,6 +12,7 @@ namespace realign {
 int compare_slots(Bench& bench, const std::string& when);
 int64_t cut(Bench& bench, int phase);
 void pedestal_sweep(Bench& bench, const std::vector<int>& phases);
+void acquisition_cuts(Bench& bench);
 
 }  // namespace realign
 

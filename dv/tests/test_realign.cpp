@@ -27,14 +27,15 @@ int compare_slots(Bench& bench, const std::string& when) {
   std::vector<int> by_slot(11, 0);
   for (int index : indices) {
     const int slot = params.slot_of_index(index);
-    const uint32_t want[3] = {
+    const uint32_t want[4] = {
         uint32_t(bench.model.pedestal[size_t(slot)].accumulator) & 0xFFFFFF,
         uint32_t(bench.model.pedestal[size_t(slot)].noise) & 0xFFFF,
         bench.model.hit_count[size_t(slot)],
+        uint32_t(bench.model.acquiring_now[size_t(slot)]),
     };
-    const uint32_t offsets[3] = {reg::CH_PEDESTAL, reg::CH_NOISE, reg::CH_HIT_COUNT};
-    const char* names[3] = {"CH_PEDESTAL", "CH_NOISE", "CH_HIT_COUNT"};
-    for (int i = 0; i < 3; i++) {
+    const uint32_t offsets[4] = {reg::CH_PEDESTAL, reg::CH_NOISE, reg::CH_HIT_COUNT, reg::CH_STATUS};
+    const char* names[4] = {"CH_PEDESTAL", "CH_NOISE", "CH_HIT_COUNT", "CH_STATUS"};
+    for (int i = 0; i < 4; i++) {
       const ApbResult seen = bench.read(reg::lane_value(index, offsets[i]));
       if (!seen.error && seen.data == want[i]) continue;
       by_slot[size_t(slot / params.lanes())]++;
@@ -88,8 +89,48 @@ void pedestal_sweep(Bench& bench, const std::vector<int>& phases) {
   review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(phases.size()), "PHASE_REALIGNS after the sweep");
 }
 
+// ACQUISITION AROUND A CUT
+// The lanes leave OFF at crossing c, and a cut at phase 0 drops the prime that c carries
+// (n = c), or does not make the load of c in slots 0 to 5 (n = c + 7) or 6 to 10 (n = c + 8).
+// The dropped start comes last, so that a difference there cannot carry into the other two.
+// Called after pedestal_sweep, with the lanes OFF.
+void acquisition_cuts(Bench& bench) {
+  const int64_t realigns = review::read(bench, review::PHASE_REALIGNS);
+  const int leads[] = {7, 8, 0};
+  for (int lead : leads) {
+    int64_t start = 0, crossing = 0;
+    if (lead == 0) {
+      crossing = bench.realign(0);
+      start = crossing - 1;
+      while (bench.captured() < start - 1) bench.step();
+      dky::set_mode(bench, MODE_PEDESTAL);
+      while (bench.captured() < crossing) bench.step();
+    } else {
+      dky::set_mode(bench, MODE_PEDESTAL);
+      start = bench.captured() + 1;
+      while (bench.captured() < start + lead - 3) bench.step();
+      crossing = cut(bench, 0);
+    }
+    if (crossing - 1 != start + lead) throw Failure("the cut missed its crossing");
+    bench.run_crossings(3);
+    dky::set_mode(bench, MODE_OFF);
+    bench.run_crossings(12);
+    const int mismatches = compare_slots(bench, "cut at n = c + " + std::to_string(lead));
+    std::printf("cut at n = c + %d after leaving OFF at c: %d lane values differ from the model\n", lead, mismatches);
+  }
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(realigns + 3), "PHASE_REALIGNS after the acquisition cuts");
+}
+
 }  // namespace realign
 }  // namespace dky
+
+// ACQUISITION CUT BY A REALIGNMENT
+DKY_TEST(realign_acquire) {
+  bench.budget = 300000;
+  bench.adc.seed_probability = 0.003;
+  dky::realign::pedestal_sweep(bench, {0});
+  dky::realign::acquisition_cuts(bench);
+}
 
 // L1A WITH A REALIGNING STROBE AT EVERY PHASE
 // Per phase p, L1As at the last crossing with a strobe before the cut (n - 2), with the
