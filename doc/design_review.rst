@@ -204,8 +204,10 @@ whether the covering test has run and passed in ``make test``.
        The text also gives what the cut does to the hit counter of slot ``p + 1``, the spatial
        OR of ``n - 4`` and ``n - 3`` and the edge inputs of ``n - 3``.
      - ``phase_realign``, pedestal, noise and hit counter of every slot after a cut at each
-       phase 0 to 9 (phase 10 is the capture phase), default and minimum builds
-     - passes
+       phase 0 to 9 (phase 10 is the capture phase); ``realign_acquire``, a cut of the load of
+       an acquisition and of the first crossing after OFF; default and minimum builds
+     - ``phase_realign`` passes. ``realign_acquire`` fails: leaving OFF at the crossing that
+       the cut drops starts no acquisition (the cut loads match)
    * - A2
      - After a realigning strobe at phase 1, slot 5 takes two updates two cycles apart. The
        second forms ``m - N`` in its stage 2 in the cycle in which the first writes ``N`` in
