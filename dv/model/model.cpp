@@ -67,6 +67,14 @@ void Model::timing_pass() {
   std::vector<std::vector<uint8_t>> wrote(count, std::vector<uint8_t>(size_t(lanes), 0));
   event_counter = 0;
 
+  // A capture less than a period after the previous one is a realigning strobe
+  realign_phase.assign(count, -1);
+  int64_t fill_from = 0;
+  for (size_t n = 1; n < count; n++) {
+    const uint64_t gap = crossings[n].capture_cycle - crossings[n - 1].capture_cycle;
+    if (gap >= 1 && gap < 11) realign_phase[n] = int(gap) - 1;
+  }
+
   for (size_t n = 0; n < count; n++) {
     const uint64_t capture = crossings[n].capture_cycle;
 
@@ -95,6 +103,15 @@ void Model::timing_pass() {
         const uint32_t old = staged.count(address) ? staged[address] : info.reset;
         staged[address] = ((old & ~lanes_mask) | (write.data & lanes_mask)) & info.mask;
       }
+    }
+
+    // A realigning strobe ends P(n - 1) before its phase 10, so word 2 of n - 7 is never
+    // written. The fill counts are cleared at the end of the strobe cycle and stay 0 while the
+    // lanes write the crossings before n, whose records the cut spoils.
+    if (realign_phase[n] >= 0) {
+      fill_from = int64_t(n);
+      if (n >= 7) std::fill(wrote[n - 7].begin(), wrote[n - 7].end(), 0);
+      std::fill(fill.begin(), fill.end(), 0);
     }
 
     // Crossing counters
@@ -210,7 +227,7 @@ void Model::timing_pass() {
         }
         const bool writes_now = mode[t] != MODE_OFF && !lane_gated && back_end;
         wrote[t][size_t(l)] = writes_now;
-        fill[size_t(l)] = writes_now ? fill[size_t(l)] + 1 : 0;
+        fill[size_t(l)] = writes_now && int64_t(t) >= fill_from ? fill[size_t(l)] + 1 : 0;
       }
     }
   }
@@ -233,6 +250,12 @@ struct SlotState {
   int64_t machine_start = -1;
   bool machine_done = true;
   int fast = 0, over_run = 0;
+
+  // Machine before the latest start, taken back when a realignment cuts the load
+  Acquire saved_acquire = ACQ_NONE;
+  bool saved_done = true;
+  int saved_fast = 0, saved_over_run = 0;
+  int64_t stuck_start = -1;  // start whose load a realignment cut
 };
 
 template <typename T>
@@ -265,6 +288,37 @@ void Model::lane_pass() {
   edge_left_out.assign(count, 0);
   edge_right_out.assign(count, 0);
 
+  // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
+  // dropped. H(n - 1) and, in slots p + 2 to 10, H(n - 2) lose their look-ahead; slot p + 1
+  // counts its peak of n - 2 but loses the hit bit. The neighbour stages of P(n) lose S(n - 4)
+  // in slots p + 1 to 10, S(n - 3) in slot 0 and, below phase 5, the edge inputs of n - 3.
+  // The cut also ends the updates prepared from phase p of P(n) on: slots p + 6 to 10 of
+  // n - 8 and max(p - 5, 0) to 5 of n - 7. Slots 6 to p + 5 of n - 7 follow an update of n - 8
+  // of their slot by p + 1 cycles, too close to apply in sequence.
+  dropped = grid8();
+  Grid<uint8_t> lookahead_lost = grid8(), update_cut = grid8(), update_close = grid8();
+  Grid<uint8_t> hit_cut = grid8(), spatial_cut = grid8();
+  std::vector<uint8_t> edges_lost(count, 0);
+  for (size_t k = 2; k < count; k++) {
+    const int p = realign_phase[k];
+    if (p < 0) continue;
+    const size_t n = k - 1;
+    for (int q = 0; q < slots; q++) {
+      const int s = q / params_.lanes();
+      dropped[n][size_t(q)] = 1;
+      dropped[n - 1][size_t(q)] = s >= p + 2;
+      lookahead_lost[n - 1][size_t(q)] = 1;
+      if (n >= 2 && s >= p + 2) lookahead_lost[n - 2][size_t(q)] = 1;
+      if (n >= 2 && s == p + 1) hit_cut[n - 2][size_t(q)] = 1;
+      if (n >= 4 && s >= p + 1) spatial_cut[n - 4][size_t(q)] = 1;
+      if (n >= 3 && s == 0) spatial_cut[n - 3][size_t(q)] = 1;
+      if (n >= 8 && s >= p + 6) update_cut[n - 8][size_t(q)] = 1;
+      if (n >= 7 && s >= std::max(p - 5, 0) && s <= 5) update_cut[n - 7][size_t(q)] = 1;
+      if (n >= 7 && p + 1 < 4 && s >= 6 && s <= p + 5) update_close[n - 7][size_t(q)] = 1;
+    }
+    if (n >= 3 && p < 5) edges_lost[n - 3] = 1;
+  }
+
   // Pedestal update of crossing t, in P(t+7)
   auto update = [&](size_t t) {
     if (mode[t] == MODE_OFF) return;
@@ -275,14 +329,35 @@ void Model::lane_pass() {
       PedestalState& ped = pedestal[size_t(q)];
       if (slot.next_start < slot.starts.size() && slot.starts[slot.next_start] == int64_t(t)) {
         slot.next_start++;
+        slot.saved_acquire = slot.acquire;
+        slot.saved_done = slot.machine_done;
+        slot.saved_fast = slot.fast;
+        slot.saved_over_run = slot.over_run;
         slot.acquire = ACQ_WAIT_LOAD;
         slot.machine_start = int64_t(t);
         slot.machine_done = false;
         slot.fast = 0;
         slot.over_run = 0;
       }
-      const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)];
+      const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)] && !dropped[t][size_t(q)];
       const int64_t y = y_scaled[t][size_t(q)];
+
+      // An update that is not made changes nothing, unless it was the load of an acquisition:
+      // the machine then goes back to its state before the start, and the slot stays acquiring
+      const bool prime_load = slot.acquire == ACQ_WAIT_LOAD && prime[t][size_t(q)];
+      const bool load = prime_load || (slot.acquire == ACQ_RELOAD && clean);
+      const bool close = update_close[t][size_t(q)] && t > 0 && updated[t - 1][size_t(q)] && !load;
+      if (update_cut[t][size_t(q)] || close) {
+        if (prime_load) {
+          slot.acquire = slot.saved_acquire;
+          slot.machine_done = slot.saved_done;
+          slot.fast = slot.saved_fast;
+          slot.over_run = slot.saved_over_run;
+          slot.stuck_start = slot.machine_start;
+        }
+        accumulator_history[size_t(q)][t] = ped.accumulator;
+        continue;
+      }
       switch (slot.acquire) {
         case ACQ_WAIT_LOAD:
           if (prime[t][size_t(q)]) {
@@ -347,6 +422,8 @@ void Model::lane_pass() {
       std::vector<uint8_t> lane_gated(size_t(params_.lanes()), 1);
       for (int q = 0; q < slots; q++)
         if (params_.index_of_slot(q) >= 0 && !config.of_slot(params_, q).mask) lane_gated[size_t(q % params_.lanes())] = 0;
+      if (realign_phase[n] >= 0)
+        for (SlotState& slot : state) slot.last_tot = 0;
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
         if (index < 0) {
@@ -377,6 +454,13 @@ void Model::lane_pass() {
           slot.last_start = int64_t(n);
           slot.starts.push_back(int64_t(n));
         }
+
+        // A dropped slot keeps its filter state and any prime it waits for
+        if (dropped[n][size_t(q)]) {
+          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
+                                                             slot.last_start == slot.stuck_start);
+          continue;
+        }
         int64_t y;
         if (slot.wait_prime && !ch.mask && !sat[n][size_t(q)]) {
           y = int64_t(x) << 8;
@@ -398,7 +482,8 @@ void Model::lane_pass() {
         d_before[n][size_t(q)] = slot.last_d;
         slot.last_d = d;
         slot.last_tot = tot[n][size_t(q)];
-        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
+                                                           slot.last_start == slot.stuck_start);
       }
     }
 
@@ -409,7 +494,7 @@ void Model::lane_pass() {
       const Config config = config_at(int64_t(t));
       const bool next_processed = n < count && mode[n] != MODE_OFF;
       for (int q = 0; q < slots; q++) {
-        if (params_.index_of_slot(q) < 0 || !over[t][size_t(q)] || !next_processed) continue;
+        if (params_.index_of_slot(q) < 0 || !over[t][size_t(q)] || !next_processed || lookahead_lost[t][size_t(q)]) continue;
         const int64_t d = d_value[t][size_t(q)];
         const bool next_over = next_processed && over[n][size_t(q)];
         const bool peak = d >= d_before[t][size_t(q)] && d > d_value[n][size_t(q)];
@@ -417,7 +502,7 @@ void Model::lane_pass() {
         const bool tot_ok = config.min_tot == 0 || t_tot >= config.min_tot || (next_over && t_tot + 1 >= config.min_tot);
         const bool found = (!config.peak_only || peak) && tot_ok;
         if (acquiring[t][size_t(q)]) continue;
-        hit[t][size_t(q)] = found;
+        hit[t][size_t(q)] = found && !hit_cut[t][size_t(q)];
         if (peak && hit_count[size_t(q)] < 0xFFFF) hit_count[size_t(q)]++;
       }
       for (int q = 0; q < slots; q++) {
@@ -429,13 +514,13 @@ void Model::lane_pass() {
           const int entry = ch.neighbors[i];
           if (index < 128) {
             if (entry < channels) s |= hit[t][size_t(entry)];
-            else if (entry >= 0xE0 && entry <= 0xE7) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
-            else if (entry >= 0xE8 && entry <= 0xEF) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
+            else if (entry >= 0xE0 && entry <= 0xE7 && !edges_lost[t]) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
+            else if (entry >= 0xE8 && entry <= 0xEF && !edges_lost[t]) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
           } else if (entry >= 128 && entry < 132) {
             s |= hit[t][size_t(params_.slot_of_index(entry))];
           }
         }
-        spatial[t][size_t(q)] = s;
+        spatial[t][size_t(q)] = spatial_cut[t][size_t(q)] ? 0 : s;
       }
       for (int i = 0; i < 8; i++) {
         const int left = config.edge_left[i], right = config.edge_right[i];
@@ -449,7 +534,7 @@ void Model::lane_pass() {
       const size_t t = n - 2;
       const bool keep_all = config_at(int64_t(t)).keep_all;
       for (int q = 0; q < slots; q++) {
-        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || mode[t] == MODE_OFF) continue;
+        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || dropped[t][size_t(q)] || mode[t] == MODE_OFF) continue;
         keep[t][size_t(q)] = s_at(int64_t(t) - 1, q) | s_at(int64_t(t), q) | s_at(int64_t(t) + 1, q) | keep_all;
       }
     }
@@ -465,7 +550,8 @@ void Model::lane_pass() {
 
   for (int q = 0; q < slots; q++) {
     const SlotState& slot = state[size_t(q)];
-    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
+                                                        slot.last_start == slot.stuck_start);
   }
   samples = std::move(sample);
   saturated = std::move(sat);
