@@ -51,3 +51,99 @@ power: $(POWER_SIM)
 	  if (run <= 0 || pedestal <= 0) {print "power: no total for power_run or power_pedestal"; exit 1} \
 	  printf "power_pedestal / power_run: %.1f%% (target at most 45%%)\n", 100 * pedestal / run}' \
 	  $(POWER_NAMES:%=$(POWER_DIR)/%.power.txt)
+
+# ROUTED POWER
+# make pnr-power takes the routed netlist and parasitics of every unit that make pnr has laid
+# out, in the first folder of PNR_POWER_FROM that holds it, maps the activity of each instance of
+# the unit in the two runs onto it through the unit synthesis's register record and reports its
+# power in OpenSTA at the slow corner, clock tree included. make pnr-power-sim writes the
+# activity first. A unit synthesized before the record was written is synthesized once more,
+# and its netlist must come out the same as the one that was laid out.
+PNR_POWER_DIR = $(or $(BUILD_DIR),build)/pnr_power
+PNR_POWER_FROM ?= $(PNR_ROOT)
+PNR_POWER_VOLTAGE = $(shell sed -n 's/^ *nom_voltage : \([0-9.]*\);/\1/p' \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib | head -n 1)
+
+# Every unit of the sum with its instances (* for a lane), and the part of the design it is in;
+# the walker, packer, builder lanes and staged words are inside the units that hold them
+PNR_POWER_UNITS = dky_phase_lock=u_phase_lock=timing dky_trigger_timing=u_trigger_timing=timing \
+  dky_apb_regs=u_apb_regs=configuration dky_cfg_global=u_cfg_regs.u_global=configuration \
+  dky_cfg_selftest=u_cfg_regs.u_selftest=configuration \
+  dky_commit_ctrl=u_cfg_regs.u_commit_ctrl=configuration dky_monitor=u_cfg_regs.u_monitor=configuration \
+  dky_input_capture=u_input_capture=input_capture dky_lane=g_lane[*].u_lane=lane \
+  dky_channel_bank=g_lane[*].u_lane.u_channel_bank=lane \
+  dky_pz_filter=g_lane[*].u_lane.u_pz_filter=lane \
+  dky_pedestal_tracker=g_lane[*].u_lane.u_pedestal_tracker=lane \
+  dky_hit_finder=g_lane[*].u_lane.u_hit_finder=lane \
+  dky_lane_history=g_lane[*].u_lane.u_lane_history=lane \
+  dky_neighbor_keep=u_neighbor_keep=neighbour_keep dky_self_test=u_self_test=self-test \
+  dky_latency_buffer=u_latency_buffer=latency_buffer dky_event_builder=u_event_builder=event_builder \
+  dky_derandomizer=u_derandomizer=derandomizer dky_link_framer=u_link_framer=link_framer
+
+.PHONY: pnr-power pnr-power-sim pnr-power-report
+pnr-power: pnr-power-sim
+	@$(MAKE) --no-print-directory pnr-power-report
+
+pnr-power-sim: $(POWER_SIM)
+	@mkdir -p $(PNR_POWER_DIR)
+	@for run in $(POWER_RUNS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; log=$(PNR_POWER_DIR)/$$name.log; \
+	  echo "simulating $$name seed $$seed"; rm -f $(PNR_POWER_DIR)/$$name.rtl.saif; \
+	  $(POWER_SIM) +test=$$name +seed=$$seed +saif=$(PNR_POWER_DIR)/$$name.rtl.saif $(RUN_FLAGS) > $$log 2>&1; \
+	  if ! grep -qw PASS $$log || grep -qw FAIL $$log || [ ! -s $(PNR_POWER_DIR)/$$name.rtl.saif ]; then \
+	    echo "pnr-power: $$name failed or wrote no activity ($$log)"; tail -n 5 $$log; exit 1; fi; \
+	done
+
+pnr-power-report:
+	@for name in $(POWER_NAMES); do test -s $(PNR_POWER_DIR)/$$name.rtl.saif || \
+	  { echo "pnr-power: no activity of $$name; run make pnr-power-sim"; exit 1; }; done
+	@test -n "$(POWER_PERIOD)" && test -n "$(PNR_POWER_VOLTAGE)" || \
+	  { echo "pnr-power: no clock period or supply voltage"; exit 1; }
+	@for entry in $(PNR_POWER_UNITS); do \
+	  unit=$${entry%%=*}; rest=$${entry#*=}; pattern=$${rest%%=*}; \
+	  $(MAKE) --no-print-directory pnr-power-unit UNIT=$$unit PNR_POWER_PATTERN="$$pattern" || exit 1; done
+	@$(PYTHON) tools/power_activity.py routed --dir $(PNR_POWER_DIR) --runs "$(POWER_NAMES)" \
+	  --period $(POWER_PERIOD) --voltage $(PNR_POWER_VOLTAGE) \
+	  --units "$(foreach entry,$(PNR_POWER_UNITS),$(firstword $(subst =, ,$(entry)))=$(lastword $(subst =, ,$(entry))))" \
+	  | tee $(PNR_POWER_DIR)/table.txt; exit $${PIPESTATUS[0]}
+
+# One unit: its routed folder, its register record, the activity of each instance, one session
+PNR_POWER_UNIT_DIR = $(PNR_POWER_DIR)/$(UNIT)
+PNR_POWER_ROUTED = $(firstword $(foreach root,$(PNR_POWER_FROM),$(if $(wildcard \
+  $(root)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.spef),$(root)/$(UNIT))))
+PNR_POWER_BASE = $(PNR_POWER_ROUTED)/results/asap7/$(UNIT)/base
+PNR_POWER_RECORD = $(firstword $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) \
+  $(PNR_POWER_UNIT_DIR)/synth/registers.txt)
+.PHONY: pnr-power-unit
+pnr-power-unit: SHELL = /bin/bash
+pnr-power-unit:
+	@rm -rf $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif && mkdir -p $(PNR_POWER_UNIT_DIR)
+	@if [ -z "$(PNR_POWER_ROUTED)" ]; then echo "not routed" > $(PNR_POWER_UNIT_DIR)/source.txt; \
+	  echo "$(UNIT): not routed"; exit 0; fi; \
+	echo "$(abspath $(PNR_POWER_BASE)) $(abspath $(PNR_POWER_ROUTED))/logs/asap7/$(UNIT)/base" \
+	  > $(PNR_POWER_UNIT_DIR)/source.txt; \
+	if [ ! -s $(PNR_POWER_ROUTED)/synth/registers.txt ]; then \
+	  $(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT) PNR_ROOT=$(PNR_POWER_DIR) > /dev/null || exit 1; \
+	  cmp -s $(PNR_POWER_UNIT_DIR)/synth/$(UNIT).v $(PNR_POWER_ROUTED)/synth/$(UNIT).v || \
+	    { echo "pnr-power: $(UNIT) synthesized again differs from its laid-out netlist"; exit 1; }; fi; \
+	$(PYTHON) tools/power_activity.py instances --saif $(PNR_POWER_DIR)/$(firstword $(POWER_NAMES)).rtl.saif \
+	  --pattern '$(PNR_POWER_PATTERN)' > $(PNR_POWER_UNIT_DIR)/instances.txt || \
+	  { cat $(PNR_POWER_UNIT_DIR)/instances.txt; exit 1; }; \
+	activity=; reports=; \
+	for scope in $$(cat $(PNR_POWER_UNIT_DIR)/instances.txt); do \
+	  tag=$$(echo "$$scope" | sed 's/[^A-Za-z0-9_]\+/_/g; s/^_//; s/_$$//'); \
+	  for name in $(POWER_NAMES); do prefix=$(PNR_POWER_UNIT_DIR)/$$name.$$tag; \
+	    $(PYTHON) tools/power_activity.py map --registers $(PNR_POWER_RECORD) \
+	      --netlist $(PNR_POWER_BASE)/6_final.v --saif $(PNR_POWER_DIR)/$$name.rtl.saif --top $(UNIT) \
+	      --scope "$$scope" $(if $(wildcard $(PNR_POWER_ROUTED)/synth/boxes.json),--boxes $(PNR_POWER_ROUTED)/synth/boxes.json) \
+	      --period $(POWER_PERIOD) --out $$prefix.saif > $$prefix.mapping.txt || \
+	      { echo "pnr-power: activity of $$scope in $$name not mapped onto $(UNIT)"; cat $$prefix.mapping.txt; exit 1; }; \
+	    activity="$$activity $$prefix.saif"; reports="$$reports $$prefix"; done; done; \
+	UNIT_LIBS="$(PNR_WC_LIBS)" UNIT_TOP=$(UNIT) UNIT_NETLIST=$(PNR_POWER_BASE)/6_final.v \
+	  UNIT_SDC=$(PNR_POWER_BASE)/6_final.sdc UNIT_SPEF=$(PNR_POWER_BASE)/6_final.spef \
+	  UNIT_PERIOD=$(POWER_PERIOD) UNIT_ACTIVITY="$$activity" UNIT_REPORT="$$reports" \
+	  nice -n 10 $(POWER_STA) -no_splash -exit syn/unit_power.tcl > $(PNR_POWER_UNIT_DIR)/sta.log 2>&1 || \
+	  { echo "pnr-power: the power report of $(UNIT) failed"; tail -n 20 $(PNR_POWER_UNIT_DIR)/sta.log; exit 1; }; \
+	if grep -q '^Error' $(PNR_POWER_UNIT_DIR)/sta.log; then \
+	  echo "pnr-power: errors in the power report of $(UNIT)"; grep '^Error' $(PNR_POWER_UNIT_DIR)/sta.log | head; exit 1; fi; \
+	echo "$(UNIT): $$(wc -l < $(PNR_POWER_UNIT_DIR)/instances.txt) instances from $(PNR_POWER_ROUTED)"

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 
 import argparse
+import json
 import re
 import sys
 from collections import defaultdict
 
-ICG_CELL = re.compile(r"^\s*(ICG\w+)\s+\\?(\S+)\s*\($")
-MACRO_CELL = re.compile(r"^\s*(fakeram\w+)\s+\\?(\S+)\s*\($")
-TIE_CELL = re.compile(r"^\s*TIE(HI|LO)\w+\s+\\?(\S+)\s*\($")
+# A routed netlist carries the first pin on the line of the cell
+ICG_CELL = re.compile(r"^\s*(ICG\w+)\s+\\?(\S+)\s*\(")
+MACRO_CELL = re.compile(r"^\s*(fakeram\w+)\s+\\?(\S+)\s*\(")
+TIE_CELL = re.compile(r"^\s*TIE(HI|LO)\w+\s+\\?(\S+)\s*\(")
 INPUT_PORT = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
 SAIF_NET = re.compile(r"^\((\S+)\s+\(T0 (\d+)\)\s+\(T1 (\d+)\).*\(TC (\d+)\)\)$")
 SAIF_NAME = re.compile(r"^[A-Za-z_][A-Za-z0-9_$.\[\]]*$")
@@ -98,8 +100,34 @@ def write_saif(path, top, cycles, period, ports, pins):
         out.write(")\n)\n")
 
 
+def instance_nets(nets, scope):
+    """The nets under one instance of the simulated top, named from that instance."""
+    prefix = canonical(scope) + "/"
+    inside = {key[len(prefix):]: value for key, value in nets.items() if key.startswith(prefix)}
+    if not inside:
+        raise ValueError("no activity under " + scope)
+    return inside
+
+
+def box_aliases(path):
+    """Ports of a netlist cut at its submodules, by the output pin of the submodule they stand for."""
+    with open(path) as record:
+        boxes = json.load(record)["boxes"]
+    aliases = {}
+    for box in boxes:
+        for pin, direction, bits in box["pins"]:
+            if direction != "output":
+                continue
+            for bit, name in enumerate(bits):
+                aliases[name] = "%s/%s" % (box["name"], pin if len(bits) == 1 else "%s[%d]" % (pin, bit))
+    return aliases
+
+
 def map_activity(args):
     cycles, nets = read_rtl_saif(args.saif)
+    if args.scope:
+        nets = instance_nets(nets, args.scope)
+    aliases = box_aliases(args.boxes) if args.boxes else {}
     period = args.period
     read_ports = defaultdict(list)
     for key in nets:
@@ -182,13 +210,15 @@ def map_activity(args):
                 else:
                     inputs.extend("%s[%d]" % (name, bit) for bit in range(int(lsb), int(msb) + 1))
 
+    input_toggles = 0
     for name in inputs:
         counts["input bits"] += 1
-        found = nets.get(canonical(name))
+        found = nets.get(canonical(aliases.get(name, name)))
         if found is None:
             missing.append(name)
             continue
         ports.append((name, found))
+        input_toggles += found[1]
         counts["input bits annotated"] += 1
 
     write_saif(args.out, args.top, cycles, period, ports, pins)
@@ -202,6 +232,7 @@ def map_activity(args):
     print("macros with annotated read ports: %d of %d" % (counts["macros annotated"], counts["macros"]))
     print("input port bits annotated: %d of %d" % (counts["input bits annotated"], counts["input bits"]))
     print("tie cells held still: %d" % counts["tie cells"])
+    print("input toggles per cycle: %.6f" % (input_toggles / cycles))
     print("pins written: %d" % written)
     for name in missing[:20]:
         print("not in the activity file: " + name)
@@ -297,6 +328,181 @@ def unit_table(args):
     return 0
 
 
+def list_instances(args):
+    """Scopes of the simulated top that match a pattern, * standing for a generate index."""
+    pattern = re.compile("^" + re.escape(canonical(args.pattern)).replace(r"\*", r"\d+") + "$")
+    scopes = set()
+    _, nets = read_rtl_saif(args.saif)
+    for key in nets:
+        parts = key.split("/")
+        for depth in range(1, len(parts)):
+            scope = "/".join(parts[:depth])
+            if pattern.match(scope):
+                scopes.add(scope)
+    if not scopes:
+        return fail("no instance matches " + args.pattern)
+    for scope in sorted(scopes, key=lambda name: [int(part) if part.isdigit() else part
+                                                  for part in re.split(r"(\d+)", name)]):
+        print(scope)
+    return 0
+
+
+GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
+SCOPE_FILE = re.compile(r"[^A-Za-z0-9_]+")
+
+
+def scope_tag(scope):
+    return SCOPE_FILE.sub("_", scope).strip("_")
+
+
+def read_power(prefix, written):
+    """Groups of one report_power, after checking that every written pin was annotated."""
+    counts = {}
+    for line in read_lines(prefix + ".annotation.txt"):
+        fields = line.split()
+        if len(fields) == 2 and fields[1].isdigit():
+            counts[fields[0]] = int(fields[1])
+    if "saif" not in counts or counts["saif"] != written:
+        raise ValueError("%s: %s pins annotated from %d written" % (prefix, counts.get("saif"), written))
+    groups = {}
+    for line in read_lines(prefix + ".design.txt"):
+        fields = line.split()
+        if fields and fields[0] in GROUPS:
+            try:
+                groups[fields[0]] = [float(value) for value in fields[1:5]]
+            except ValueError:
+                raise ValueError("unparsed power line in %s: %s" % (prefix, line))
+    if set(groups) != set(GROUPS):
+        raise ValueError("groups missing in %s.design.txt" % prefix)
+    return groups
+
+
+def mapping_figures(path):
+    figures = {}
+    for line in read_lines(path):
+        match = re.match(r"^(pins written|input toggles per cycle): (\S+)$", line)
+        if match:
+            figures[match.group(1)] = float(match.group(2))
+    if len(figures) != 2:
+        raise ValueError("no pin count or input toggles in " + path)
+    return figures
+
+
+def layout_figures(results, logs):
+    """Die area in um2, routed wire length in um and wire capacitance in fF of one routed unit."""
+    area = length = None
+    scale = 1000.0
+    with open(results + "/6_final.def") as layout:
+        for line in layout:
+            match = re.match(r"^UNITS DISTANCE MICRONS (\d+) ;", line)
+            if match:
+                scale = float(match.group(1))
+            match = re.match(r"^DIEAREA \( (-?\d+) (-?\d+) \) \( (-?\d+) (-?\d+) \) ;", line)
+            if match:
+                x0, y0, x1, y1 = (int(value) for value in match.groups())
+                area = (x1 - x0) * (y1 - y0) / scale ** 2
+                break
+    for line in read_lines(logs + "/5_2_route.log"):
+        match = re.match(r"^Total wire length = (\d+(?:\.\d+)?) um\.$", line)
+        if match:
+            length = float(match.group(1))
+    # The nets' totals in the parasitics hold wire capacitance alone, pins coming from the library
+    unit = None
+    capacitance = 0.0
+    with open(results + "/6_final.spef") as spef:
+        for line in spef:
+            if line.startswith("*C_UNIT"):
+                value, name = line.split()[1:3]
+                unit = float(value) * {"FF": 1.0, "PF": 1e3}[name.upper()]
+            elif line.startswith("*D_NET"):
+                capacitance += float(line.split()[2])
+    if area is None or length is None or unit is None:
+        raise ValueError("no die area, wire length or capacitance unit for " + results)
+    return area, length, capacitance * unit
+
+
+def routed_table(args):
+    runs = args.runs.split()
+    frequency = 1e12 / args.period
+    rows = []
+    missing_units = []
+    layout = {}
+    for entry in args.units.split():
+        unit, label = entry.split("=")
+        folder = "%s/%s" % (args.dir, unit)
+        source = read_lines(folder + "/source.txt")
+        if not source or source[0] == "not routed":
+            missing_units.append(unit)
+            continue
+        results, logs = source[0].split()
+        layout[unit] = layout_figures(results, logs)
+        scopes = read_lines(folder + "/instances.txt")
+        if not scopes:
+            raise ValueError("no instances of " + unit)
+        power = {run: [0.0] * 6 for run in runs}
+        toggles = 0.0
+        for scope in scopes:
+            for run in runs:
+                prefix = "%s/%s.%s" % (folder, run, scope_tag(scope))
+                figures = mapping_figures(prefix + ".mapping.txt")
+                groups = read_power(prefix, int(figures["pins written"]))
+                for index, group in enumerate(GROUPS):
+                    power[run][index] += groups[group][3]
+                if run == runs[0]:
+                    toggles += figures["input toggles per cycle"]
+        rows.append((unit, label.replace("_", " "), len(scopes), power, toggles))
+
+    # TABLE BY UNIT
+    first, second = runs
+    print("%-22s %-26s %5s %10s %10s %10s %10s %7s" % ("unit", "part of", "inst", first + " mW",
+                                                       "clock mW", second + " mW", "clock mW", "ratio"))
+    totals = {run: [0.0] * 6 for run in runs}
+    parts = defaultdict(lambda: {run: 0.0 for run in runs})
+    for unit, label, count, power, _ in rows:
+        clock = GROUPS.index("Clock")
+        total = GROUPS.index("Total")
+        print("%-22s %-26s %5d %10.3f %10.3f %10.3f %10.3f %6.1f%%"
+              % (unit, label, count, power[first][total] * 1e3, power[first][clock] * 1e3,
+                 power[second][total] * 1e3, power[second][clock] * 1e3,
+                 100.0 * power[second][total] / power[first][total]))
+        for run in runs:
+            parts[label][run] += power[run][total]
+            totals[run] = [a + b for a, b in zip(totals[run], power[run])]
+    print()
+    for label in sorted(parts):
+        print("%-49s %10.3f %21.3f" % (label, parts[label][first] * 1e3, parts[label][second] * 1e3))
+    run_total = totals[first][GROUPS.index("Total")]
+    pedestal_total = totals[second][GROUPS.index("Total")]
+    print("%-49s %10.3f %10.3f %10.3f %10.3f" % ("sum of routed instances", run_total * 1e3,
+                                                 totals[first][GROUPS.index("Clock")] * 1e3,
+                                                 pedestal_total * 1e3,
+                                                 totals[second][GROUPS.index("Clock")] * 1e3))
+    print("%s / %s over the routed instances: %.1f%% (target at most 45%%)"
+          % (second, first, 100.0 * pedestal_total / run_total))
+
+    # LEFT OUT
+    # Top-level nets are taken as one net per input bit of every instance, half the side of a
+    # square holding every instance's die long, with the routed units' wire capacitance per um.
+    # The clock between units is one such branch per instance, two edges a cycle, wire alone.
+    area = sum(layout[unit][0] * count for unit, _, count, _, _ in rows)
+    length = sum(layout[unit][1] * count for unit, _, count, _, _ in rows)
+    capacitance = sum(layout[unit][2] * count for unit, _, count, _, _ in rows)
+    per_um = capacitance / length
+    branch = 0.5 * area ** 0.5
+    energy = 0.5 * per_um * 1e-15 * branch * args.voltage ** 2
+    toggles = sum(row[4] for row in rows)
+    instances = sum(row[2] for row in rows)
+    print("\nleft out, estimated from the routed units' wires (%.3f fF/um, %.0f um2 of dies):"
+          % (per_um, area))
+    print("top-level wiring: %.0f input toggles a cycle on %.0f um each: %.3f mW in %s"
+          % (toggles, branch, toggles * energy * frequency * 1e3, first))
+    print("clock between units: %d branches of %.0f um: %.3f mW"
+          % (instances, branch, 2 * instances * energy * frequency * 1e3))
+    for unit in missing_units:
+        print("not covered, not routed: " + unit)
+    return 1 if missing_units else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -307,13 +513,28 @@ def main():
     mapping.add_argument("--top", required=True)
     mapping.add_argument("--period", type=int, required=True)
     mapping.add_argument("--out", required=True)
+    mapping.add_argument("--scope", help="instance of the unit in the simulated top")
+    mapping.add_argument("--boxes", help="record of the submodules cut out of the unit")
     table = commands.add_parser("units")
     table.add_argument("--netlist", required=True)
     table.add_argument("--mapping", required=True)
     table.add_argument("--annotation", required=True)
     table.add_argument("--design", required=True)
     table.add_argument("--instances", required=True)
+    routed = commands.add_parser("routed")
+    routed.add_argument("--dir", required=True)
+    routed.add_argument("--units", required=True, help="UNIT=label pairs")
+    routed.add_argument("--runs", required=True)
+    routed.add_argument("--period", type=int, required=True)
+    routed.add_argument("--voltage", type=float, required=True)
+    instances = commands.add_parser("instances")
+    instances.add_argument("--saif", required=True)
+    instances.add_argument("--pattern", required=True)
     args = parser.parse_args()
+    if args.command == "routed":
+        return routed_table(args)
+    if args.command == "instances":
+        return list_instances(args)
     if args.command == "map":
         return map_activity(args)
     return unit_table(args)

@@ -41,6 +41,9 @@ read_sdc $::env(SYNTH_SDC)
 synthesize -effort $::env(SYNTH_EFFORT) -stages $out_dir/stages
 write_netlist -flat $out_dir/$top.v
 
+# The register record carries the activity of the RTL onto the routed netlist for power
+write_register_record -flat $out_dir/registers.txt
+
 # REPORTS
 report_results > $out_dir/results.txt
 report_checks -path_count 10 > $out_dir/paths.txt
