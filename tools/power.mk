@@ -94,18 +94,24 @@ pnr-power-sim: $(POWER_SIM)
 	    echo "pnr-power: $$name failed or wrote no activity ($$log)"; tail -n 5 $$log; exit 1; fi; \
 	done
 
-pnr-power-report:
+# Units are independent, so make -j runs several sessions at once
+PNR_POWER_UNIT_NAMES = $(foreach entry,$(PNR_POWER_UNITS),$(firstword $(subst =, ,$(entry))))
+pnr-power-report: $(PNR_POWER_UNIT_NAMES:%=pnr-power-unit-%)
+	@$(PYTHON) tools/power_activity.py routed --dir $(PNR_POWER_DIR) --runs "$(POWER_NAMES)" \
+	  --period $(POWER_PERIOD) --voltage $(PNR_POWER_VOLTAGE) \
+	  --units "$(foreach entry,$(PNR_POWER_UNITS),$(firstword $(subst =, ,$(entry)))=$(lastword $(subst =, ,$(entry))))" \
+	  > $(PNR_POWER_DIR)/table.txt; status=$$?; cat $(PNR_POWER_DIR)/table.txt; exit $$status
+
+.PHONY: pnr-power-check
+pnr-power-check:
 	@for name in $(POWER_NAMES); do test -s $(PNR_POWER_DIR)/$$name.rtl.saif || \
 	  { echo "pnr-power: no activity of $$name; run make pnr-power-sim"; exit 1; }; done
 	@test -n "$(POWER_PERIOD)" && test -n "$(PNR_POWER_VOLTAGE)" || \
 	  { echo "pnr-power: no clock period or supply voltage"; exit 1; }
-	@for entry in $(PNR_POWER_UNITS); do \
-	  unit=$${entry%%=*}; rest=$${entry#*=}; pattern=$${rest%%=*}; \
-	  $(MAKE) --no-print-directory pnr-power-unit UNIT=$$unit PNR_POWER_PATTERN="$$pattern" || exit 1; done
-	@$(PYTHON) tools/power_activity.py routed --dir $(PNR_POWER_DIR) --runs "$(POWER_NAMES)" \
-	  --period $(POWER_PERIOD) --voltage $(PNR_POWER_VOLTAGE) \
-	  --units "$(foreach entry,$(PNR_POWER_UNITS),$(firstword $(subst =, ,$(entry)))=$(lastword $(subst =, ,$(entry))))" \
-	  | tee $(PNR_POWER_DIR)/table.txt; exit $${PIPESTATUS[0]}
+
+pnr-power-unit-%: pnr-power-check
+	@$(MAKE) --no-print-directory pnr-power-unit UNIT=$* \
+	  PNR_POWER_PATTERN='$(word 2,$(subst =, ,$(filter $*=%,$(PNR_POWER_UNITS))))'
 
 # One unit: its routed folder, its register record, the activity of each instance, one session
 PNR_POWER_UNIT_DIR = $(PNR_POWER_DIR)/$(UNIT)
@@ -129,16 +135,14 @@ pnr-power-unit:
 	$(PYTHON) tools/power_activity.py instances --saif $(PNR_POWER_DIR)/$(firstword $(POWER_NAMES)).rtl.saif \
 	  --pattern '$(PNR_POWER_PATTERN)' > $(PNR_POWER_UNIT_DIR)/instances.txt || \
 	  { cat $(PNR_POWER_UNIT_DIR)/instances.txt; exit 1; }; \
-	activity=; reports=; \
-	for scope in $$(cat $(PNR_POWER_UNIT_DIR)/instances.txt); do \
-	  tag=$$(echo "$$scope" | sed 's/[^A-Za-z0-9_]\+/_/g; s/^_//; s/_$$//'); \
-	  for name in $(POWER_NAMES); do prefix=$(PNR_POWER_UNIT_DIR)/$$name.$$tag; \
-	    $(PYTHON) tools/power_activity.py map --registers $(PNR_POWER_RECORD) \
-	      --netlist $(PNR_POWER_BASE)/6_final.v --saif $(PNR_POWER_DIR)/$$name.rtl.saif --top $(UNIT) \
-	      --scope "$$scope" $(if $(wildcard $(PNR_POWER_ROUTED)/synth/boxes.json),--boxes $(PNR_POWER_ROUTED)/synth/boxes.json) \
-	      --period $(POWER_PERIOD) --out $$prefix.saif > $$prefix.mapping.txt || \
-	      { echo "pnr-power: activity of $$scope in $$name not mapped onto $(UNIT)"; cat $$prefix.mapping.txt; exit 1; }; \
-	    activity="$$activity $$prefix.saif"; reports="$$reports $$prefix"; done; done; \
+	for name in $(POWER_NAMES); do \
+	  $(PYTHON) tools/power_activity.py map --registers $(PNR_POWER_RECORD) \
+	    --netlist $(PNR_POWER_BASE)/6_final.v --saif $(PNR_POWER_DIR)/$$name.rtl.saif --top $(UNIT) \
+	    --scopes $(PNR_POWER_UNIT_DIR)/instances.txt --out $(PNR_POWER_UNIT_DIR)/$$name \
+	    $(if $(wildcard $(PNR_POWER_ROUTED)/synth/boxes.json),--boxes $(PNR_POWER_ROUTED)/synth/boxes.json) \
+	    --period $(POWER_PERIOD) || { echo "pnr-power: activity of $$name not mapped onto $(UNIT)"; exit 1; }; \
+	done; \
+	activity=$$(ls $(PNR_POWER_UNIT_DIR)/*.saif); reports=$$(echo "$$activity" | sed 's/\.saif$$//'); \
 	UNIT_LIBS="$(PNR_WC_LIBS)" UNIT_TOP=$(UNIT) UNIT_NETLIST=$(PNR_POWER_BASE)/6_final.v \
 	  UNIT_SDC=$(PNR_POWER_BASE)/6_final.sdc UNIT_SPEF=$(PNR_POWER_BASE)/6_final.spef \
 	  UNIT_PERIOD=$(POWER_PERIOD) UNIT_ACTIVITY="$$activity" UNIT_REPORT="$$reports" \

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 
 import argparse
+import contextlib
 import json
+import os
+import pickle
 import re
 import sys
 from collections import defaultdict
@@ -46,6 +49,18 @@ def saif_name(name):
 
 def read_rtl_saif(path):
     """Returns the window in cycles and a map from bit name to (cycles high, toggles)."""
+    # The whole design's file is read once for each unit, so its parse is kept beside it
+    cache = path + ".pickle"
+    if os.path.exists(cache) and os.path.getmtime(cache) >= os.path.getmtime(path):
+        with open(cache, "rb") as stored:
+            return pickle.load(stored)
+    parsed = parse_rtl_saif(path)
+    with open(cache, "wb") as stored:
+        pickle.dump(parsed, stored)
+    return parsed
+
+
+def parse_rtl_saif(path):
     duration = None
     scopes = []
     stack = []
@@ -125,8 +140,20 @@ def box_aliases(path):
 
 def map_activity(args):
     cycles, nets = read_rtl_saif(args.saif)
-    if args.scope:
-        nets = instance_nets(nets, args.scope)
+    if not args.scopes:
+        return map_scope(args, cycles, nets, args.out)
+    status = 0
+    for scope in read_lines(args.scopes):
+        prefix = "%s.%s" % (args.out, scope_tag(scope))
+        with open(prefix + ".mapping.txt", "w") as report, contextlib.redirect_stdout(report):
+            result = map_scope(args, cycles, instance_nets(nets, scope), prefix + ".saif")
+        if result:
+            print("activity of %s not mapped, see %s.mapping.txt" % (scope, prefix))
+            status = 1
+    return status
+
+
+def map_scope(args, cycles, nets, out):
     aliases = box_aliases(args.boxes) if args.boxes else {}
     period = args.period
     read_ports = defaultdict(list)
@@ -221,7 +248,7 @@ def map_activity(args):
         input_toggles += found[1]
         counts["input bits annotated"] += 1
 
-    write_saif(args.out, args.top, cycles, period, ports, pins)
+    write_saif(out, args.top, cycles, period, ports, pins)
 
     written = len(ports) + sum(len(instance_pins) for instance_pins in pins.values())
     print("activity window: %d cycles" % cycles)
@@ -513,7 +540,8 @@ def main():
     mapping.add_argument("--top", required=True)
     mapping.add_argument("--period", type=int, required=True)
     mapping.add_argument("--out", required=True)
-    mapping.add_argument("--scope", help="instance of the unit in the simulated top")
+    mapping.add_argument("--scopes", help="file of the unit's instances in the simulated top; "
+                         "--out is then the prefix of each instance's files")
     mapping.add_argument("--boxes", help="record of the submodules cut out of the unit")
     table = commands.add_parser("units")
     table.add_argument("--netlist", required=True)
