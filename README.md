@@ -97,6 +97,7 @@ Outside CI:
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
+| `make pnr-power` | power of every routed unit with the activity of each of its instances in the same two runs, by unit and in total |
 
 The tools behind each step are listed in `tools/README.rst`.
 
@@ -150,6 +151,52 @@ Power of each unit from `make power` in the two runs above (synthesized netlist,
 | trigger and timing | 1.034 | 1.046 |
 | total | 44.627 | 33.130 |
 
+### Routed power by unit
+
+Power of the routed units from `make pnr-power`. Each unit's routed netlist is read with its
+parasitics at the slow corner, its own clock tree included, and its power is reported once for
+every instance of the unit in the top, with that instance's activity from each of the two runs
+above. Rows are summed over the instances. The lane is given as its five units and its own logic,
+each over the twelve lanes. The walker and packer are counted in the link framer, the builder
+lanes in the event builder and the staged words in the configuration units that hold them.
+
+| Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree |
+|---|---|---|---|---|---|
+| phase lock | 1 | 0.015 | 0.002 | 0.015 | 0.002 |
+| trigger timing | 1 | 1.439 | 0.402 | 1.436 | 0.402 |
+| APB block | 1 | 0.032 | 0.008 | 0.032 | 0.008 |
+| global configuration | 1 | 0.032 | 0.008 | 0.032 | 0.008 |
+| self-test configuration | 1 | 0.115 | 0.018 | 0.115 | 0.018 |
+| commit control | 1 | 0.005 | 0.001 | 0.005 | 0.001 |
+| monitor | 1 | 0.037 | 0.024 | 0.037 | 0.024 |
+| input capture | 1 | 4.046 | 0.310 | 4.044 | 0.310 |
+| lane, own logic | 12 | 4.826 | 0.630 | 4.734 | 0.630 |
+| lane, channel bank | 12 | 4.054 | 0.765 | 4.054 | 0.765 |
+| lane, pole-zero filter | 12 | 15.173 | 2.620 | 15.170 | 2.620 |
+| lane, pedestal tracker | 12 | 10.724 | 1.479 | 10.831 | 1.491 |
+| lane, hit finder | 12 | 7.572 | 1.255 | 7.574 | 1.255 |
+| neighbour keep | 1 | 1.362 | 0.091 | 1.350 | 0.089 |
+| self-test | 1 | 0.024 | 0.006 | 0.024 | 0.006 |
+| latency buffer with macros | 1 | 14.470 | 0.398 | 3.418 | 0.114 |
+| link framer with walker and packer | 1 | 0.792 | 0.042 | 0.026 | 0.001 |
+| lane, history (lane 0 only, times 12) | 12 | 9.841 | | 9.583 | |
+| event builder (annotation check failed, not in the sum) | 1 | 0.609 | | 0.116 | |
+| sum of the instances that passed every check | | 67.549 | 8.155 | 54.667 | 7.784 |
+
+Over the instances that passed every check the PEDESTAL-mode run draws 80.9% of the
+20%-occupancy run (`make pnr-power`). The lane history was reported for lane 0 alone, because its
+twelve instances took about a minute each and the run was stopped; its row is lane 0 times twelve
+and is not in the sum. The event builder's report stopped the table, because 8 of its 8,654
+written pins were not annotated.
+
+The sum leaves out the top level's own cells (reset synchroniser), the configuration block's logic
+outside its four routed units, and the wiring and clock tree between units. From the routed units'
+own wires (0.157 fF/um, 460,497 um2 of dies) we estimate the top-level nets as one net per input
+bit of every instance, half the side of a square holding every die long (339 um), which gives
+7.96 mW at the run's 1,710 input toggles a cycle, and the clock between units as one such branch
+per instance (73), which gives 0.68 mW of wire, buffers not counted. With the lane history row
+and these estimates the run comes to about 86 mW, against at most 120 mW.
+
 ### Size by unit
 
 Flops, cells and area of each unit from `make synth` (`units.txt`), summed over its copies;
@@ -190,6 +237,7 @@ the lane units have twelve copies.
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
+| Routed power | `make pnr-power` reports 67.5 mW in the 20%-occupancy run and 54.7 mW in PEDESTAL mode over the routed instances that passed every check, 80.9% against at most 45%. The miss has the reason given for the synthesized figure (the lanes run in PEDESTAL mode by the run-mode table). The lane history was reported for lane 0 alone, and the event builder's report fails its check (8 of 8,654 pins not annotated), so the target exits 1 on this tree. The top-level wiring and clock between units are estimates. |
 | Routed power, place and route, equivalence of the netlist | Not run: `make pnr` and the equivalence check of the whole netlist do not exist yet, so every power and timing figure is from the synthesized netlist with ideal clocks. The equivalence checker runs only on the units of the mutant proofs. |
 | Drive limits in the synthesis report | The latency buffer's shared address (1,844 ps of slew before) is now registered per lane memory and is no longer in `drv.txt`. The report still lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps; these were not examined further (`make synth`). |
 | Pedestal updates around a realignment | The reference model does not model a realignment's effect on the pedestal, and no test reads the pedestal across one. Cases A1 and A2 of the design review are open: a realigning strobe at phase p drops the updates that the rest of its period would have made, and two updates of one slot that a realignment brings within four cycles form their error and noise step from values before the earlier one lands. |
