@@ -179,6 +179,7 @@ lanes in the event builder and the staged words in the configuration units that 
 | self-test | 1 | 0.024 | 0.006 | 0.024 | 0.006 |
 | latency buffer with macros | 1 | 14.470 | 0.398 | 3.418 | 0.114 |
 | link framer with walker and packer | 1 | 0.792 | 0.042 | 0.026 | 0.001 |
+| derandomizer with macros | 1 | 2.830 | 0.095 | 1.768 | 0.041 |
 | lane, history (lane 0 only, times 12) | 12 | 9.841 | | 9.583 | |
 | event builder (annotation check failed, not in the sum) | 1 | 0.609 | | 0.116 | |
 | sum of the instances that passed every check | | 67.549 | 8.155 | 54.667 | 7.784 |
@@ -187,7 +188,8 @@ Over the instances that passed every check the PEDESTAL-mode run draws 80.9% of 
 20%-occupancy run (`make pnr-power`). The lane history was reported for lane 0 alone, because its
 twelve instances took about a minute each and the run was stopped; its row is lane 0 times twelve
 and is not in the sum. The event builder's report stopped the table, because 8 of its 8,654
-written pins were not annotated.
+written pins were not annotated. They are the flops `pileup_q[10]` and `saturated_q[10]` of builder lanes 8 to 11, which the
+register record keeps and the routed netlist no longer holds.
 
 The sum leaves out the top level's own cells (reset synchroniser), the configuration block's logic
 outside its four routed units, and the wiring and clock tree between units. From the routed units'
