@@ -102,6 +102,7 @@ Outside CI:
 | `make netlist-test` | the synthesized netlist of `make synth` in the simulator: `e2e_basic` on seed 1 against the model, and the reset bench `dv/netlist/dky_netlist_reset_tb.sv` in four states from an unknown start (test plan, section "Netlist tests") |
 | `make pnr UNIT=NAME` | synthesis and layout of one unit to a routed design, its timing at the WC and BC corners, the equivalence check of the routed netlist against the unit's RTL, and its row of the layout table |
 | `make pnr-all` | `make pnr` for every unit of `PNR_UNITS`, then the whole table |
+| `make pnr-power` | power of every routed unit with the activity of each of its instances in the same two runs, by unit and in total |
 
 The tools behind each step are listed in `tools/README.rst`.
 
@@ -157,6 +158,54 @@ Power of each unit from `make power` in the two runs above (synthesized netlist,
 | self-test | 0.012 | 0.012 |
 | trigger and timing | 1.034 | 1.046 |
 | total | 44.627 | 33.130 |
+
+### Routed power by unit
+
+Power of the routed units from `make pnr-power`. Each unit's routed netlist is read with its
+parasitics at the slow corner, its own clock tree included, and its power is reported once for
+every instance of the unit in the top, with that instance's activity from each of the two runs
+above. Rows are summed over the instances. The lane is given as its five units and its own logic,
+each over the twelve lanes. The walker and packer are counted in the link framer, the builder
+lanes in the event builder and the staged words in the configuration units that hold them.
+
+| Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree |
+|---|---|---|---|---|---|
+| phase lock | 1 | 0.015 | 0.002 | 0.015 | 0.002 |
+| trigger timing | 1 | 1.439 | 0.402 | 1.436 | 0.402 |
+| APB block | 1 | 0.032 | 0.008 | 0.032 | 0.008 |
+| global configuration | 1 | 0.032 | 0.008 | 0.032 | 0.008 |
+| self-test configuration | 1 | 0.115 | 0.018 | 0.115 | 0.018 |
+| commit control | 1 | 0.005 | 0.001 | 0.005 | 0.001 |
+| monitor | 1 | 0.037 | 0.024 | 0.037 | 0.024 |
+| input capture | 1 | 4.046 | 0.310 | 4.044 | 0.310 |
+| lane, own logic | 12 | 4.826 | 0.630 | 4.734 | 0.630 |
+| lane, channel bank | 12 | 4.054 | 0.765 | 4.054 | 0.765 |
+| lane, pole-zero filter | 12 | 15.173 | 2.620 | 15.170 | 2.620 |
+| lane, pedestal tracker | 12 | 10.724 | 1.479 | 10.831 | 1.491 |
+| lane, hit finder | 12 | 7.572 | 1.255 | 7.574 | 1.255 |
+| neighbour keep | 1 | 1.362 | 0.091 | 1.350 | 0.089 |
+| self-test | 1 | 0.024 | 0.006 | 0.024 | 0.006 |
+| latency buffer with macros | 1 | 14.470 | 0.398 | 3.418 | 0.114 |
+| link framer with walker and packer | 1 | 0.792 | 0.042 | 0.026 | 0.001 |
+| derandomizer with macros | 1 | 2.830 | 0.095 | 1.768 | 0.041 |
+| lane, history (lane 0 only, times 12) | 12 | 9.841 | | 9.583 | |
+| event builder (annotation check failed, not in the sum) | 1 | 0.609 | | 0.116 | |
+| sum of the instances that passed every check | | 67.549 | 8.155 | 54.667 | 7.784 |
+
+Over the instances that passed every check the PEDESTAL-mode run draws 80.9% of the
+20%-occupancy run (`make pnr-power`). The lane history was reported for lane 0 alone, because its
+twelve instances took about a minute each and the run was stopped; its row is lane 0 times twelve
+and is not in the sum. The event builder's report stopped the table, because 8 of its 8,654
+written pins were not annotated. They are the flops `pileup_q[10]` and `saturated_q[10]` of builder lanes 8 to 11, which the
+register record keeps and the routed netlist no longer holds.
+
+The sum leaves out the top level's own cells (reset synchroniser), the configuration block's logic
+outside its four routed units, and the wiring and clock tree between units. From the routed units'
+own wires (0.157 fF/um, 460,497 um2 of dies) we estimate the top-level nets as one net per input
+bit of every instance, half the side of a square holding every die long (339 um), which gives
+7.96 mW at the run's 1,710 input toggles a cycle, and the clock between units as one such branch
+per instance (73), which gives 0.68 mW of wire, buffers not counted. With the lane history row
+and these estimates the run comes to about 86 mW, against at most 120 mW.
 
 ### Size by unit
 
@@ -282,6 +331,9 @@ corner, ideal clocks):
 | Hold padding in the layout | The SDC's 50 ps clock uncertainty applies to hold as well as setup, and the top-level inputs have a minimum delay of 0 against a unit clock tree with its own latency, so the layout pads hold with buffers: 26,460 of the 51,070 cells of the routed input capture, 16,319 of the 51,048 of the event builder and 8,657 of the 37,674 of the self-test configuration (`make pnr`). The latency buffer, whose hold repair keeps 30 ps in hand, grows from 11,050 synthesized cells to 53,732. Their area and power include these buffers. A hold uncertainty of its own and minimum input delays that follow the clock tree latency were not tried. |
 | Configuration registers as a whole | `dky_cfg_regs` with its submodules was not laid out: its run was stopped at global placement to keep to one large layout run at a time. Its submodules were laid out one by one, so its own decode, request and readback logic (about 8,300 cells in `make synth`) has no routed figure. |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period). The classes were written from the port names and the phase lock's RTL. They were not checked against a timing run of the whole chip, so a path between two units that each meet their budget can still miss at the top level. |
+| Routed power | `make pnr-power` reports 67.5 mW in the 20%-occupancy run and 54.7 mW in PEDESTAL mode over the routed instances that passed every check, 80.9% against at most 45%. The miss has the reason given for the synthesized figure (the lanes run in PEDESTAL mode by the run-mode table). The lane history was reported for lane 0 alone, and the event builder's report fails its check (8 of 8,654 pins not annotated), so the target exits 1 on this tree. The top-level wiring and clock between units are estimates. |
+| Routed power, place and route, equivalence of the netlist | Not run: `make pnr` and the equivalence check of the whole netlist do not exist yet, so every power and timing figure is from the synthesized netlist with ideal clocks. The equivalence checker runs only on the units of the mutant proofs. |
+| Drive limits in the synthesis report | The latency buffer's shared address (1,844 ps of slew before) is now registered per lane memory and is no longer in `drv.txt`. The report still lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps; these were not examined further (`make synth`). |
 | Pedestal updates around a realignment | The reference model does not model a realignment's effect on the pedestal, and no test reads the pedestal across one. Cases A1 and A2 of the design review are open: a realigning strobe at phase p drops the updates that the rest of its period would have made, and two updates of one slot that a realignment brings within four cycles form their error and noise step from values before the earlier one lands. |
 | An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
 | Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
