@@ -206,8 +206,9 @@ whether the covering test has run and passed in ``make test``.
      - ``phase_realign``, pedestal, noise and hit counter of every slot after a cut at each
        phase 0 to 9 (phase 10 is the capture phase); ``realign_acquire``, a cut of the load of
        an acquisition and of the first crossing after OFF; default and minimum builds
-     - ``phase_realign`` passes. ``realign_acquire`` fails: leaving OFF at the crossing that
-       the cut drops starts no acquisition (the cut loads match)
+     - ``phase_realign`` and ``realign_acquire`` pass on both builds. ``realign_acquire``
+       first failed (leaving OFF at the crossing that the cut drops started no acquisition),
+       and the capture now keeps the run mode of each slot's own last crossing
    * - A2
      - After a realigning strobe at phase 1, slot 5 takes two updates two cycles apart. The
        second forms ``m - N`` in its stage 2 in the cycle in which the first writes ``N`` in
