@@ -74,8 +74,11 @@ The C register header is `sw/dky_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test coverage formal mutants
+make formal & make lint elab test coverage mutants
 ```
+
+The proofs run beside the other targets because each of their tasks holds one core for
+minutes, and the run fails when either command fails.
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
 the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build
