@@ -350,10 +350,10 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-Over the 154 top-level runs of the four builds, ``make coverage`` hit 2,680 of 2,690 lines
-(99.6%) and 766 of 780 branches (98.2%), with the 94 lines of the excluded functions left out,
-and every one of the 38 cover points below. All 158 unit and top-level runs passed but the two
-listed known issues.
+Over the 161 top-level runs of the four builds, ``make coverage`` in CI hit 2,688 of 2,698
+lines (99.6%) and 767 of 780 branches (98.3%), with the lines of the excluded functions left
+out, and every one of the 38 cover points below. All 167 unit and top-level runs passed but the
+two listed known issues.
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +395,8 @@ listed known issues.
      - 92 of 92 (100.0%)
      - 24 of 24 (100.0%)
    * - ``dky_input_capture``
-     - 68 of 68 (100.0%)
-     - 14 of 18 (77.8%)
+     - 67 of 67 (100.0%)
+     - 13 of 16 (81.2%)
    * - ``dky_lane``
      - 113 of 115 (98.3%)
      - 46 of 46 (100.0%)
@@ -404,8 +404,8 @@ listed known issues.
      - 95 of 95 (100.0%)
      - 30 of 30 (100.0%)
    * - ``dky_latency_buffer``
-     - 76 of 76 (100.0%)
-     - 31 of 32 (96.9%)
+     - 85 of 85 (100.0%)
+     - 33 of 34 (97.1%)
    * - ``dky_link_framer``
      - 215 of 217 (99.1%)
      - 51 of 52 (98.1%)
@@ -475,9 +475,9 @@ The lines and branches that were not hit are sorted by reason below. None of the
        (1).
    * - No test drives ``test_mode``
      - 0
-     - 9
+     - 8
      - The ``else`` arms of flop enables whose clock gate opens on the same condition, in
-       ``dky_input_capture`` (4), ``dky_monitor`` (2), ``dky_latency_buffer`` (1),
+       ``dky_input_capture`` (3), ``dky_monitor`` (2), ``dky_latency_buffer`` (1),
        ``dky_neighbor_keep`` (1) and ``dky_sat_counter`` (1). Only ``test_mode`` opens such a
        gate without the enable, and every test holds it at 0.
    * - No test drives counter saturation

@@ -113,9 +113,11 @@ The tools behind each step are listed in `tools/README.rst`.
 
 Only what was measured is listed, with the target or test that measured it. The simulation
 figures come from `make test` (the test named in the last column); the synthesis figures from
-`make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The synthesis and
-power figures were made on the RTL before the last one-term change of the derandomizer's
-status clock enable.
+`make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
+coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
+and the long runs from `make long` on the same RTL. The synthesis and synthesized-netlist figures
+(size, slack, `make power`, `make netlist-test`) were made on the RTL before the accept queue's
+clock gate and the realignment changes. The layout tables name the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
@@ -126,9 +128,9 @@ status clock enable.
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| The same over 1,007 triggers | 0; peak derandomizer fill 123 items (run on the previous release) | none truncated | `throughput_long` in `make long` |
-| Random configurations checked against the model | 60 of 60 runs (seeds 1 to 20 of the default, minimum and partial builds) | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (158 passed, 0 failed, the 2 listed known issues failing as listed), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,680 of 2,690), 98.2% of branches (766 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
+| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items; the run's first frames, before its counters are cleared, are not counted and 21 of them were truncated | none truncated | `throughput_long` in `make long` |
+| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds) and 120 of 120 in `make long` (seeds 21 to 60 of each build); `make long` gave 126 passed and 0 failed with the listed `pedestal_k12` unit run failing as listed | at least 20 seeds a build | `random_config` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (165 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,688 of 2,698), 98.3% of branches (767 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 38 of 38 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
@@ -136,8 +138,8 @@ status clock enable.
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop, the builder's descriptor order, TMR vote and scrub, SECDED single and double errors) | 5 of 5 proved, unbounded or exhaustive: the accept queue at depths 2 and 4 (depth 4 one field group a task), the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16. Longest task 1,288 s of wall-clock time on a machine at a load average of 15 to 24. The first depth-4 run of the descriptor queue stopped undecided at its 1,800 s limit and passed on a rerun in 397 s | all | `make formal` |
-| Deliberate one-line faults (mutants) | 30 rows: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 410 s at `MUTANT_JOBS=3` (the m32 proof in a second run of 3 rows) | all but two, each waived with a reason | `make mutants` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2 and 4 (depth 4 one field group a task), the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, TMR and SECDED. The longest task, the BCID field of the accept queue at depth 4, took 1,195 s of its 1,800 s limit beside the other CI targets | all | `make formal` |
+| Deliberate one-line faults (mutants) | 30 rows: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 534 s in CI | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
@@ -261,7 +263,7 @@ walker and packer also on their own. The configuration units (global registers, 
 self-test configuration, staged copy, monitor) were laid out one by one. The configuration
 registers as a whole (`dky_cfg_regs`, with its own decode and readback logic) were not laid out
 (see the known issues). The event builder was laid out whole and its per-lane part also on its own. The
-lane's units are not in this table.
+lane's units are in the second table below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
 each unit.
@@ -278,7 +280,7 @@ each unit.
 | `dky_monitor` | 4861 | 0 | 571 | 52.4 | 463.8 | 30.1 | 913.8 | 5.8 | 0 | 0 | 0 | 21 / 31 | 0.495 | pass | yes |
 | `dky_cfg_global` | 9134 | 0 | 1087 | 51.9 | 176.5 | 44.5 | 480.2 | 5.6 | 0 | 0 | 0 | 5 / 40 | 0.507 | pass | yes |
 | `dky_cfg_selftest` | 37674 | 0 | 4534 | 51.6 | 51.1 | 69.3 | 423.6 | 5.5 | 0 | 0 | 0 | 5 / 30 | 1.847 | pass | yes |
-| `dky_trigger_timing` | 13904 | 0 | 1736 | 52.4 | 92.4 | 60.3 | 513.4 | 5.5 | 0 | 0 | 0 | 0 / 0 | 1.843 | pass | yes |
+| `dky_trigger_timing` | 14600 | 0 | 1776 | 53.7 | 149.3 | 66.7 | 530.6 | 4.3 | 0 | 0 | 0 | 1 / 24 | 1.473 | pass | yes |
 | `dky_link_framer` | 12326 | 0 | 1353 | 60.5 | 107.6 | 65.0 | 268.5 | 5.3 | 0 | 0 | 0 | 1 / 19 | 6.785 | pass | yes |
 | `dky_event_builder_lane` | 3816 | 0 | 441 | 54.4 | 275.2 | 47.3 | 343.6 | 5.4 | 0 | 0 | 0 | 0 / 0 | 0.548 | pass | yes |
 | `dky_event_builder` | 51048 | 0 | 6150 | 56.9 | 130.6 | 68.7 | 279.3 | 4.6 | 0 | 0 | 0 | 1 / 22 | 4.893 | pass | yes |
@@ -295,8 +297,28 @@ each unit.
 - Power is the WC-corner figure of OpenSTA with its default activity on every input, not the
   activity of a test run. It ranks the units and is not the routed power of the requirements.
 - Equivalence is the check of the routed netlist against the unit's RTL. Only a pass counts.
-- The synthesized netlist of the trigger timing misses setup by 117.6 ps with ideal clocks and
-  wire loads, and its routed layout meets it with 92.4 ps at WC.
+- The trigger timing was laid out again with its accept queue behind a clock gate, and its row
+  is from that run. The synthesized netlist before the gate missed setup by 117.6 ps with ideal
+  clocks and wire loads, and its routed layout met it with 92.4 ps at WC.
+- The input capture, latency buffer and event builder rows come from the RTL before the last
+  changes of the realignment rules (see the known issues).
+
+The lane's units were laid out one by one for lane 0. The lane's own logic was laid out with its
+five units cut out of its netlist as ports (`syn/units/dky_lane.boxes`), and its routed netlist
+was proved equal to the RTL with the units pasted back. The pedestal tracker and the lane's own
+logic were laid out again after the realignment changes, and their rows are from that run. The
+report of the other four lane units has no column for the clock-gate outputs.
+
+| unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dky_lane` (own logic) | 5144 | 0 | 498 | 87.5 | 8.7 | 48.4 | 99.3 | 8.6 | 0 | 0 | 0 | 1 / 23 | 0.322 | pass | yes |
+| `dky_channel_bank` | 43481 | 0 | 5686 | 48.2 | 782.2 | 76.0 | 1062.1 | 6.5 | 0 | 0 | 0 | not reported | 0.395 | pass | yes |
+| `dky_pz_filter` | 9210 | 0 | 1229 | 47.1 | 674.2 | 61.4 | 780.0 | 2.0 | 0 | 0 | 0 | not reported | 0.884 | pass | yes |
+| `dky_pedestal_tracker` | 8062 | 0 | 1084 | 48.9 | 76.6 | 50.5 | 247.9 | 7.2 | 0 | 0 | 0 | 12 / 23 | 0.562 | pass | yes |
+| `dky_hit_finder` | 4459 | 0 | 572 | 48.6 | 56.5 | 54.6 | 243.5 | 5.7 | 0 | 0 | 0 | not reported | 0.427 | pass | yes |
+| `dky_lane_history` | 23568 | 0 | 3106 | 52.8 | 33.8 | 54.5 | 298.9 | 6.9 | 0 | 0 | 0 | not reported | 0.909 | pass | yes |
+
+Cells and area are those of one lane; the default build has twelve.
 
 The synthesized netlists, before layout, have these sizes (`make pnr-synth UNIT=NAME`, slow
 corner, ideal clocks):
@@ -328,21 +350,21 @@ corner, ideal clocks):
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power, lane layout, netlist tests | The units outside the lane are laid out, timed at both corners and proved equal to their RTL by `make pnr` (table above). Routed power with the activity of the two runs of `dv/tests/power.list` was not run, so every power figure against the targets is still from the synthesized netlist with ideal clocks, and the power column of the layout table uses the default input activity of OpenSTA. The lane's units and the tests of the synthesized netlist in the simulator are not covered here. |
-| Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units outside the lane no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 62 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout table). The flow's repair buffers those nets, so no RTL change was made for them. |
+| Routed power | `make pnr-power` reports 67.5 mW in the 20%-occupancy run and 54.7 mW in PEDESTAL mode over the routed instances that passed every check, 80.9% against at most 45%. The miss has the reason given for the synthesized figure (the lanes run in PEDESTAL mode by the run-mode table). The lane history was reported for lane 0 alone, and the event builder's report fails its check (8 of 8,654 pins not annotated), so the target exits 1 on this tree. The top-level wiring and clock between units are estimates. |
+| Routed units and the last RTL changes | The accept queue's clock gate, the realignment rules of the specification (capture, lane, pedestal tracker, latency buffer, trigger timing) and the cover points changed the RTL after most units were laid out. The trigger timing, the pedestal tracker and the lane's own logic were laid out again on the final RTL and closed (`make pnr`). The layout rows of the input capture and latency buffer, and every row of the routed power, come from the RTL before those changes; a second layout of the input capture was stopped to leave the machine to the CI run. The other units' RTL did not change, but for the builder's queue depth, now a parameter with the same default. |
 | Derandomizer hold after layout | The routed derandomizer misses hold at two write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps and `wd_in[15]` by 55.7 ps at WC, 89.0 ps at BC, total -145 ps at WC). Every other end meets hold, setup meets with 86.1 ps at WC, and the routed netlist is proved equal to the RTL (`make pnr UNIT=dky_derandomizer`). A second run with 30 ps of hold margin (`HOLD_SLACK_MARGIN`) missed by more, 98.5 ps at WC and 94.5 ps at BC on the same memory, so the settings and figures are those of the first run. The next step is a register or a delay cell on those write-data bits in the RTL or a look at the macro's clock pin latency in the floorplan. The unit also grows from 35,788 synthesized cells to 79,944 with hold buffers. |
 | Hold padding in the layout | The SDC's 50 ps clock uncertainty applies to hold as well as setup, and the top-level inputs have a minimum delay of 0 against a unit clock tree with its own latency, so the layout pads hold with buffers: 26,460 of the 51,070 cells of the routed input capture, 16,319 of the 51,048 of the event builder and 8,657 of the 37,674 of the self-test configuration (`make pnr`). The latency buffer, whose hold repair keeps 30 ps in hand, grows from 11,050 synthesized cells to 53,732. Their area and power include these buffers. A hold uncertainty of its own and minimum input delays that follow the clock tree latency were not tried. |
 | Configuration registers as a whole | `dky_cfg_regs` with its submodules was not laid out: its run was stopped at global placement to keep to one large layout run at a time. Its submodules were laid out one by one, so its own decode, request and readback logic (about 8,300 cells in `make synth`) has no routed figure. |
-| Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period). The classes were written from the port names and the phase lock's RTL. They were not checked against a timing run of the whole chip, so a path between two units that each meet their budget can still miss at the top level. |
-| Routed power | `make pnr-power` reports 67.5 mW in the 20%-occupancy run and 54.7 mW in PEDESTAL mode over the routed instances that passed every check, 80.9% against at most 45%. The miss has the reason given for the synthesized figure (the lanes run in PEDESTAL mode by the run-mode table). The lane history was reported for lane 0 alone, and the event builder's report fails its check (8 of 8,654 pins not annotated), so the target exits 1 on this tree. The top-level wiring and clock between units are estimates. |
-| Routed power, place and route, equivalence of the netlist | Not run: `make pnr` and the equivalence check of the whole netlist do not exist yet, so every power and timing figure is from the synthesized netlist with ideal clocks. The equivalence checker runs only on the units of the mutant proofs. |
-| Drive limits in the synthesis report | The latency buffer's shared address (1,844 ps of slew before) is now registered per lane memory and is no longer in `drv.txt`. The report still lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps; these were not examined further (`make synth`). |
-| Pedestal updates around a realignment | The reference model does not model a realignment's effect on the pedestal, and no test reads the pedestal across one. Cases A1 and A2 of the design review are open: a realigning strobe at phase p drops the updates that the rest of its period would have made, and two updates of one slot that a realignment brings within four cycles form their error and noise step from values before the earlier one lands. |
-| An L1A in the period of a realigning strobe | Case A3 of the design review: the specification gives no outcome for an L1A whose period is cut by a realigning strobe at phase 0. No test drives it. |
-| Cycle at which monitor counters change | The specification gives the edge at which a counter changes only for the self-test verdict, so `counter_clear_edge` lands a clear on the verdict's edge alone. For the other monitor counters an event in the last two cycles of a `COUNTER_CLEAR` access is counted or lost by the increment stage's timing (case A4 of the design review). |
-| High-water mark after a clear | The mark now reloads from the standing occupancy after a clear (case A5 of the design review), as the specification gives. No test clears the mark during a link stall. |
-| Time of the coverage run | `make coverage` is now in CI. From an empty build folder it took 66.6 minutes of wall time and 4,833 s of processor time on 3 jobs of the shared 8-core machine at a load average of 18 to 34, about 40 minutes on two free cores. Its builds cost about 2,800 s of processor time and its runs about 2,000 s. The whole of `.ci/run` has not been timed with it. |
+| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is thin (11.0 ps of setup at WC, 1.1 ps of hold at BC). Hold at BC is between 1.1 and 6.9 ps in every lane unit (`make pnr`). |
+| Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
+| Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units outside the lane no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 62 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout table). The flow's repair buffers those nets, so no RTL change was made for them. |
+| A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested by `phase_realign`, `realign_l1a` and `realign_acquire`. |
+| Acquisition load cut by a realignment | When a realigning strobe cuts the update that would load an acquiring slot, the slot stays acquiring, with its hit bit forced to zero, until its next acquisition start (an unmask, an ungating or leaving OFF). The specification states this and `realign_acquire` checks it against the model, but a slot blinded until the next such event is a weakness to fix before a release. |
+| Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
+| Accept-queue proofs | The accept queue is proved at depths 2 and 4. At depth 4 each task proves one group of fields (event ID, BCID, orbit, the rest), because all of them at once was undecided after 30 minutes. Depth 16 was not run. The frame-done is an input of the trigger-timing proof, so that every pop gets exactly one frame-done is assumed there; it rests on the descriptor-queue and FIFO proofs, the link framer (no proof) and the simulation assertions `done_after_pop` and `outstanding_until_done`. |
+| Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`. The netlist was synthesized from the RTL before the last changes. |
+| Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
+| Time of CI | `.ci/run` on a clean clone took 42.3 minutes of wall time on this 8-core machine, with `make long` running beside it at the lowest priority, and 15,517 s of processor time. On a 2-core machine that is about 129 minutes, over the 120-minute limit. The coverage builds (about 2,800 s of processor time from an empty folder) and the simulator's builds of the same four harnesses are the largest parts. The BCID task of the accept-queue proof took 1,195 s of its 1,800 s limit, so a slower machine may stop it undecided. |
+| Synthesis and power of the synthesized netlist | `make synth` and `make power` were not run on this tree. The size table and the synthesized-netlist power come from the RTL before the accept queue's clock gate and the realignment changes. `make synth` on the RTL at the start of this work gave 904,159 cells and +57.5 ps of worst setup slack. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
-| Accept queue on the free clock | The trigger timing's accept queue (1,568 flops) is clocked every cycle and holds through its enable; it draws about 0.7 mW in the PEDESTAL-mode run. A clock gate on a push or pop is not yet made. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
-| Long runs | `make long` (random seeds 21 to 60 of each build and `throughput_long`) was not run on this release's final tree. The partial build's seeds 21 to 60 passed on a tree before the last merges; the 1,007-trigger throughput figure is from the previous release. |
