@@ -504,7 +504,7 @@ The lines and branches that were not hit are sorted by reason below. None of the
      - 0
      - 1
      - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
-       is a question for the unit's designer.
+       has not been decided from the specification.
 
 Netlist tests
 -------------
