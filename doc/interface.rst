@@ -284,7 +284,12 @@ outside a replay.
   turns the flag off.
 
 The sample, ``sat`` and ``pu`` form the 16-bit record ``{x[13:0], sat, pu}``. The pile-up state
-advances at every crossing after lock in every run mode, masked or not.
+(``since`` and the previous sample) advances with every crossing that the slot is presented
+after lock, in every run mode, masked or not. A realigning strobe at phase ``p`` of ``P(n)``
+presents slots 0 to ``p - 1`` of crossing ``n`` and never presents slots ``p`` to 10 of ``n``
+(see Phase lock). Slots 0 to ``p - 1`` therefore advance with ``n`` although their records are
+dropped, and slots ``p`` to 10 do not: their sample of ``n + 1`` is compared with that of
+``n - 1``, and ``since`` advances by one for the two crossings.
 
 Pole-zero filter
 ~~~~~~~~~~~~~~~~
@@ -465,8 +470,14 @@ itself a load (step 2 of Acquisition), which is made. When the update of ``n - 8
 the update of ``n - 7`` is made as usual.
 
 When the load of an acquisition (step 2) is among the updates that a realignment does not make,
-the slot stays acquiring until its next acquisition start. Its later updates follow the
-acquisition state that the slot had before that start, and no later sample primes the filter.
+the load is taken by the slot's next update that is made and whose sample is unmasked and not
+saturated, as in step 4 of Acquisition: that update loads whatever its ``over`` bit, gate or
+decimation, and the count of step 3 starts from it. No sample primes the filter again, because
+the filter was primed by the sample whose load was cut. A slot whose samples are unmasked and not
+saturated therefore loads with its update of ``n - 7`` or ``n - 6``, the first of them that is
+made, and it leaves acquisition with the 64th fast update after that load. Until then it is
+acquiring (``CH_STATUS[0]`` reads 1 and ``H`` is 0), and ``CH_PEDESTAL`` and ``CH_NOISE`` read
+the values that the slot had before the cut until the load.
 
 Hit finder
 ~~~~~~~~~~
