@@ -159,6 +159,8 @@ module dky_lane
   logic                      l0_prime_pending;
   logic [SLOTS_PER_LANE-1:0] prime_pending;
   logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop;
+  logic [SLOTS_PER_LANE-1:0] hist_lane_load_cut;
+  logic [SLOTS_PER_LANE-1:0] load_cut_s0;
   hit_settings_t             l0_settings;
 
   always_comb begin
@@ -284,6 +286,7 @@ module dky_lane
     .pt_upd_skip          (upd_s0.skip),
     .pt_upd_k             (upd_s0.k),
     .pt_upd_noise_default (upd_s0.noise_default),
+    .pt_load_cut          (load_cut_s0),
     .pt_rb_slot           (bank_rb_slot),
     .pt_rb_acc            (pt_bank_acc),
     .pt_rb_noise          (pt_bank_noise),
@@ -418,6 +421,8 @@ module dky_lane
     .hist_lane_upd_masked      (hist_lane_upd_masked),
     .hist_lane_upd_over        (hist_lane_upd_over),
     .hist_lane_prime_drop      (hist_lane_prime_drop),
+    .lane_hist_upd_work        ({work_past[D_GATE], work_past[D_GATE-1]}),
+    .hist_lane_load_cut        (hist_lane_load_cut),
     .lane_hist_write           (work_past[D_KEEP-1]),
     .lane_hist_back_end        (tt_lane_xing.back_end_active),
     .lane_hist_keep_all        (cfg_lane_global.keep_all),
@@ -533,6 +538,16 @@ module dky_lane
         upd_s0 <= upd_next;
       end
       upd_s0.valid <= upd_next.valid && !pl_lane_realign;
+    end
+  end
+
+  // Loads cut by a realignment reach the tracker a cycle after the strobe, when
+  // the dropped update leaves it without an update to meet
+  always_ff @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_cut_s0 <= '0;
+    end else if (pl_lane_realign || |load_cut_s0) begin
+      load_cut_s0 <= hist_lane_load_cut;
     end
   end
 

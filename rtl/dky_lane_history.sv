@@ -35,6 +35,9 @@ module dky_lane_history
   output logic [4:0]                hist_lane_upd_over,
   // primes of the slots that a realignment drops
   output logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop,
+  // loads among the updates that a realignment cuts; work of the early and late crossings
+  input  logic [1:0]                lane_hist_upd_work,
+  output logic [SLOTS_PER_LANE-1:0] hist_lane_load_cut,
   // buffer words
   input  logic                      lane_hist_write,
   input  logic                      lane_hist_back_end,
@@ -51,6 +54,7 @@ module dky_lane_history
   localparam int OVER_INDEX_W = $clog2(OVER_ENTRIES);
   localparam int OVER_WINDOW = 2;
   localparam int EARLY_UPDATE_PHASE = PHASE_LAST - 5;  // first prepare phase inside P(t+7)
+  localparam int FIRST_LATE_SLOT = SLOTS_PER_LANE - EARLY_UPDATE_PHASE;
   localparam int SLOTS_PER_WORD = LB_DATA_W / RECORD_W;
   localparam int KEEP_LSB = (SLOTS_PER_LANE - 2 * SLOTS_PER_WORD) * RECORD_W;
 
@@ -86,6 +90,8 @@ module dky_lane_history
   logic [XING_W-1:0] record_xing;
   logic [XING_W-1:0] y_xing;
   logic [XING_W-1:0] xing_prev;
+  logic [XING_W-1:0] cut_early_xing;
+  logic [XING_W-1:0] cut_late_xing;
   logic [XING_W-1:0] upd_xing;
 
   logic [SLOT_W-1:0]       over_slot;
@@ -103,6 +109,8 @@ module dky_lane_history
     record_xing[XING_W-1:ENTRY_W],
     y_xing[XING_W-1:ENTRY_W],
     xing_prev[XING_W-1:ENTRY_W],
+    cut_early_xing[XING_W-1:ENTRY_W],
+    cut_late_xing[XING_W-1:ENTRY_W],
     upd_xing[XING_W-1:ENTRY_W]
   };
   // verilator lint_on UNUSEDSIGNAL
@@ -140,6 +148,11 @@ module dky_lane_history
   // would have written are cleared, so that no stale bit reaches a gate window.
   assign xing_prev = lane_hist_xing - 1'b1;
 
+  // Updates prepared from the strobe cycle on are never made, so a prime among
+  // them is reported as a cut load
+  assign cut_early_xing = lane_hist_xing - XING_W'(D_GATE);
+  assign cut_late_xing = lane_hist_xing - XING_W'(D_GATE + 1);
+
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
     if (slot_used(slot)) begin : g_used
       logic drop_current;
@@ -168,6 +181,16 @@ module dky_lane_history
       assign hist_lane_prime_drop[slot] =
         (drop_current && bank_prime[lane_hist_xing[ENTRY_W-1:0]])
         || (drop_prev && bank_prime[xing_prev[ENTRY_W-1:0]]);
+
+      if (slot < FIRST_LATE_SLOT) begin : g_cut_early
+        assign hist_lane_load_cut[slot] = pl_hist_realign
+          && int'(pl_hist_phase) <= slot + EARLY_UPDATE_PHASE
+          && lane_hist_upd_work[0] && bank_prime[cut_early_xing[ENTRY_W-1:0]];
+      end else begin : g_cut_late
+        assign hist_lane_load_cut[slot] = pl_hist_realign
+          && int'(pl_hist_phase) <= slot - FIRST_LATE_SLOT
+          && lane_hist_upd_work[1] && bank_prime[cut_late_xing[ENTRY_W-1:0]];
+      end
 
       assign record_clock_enable[slot] = record_slot_write || pl_hist_realign;
       assign y_clock_enable[slot] = y_slot_write;
@@ -262,6 +285,7 @@ module dky_lane_history
       assign over_mem[slot] = bank_over;
     end else begin : g_unused
       assign hist_lane_prime_drop[slot] = 1'b0;
+      assign hist_lane_load_cut[slot] = 1'b0;
       assign record_clock_enable[slot] = 1'b0;
       assign y_clock_enable[slot] = 1'b0;
       assign over_clock_enable[slot] = 1'b0;

@@ -2,37 +2,39 @@
 module dky_pedestal_tracker
   import dky_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               test_mode,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      test_mode,
     // acquisition start of a slot, with the sample that enters the filter
-    input  logic               pt_start_valid,
-    input  logic [ SLOT_W-1:0] pt_start_slot,
+    input  logic                      pt_start_valid,
+    input  logic [        SLOT_W-1:0] pt_start_slot,
     // read for D(t), in the cycle the slot's y(t) leaves the filter
-    input  logic               pt_rd_valid,
-    input  logic [ SLOT_W-1:0] pt_rd_slot,
-    output logic [  ACC_W-1:0] pt_rd_acc,
-    output logic [NOISE_W-1:0] pt_rd_noise,
-    output logic               pt_rd_acquiring,
+    input  logic                      pt_rd_valid,
+    input  logic [        SLOT_W-1:0] pt_rd_slot,
+    output logic [         ACC_W-1:0] pt_rd_acc,
+    output logic [       NOISE_W-1:0] pt_rd_noise,
+    output logic                      pt_rd_acquiring,
     // update of crossing t-7 for a slot, same cycle as a read of that slot
-    input  logic               pt_upd_valid,
-    input  logic [ SLOT_W-1:0] pt_upd_slot,
-    input  logic [    Y_W-1:0] pt_upd_y,
-    input  logic               pt_upd_prime,
-    input  logic               pt_upd_gate,
-    input  logic               pt_upd_over,
-    input  logic               pt_upd_saturated,
-    input  logic               pt_upd_masked,
-    input  logic               pt_upd_skip,
-    input  logic [    K_W-1:0] pt_upd_k,
-    input  logic [NOISE_W-1:0] pt_upd_noise_default,
+    input  logic                      pt_upd_valid,
+    input  logic [        SLOT_W-1:0] pt_upd_slot,
+    input  logic [           Y_W-1:0] pt_upd_y,
+    input  logic                      pt_upd_prime,
+    input  logic                      pt_upd_gate,
+    input  logic                      pt_upd_over,
+    input  logic                      pt_upd_saturated,
+    input  logic                      pt_upd_masked,
+    input  logic                      pt_upd_skip,
+    input  logic [           K_W-1:0] pt_upd_k,
+    input  logic [       NOISE_W-1:0] pt_upd_noise_default,
+    // slots whose load a realignment cut, in a cycle without an update
+    input  logic [SLOTS_PER_LANE-1:0] pt_load_cut,
     // readback, combinational from the slot storage
-    input  logic [ SLOT_W-1:0] pt_rb_slot,
-    output logic [  ACC_W-1:0] pt_rb_acc,
-    output logic [NOISE_W-1:0] pt_rb_noise,
-    output logic               pt_rb_acquiring,
+    input  logic [        SLOT_W-1:0] pt_rb_slot,
+    output logic [         ACC_W-1:0] pt_rb_acc,
+    output logic [       NOISE_W-1:0] pt_rb_noise,
+    output logic                      pt_rb_acquiring,
     // accumulator of the last slot, for the shadow self-test
-    output logic [  ACC_W-1:0] pt_last_acc
+    output logic [         ACC_W-1:0] pt_last_acc
 );
 
   // WIDTHS AND CONSTANTS
@@ -55,7 +57,7 @@ module dky_pedestal_tracker
   typedef enum logic [1:0] {
     ACQ_DONE   = 2'd0,
     ACQ_FAST   = 2'd1,
-    ACQ_RELOAD = 2'd2   // stuck on own over, next clean sample loads
+    ACQ_RELOAD = 2'd2   // stuck on own over or load cut, next clean sample loads
   } acq_phase_e;
 
   typedef enum logic [1:0] {
@@ -106,7 +108,8 @@ module dky_pedestal_tracker
 
   // STAGE 0: DECISION AND ERROR
   // Updates of crossings from before a start keep the phase of the acquisition
-  // they belong to. Only the load of the primed crossing clears a pending start.
+  // they belong to. Only the load of the primed crossing clears a pending start,
+  // or the cut of that load, which hands it to the slot's next clean update.
   acq_phase_e                phase_u0;
   logic        [COUNT_W-1:0] count_u0;
   logic        [  RUN_W-1:0] run_u0;
@@ -233,6 +236,7 @@ module dky_pedestal_tracker
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_clock
     assign slot_clock_enable[slot] =
       (pt_start_valid && pt_start_slot == SLOT_W'(slot))
+      || pt_load_cut[slot]
       || (take_u0 && pt_upd_slot == SLOT_W'(slot)
           && (pt_upd_prime || phase_u0 != ACQ_DONE))
       || (valid_u2 && slot_u2 == SLOT_W'(slot))
@@ -255,6 +259,7 @@ module dky_pedestal_tracker
     logic       [  RUN_W-1:0] slot_acq_run_q;
     logic                     start_here;
     logic                     update_here;
+    logic                     cut_here;
 
     assign acq_pending_q[slot] = slot_acq_pending_q;
     assign acq_phase_q[slot] = slot_acq_phase_q;
@@ -263,13 +268,14 @@ module dky_pedestal_tracker
 
     assign start_here = pt_start_valid && pt_start_slot == SLOT_W'(slot);
     assign update_here = take_u0 && pt_upd_slot == SLOT_W'(slot);
+    assign cut_here = pt_load_cut[slot];
 
     always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
         slot_acq_pending_q <= 1'b0;
       end else if (start_here) begin
         slot_acq_pending_q <= 1'b1;
-      end else if (update_here && pt_upd_prime) begin
+      end else if (cut_here || (update_here && pt_upd_prime)) begin
         slot_acq_pending_q <= 1'b0;
       end
     end
@@ -277,6 +283,10 @@ module dky_pedestal_tracker
     always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
         slot_acq_phase_q <= ACQ_DONE;
+        slot_acq_count_q <= '0;
+        slot_acq_run_q   <= '0;
+      end else if (cut_here) begin
+        slot_acq_phase_q <= ACQ_RELOAD;
         slot_acq_count_q <= '0;
         slot_acq_run_q   <= '0;
       end else if (update_here) begin

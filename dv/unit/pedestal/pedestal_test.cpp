@@ -307,6 +307,7 @@ class Bench {
     dut_->pt_rd_valid = 0;
     dut_->pt_upd_valid = 0;
     dut_->pt_upd_prime = 0;
+    dut_->pt_load_cut = 0;
   }
 
   void compare(const char* port, const Read& expected, uint64_t acc, uint64_t noise,
