@@ -16,6 +16,8 @@ module dky_pedestal_tracker_checker
     input logic                             pt_upd_saturated,
     input logic                             pt_upd_masked,
     input logic                             pt_upd_skip,
+    input logic        [SLOTS_PER_LANE-1:0] pt_load_cut,
+    input logic                             take_u0,
     input logic        [         ACC_W-1:0] acc_q            [2**SLOT_W],
     input logic        [       NOISE_W-1:0] noise_q          [2**SLOT_W],
     input logic                             acq_pending_q    [2**SLOT_W],
@@ -108,6 +110,8 @@ module dky_pedestal_tracker_checker
   logic [SLOTS_PER_LANE-1:0][ACC_W-1:0]   acc_slots;
   logic [SLOTS_PER_LANE-1:0][NOISE_W-1:0] noise_slots;
   logic [SLOTS_PER_LANE-1:0]              pending_slots;
+  logic [SLOTS_PER_LANE-1:0]              clean_take_slots;
+  logic [SLOTS_PER_LANE-1:0]              cut_waiting;  // load cut, no clean made update since
 
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot
     assign update_slots[slot] = pt_upd_valid && pt_upd_slot == SLOT_W'(slot);
@@ -117,6 +121,16 @@ module dky_pedestal_tracker_checker
     assign acc_slots[slot] = acc_q[slot];
     assign noise_slots[slot] = noise_q[slot];
     assign pending_slots[slot] = acq_pending_q[slot];
+    assign clean_take_slots[slot] = take_u0 && pt_upd_slot == SLOT_W'(slot)
+                                 && !pt_upd_masked && !pt_upd_saturated;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_waiting <= '0;
+    end else begin
+      cut_waiting <= (cut_waiting & ~clean_take_slots) | pt_load_cut;
+    end
   end
   // verilog_format: on
 
@@ -167,11 +181,32 @@ module dky_pedestal_tracker_checker
     (noise_moved(noise_slots, $past(noise_slots)) & $past(held_slots, NOISE_DELAY)) == '0
   );
 
+  // LOADS CUT BY A REALIGNMENT
+  // A slot whose load was cut stays acquiring and loads at its next made update
+  // with an unmasked, unsaturated sample, whatever its gate or over bit
+  cut_load_meets_no_update: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_load_cut != '0 |-> !pt_upd_valid
+  );
+
+  cut_waiting_slot_acquiring: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (cut_waiting & ~fast_acquiring[SLOTS_PER_LANE-1:0]) == '0
+  );
+
+  cut_load_taken_by_next_clean_update: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (cut_waiting & clean_take_slots) != '0 |=> valid_u1 && load_u1 && slot_u1 == $past(pt_upd_slot)
+  );
+
   // COVER POINTS
   // The members that every covergroup is given are never used
   /* verilator lint_off UNUSEDSIGNAL */
   covergroup pedestal_cover_cg @(posedge clk);
     saturated_in_gate: coverpoint pt_upd_valid && pt_upd_saturated && pt_upd_gate iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    cut_load_taken: coverpoint (cut_waiting & clean_take_slots) != '0 iff (rst_n) {
       bins hit = {1'b1};
     }
   endgroup
