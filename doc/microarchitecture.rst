@@ -245,6 +245,18 @@ after a realignment, which is itself an error, does no harm. At four cycles ever
 landed. The checker asserts that no two applied updates of one slot, a load aside, are closer
 than four cycles.
 
+A load that a realignment cuts never reaches stage 0. ``dky_lane_history`` reads the prime bits
+of the updates that the strobe cuts (``n - 8`` of slots ``p + 6`` to 10 and ``n - 7`` of slots
+``max(p - 5, 0)`` to 5) and reports those of crossings with work on ``hist_lane_load_cut``. The
+lane registers them and hands them to the tracker at phase 0, the cycle in which the dropped
+update would have arrived, so they never meet an update. The tracker clears the slot's pending
+start and puts it in the reload phase of step 4 with its counts cleared. The slot's next made
+update with an unmasked, unsaturated sample then loads, whatever its gate or ``over`` bit, and
+the filter is not primed again. A start taken in the strobe cycle loses its pending flag to the
+cut a cycle later. We accept that, because the reload phase keeps the slot acquiring, and at
+most five fast updates come before that start's own load. The checker asserts that a cut slot
+stays acquiring until its next clean made update and that this update loads.
+
 Buffer words
 ~~~~~~~~~~~~
 
@@ -479,8 +491,8 @@ them and in the units around them, registers that load on a known event take a g
 - ``dky_pedestal_tracker``: an update that is skipped (gated, decimated, masked or saturated)
   holds the inputs of the error subtractor at zero, and stages 1 to 4 clock only while an applied
   update is in flight. Each slot's accumulator, noise, remainders and acquisition state clock
-  only for its start, for an update that moves its acquisition, and for the writes of an applied
-  update.
+  only for its start, for a cut load, for an update that moves its acquisition, and for the writes
+  of an applied update.
 - ``dky_lane_history``: the buffer-word registers load only while ``back_end_active`` holds,
   so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load, because the
   pedestal update reads them.
