@@ -478,8 +478,10 @@ saturated therefore loads with its update of ``n - 7`` or ``n - 6``, the first o
 made, and it leaves acquisition with the 64th fast update after that load. Until then it is
 acquiring (``CH_STATUS[0]`` reads 1 and ``H`` is 0), and ``CH_PEDESTAL`` and ``CH_NOISE`` read
 the values that the slot had before the cut until the load. The dropped crossings count as
-masked, so they give no fast update. When in addition the slot's own ``over`` bit stays clear
-from its load on, its 64th fast update is that of ``n + 59``, and ``H`` is live again from
+masked, so they give no fast update. The ``over`` bits of the seven crossings after the load are
+formed with the pedestal from before the cut (see Pedestal and noise), so a pedestal far from the
+new baseline sets them and delays the end of acquisition. When the slot's own ``over`` bit stays
+clear from its load on, its 64th fast update is that of ``n + 59``, and ``H`` is live again from
 crossing ``n + 67``, in slots ``p + 6`` to 10 (load cut at ``n - 8``, taken at ``n - 7``) and in
 slots ``max(p - 5, 0)`` to ``min(p + 1, 5)`` (load cut at ``n - 7``, taken at ``n - 6``). Slots
 ``p + 2`` to 5, for ``p <= 3``, also lost crossing ``n - 1``: their 64th fast update is that of
