@@ -541,8 +541,9 @@ module dky_lane
     end
   end
 
-  // Loads cut by a realignment reach the tracker a cycle after the strobe, when
-  // the dropped update leaves it without an update to meet
+  // Loads cut by a realignment reach the tracker a cycle after the strobe, off
+  // its late path. That cycle carries no update, because the update prepared
+  // with the strobe was dropped.
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_cut_s0 <= '0;
