@@ -11,6 +11,7 @@ module dky_neighbor_keep
   input  logic                                      test_mode,
   input  logic [PHASE_W-1:0]                        pl_nk_phase,
   input  logic                                      pl_nk_start,
+  input  logic                                      pl_nk_capture,
   input  xing_info_t                                tt_nk_xing,
   input  lane_global_cfg_t                          cfg_nk_global,
   input  logic [NUM_LANES-1:0]                      lane_nk_hit,
@@ -69,10 +70,9 @@ module dky_neighbor_keep
   endfunction
 
   logic                             locked_q;
-  logic                             phase_last;
-  logic                             phase_last_q;
   logic                             period_boundary;
-  logic                             xing_off_prev_q;
+  logic                             edge_sample;
+  logic                             xing_off_now;
   logic [OFF_DEPTH:1]               xing_off_q;  // bit k: crossing current - k is OFF
   hit_vector_t                      hit_p2_q;
   hit_vector_t                      hit_p2_full;
@@ -83,7 +83,9 @@ module dky_neighbor_keep
   logic [PHYS_PAD-1:0]              edge_hits_p2;
   logic [EDGE_W-1:0]                edge_left_p2;
   logic [EDGE_W-1:0]                edge_right_p2;
+  logic [REMOTE_W-1:0]              remote_now;
   logic [REMOTE_W-1:0]              remote_p3_q;
+  logic [REMOTE_W-1:0]              remote_p3_full;
   logic [REMOTE_W-1:0]              remote_p4_q;
   logic [PHYS_PAD-1:0]              spatial_physics_p4;
   logic [NUM_SHADOW-1:0]            spatial_shadow_p4;
@@ -105,19 +107,16 @@ module dky_neighbor_keep
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] shadow_slots;
 
   // PERIOD BOUNDARY
-  // A realigning or first capture is seen only by the start that follows it, so
-  // the loads of that one boundary happen a cycle late.
-  assign phase_last = pl_nk_phase == PHASE_W'(PHASE_LAST);
-  assign period_boundary = phase_last || (pl_nk_start && !phase_last_q);
+  // Every capture ends a period, a realigning one at any phase. Loading at the
+  // capture keeps the edge outputs at their fixed latency across a cut.
+  assign period_boundary = pl_nk_capture;
+  assign edge_sample = pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE);
+  assign xing_off_now = !locked_q || (tt_nk_xing.mode == MODE_OFF);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_last_q <= 1'b0;
       locked_q <= 1'b0;
-      xing_off_prev_q <= 1'b1;
     end else begin
-      phase_last_q <= phase_last;
-      xing_off_prev_q <= !locked_q || (tt_nk_xing.mode == MODE_OFF);
       if (pl_nk_start) begin
         locked_q <= 1'b1;
       end
@@ -135,8 +134,7 @@ module dky_neighbor_keep
                 && (spatial_history_q == '0) && (nk_lane_gate == '0)
                 && (keep_shadow_q == '0);
 
-  assign boundary_clock_enable = period_boundary
-                              || (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE));
+  assign boundary_clock_enable = period_boundary || edge_sample;
 
   dky_clock_gate u_boundary_gate (
     .clk       (clk),
@@ -147,7 +145,7 @@ module dky_neighbor_keep
 
   for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_slot_clock
     assign slot_clock_enable[s] = !nk_idle
-                               && (pl_nk_phase == PHASE_W'(s) || period_boundary || pl_nk_start);
+                               && (phase_slot[s] || period_boundary || pl_nk_start);
 
     dky_clock_gate u_slot_gate (
       .clk       (clk),
@@ -180,34 +178,29 @@ module dky_neighbor_keep
     if (!rst_n) begin
       xing_off_q <= '1;
     end else if (period_boundary) begin
-      xing_off_q <= {xing_off_q[OFF_DEPTH-1:1], xing_off_prev_q};
+      xing_off_q <= {xing_off_q[OFF_DEPTH-1:1], xing_off_now};
     end
   end
 
   // HIT COLLECTION
   // Bits are cleared once snapshot, so slots that a cut period never reached
-  // read as zero instead of the previous crossing's bits. Slot 10 is taken
-  // straight from the lane at phase 10.
+  // read as zero instead of the previous crossing's bits. The slot of the
+  // capture cycle, slot 10 or the one a realigning strobe meets, goes into the
+  // snapshot straight from the lane.
   for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_hit
     logic [NUM_LANES-1:0] slot_hit_q;
 
     assign hit_p2_q[s] = slot_hit_q;
+    assign hit_p2_full[s] = phase_slot[s] ? lane_nk_hit : slot_hit_q;
 
     always_ff @(posedge slot_clk[s] or negedge rst_n) begin
       if (!rst_n) begin
         slot_hit_q <= '0;
-      end else if (pl_nk_phase == PHASE_W'(s) && !phase_last) begin
-        slot_hit_q <= lane_nk_hit;
       end else if (period_boundary) begin
         slot_hit_q <= '0;
+      end else if (phase_slot[s]) begin
+        slot_hit_q <= lane_nk_hit;
       end
-    end
-  end
-
-  always_comb begin
-    hit_p2_full = hit_p2_q;
-    if (phase_last) begin
-      hit_p2_full[PHASE_LAST] = lane_nk_hit;
     end
   end
 
@@ -220,13 +213,14 @@ module dky_neighbor_keep
     end else if (period_boundary) begin
       hit_p3_q <= hit_p2_full;
       hit_p4_q <= hit_p3_q;
-      remote_p4_q <= remote_p3_q;
+      remote_p4_q <= remote_p3_full;
     end
   end
 
   // EDGE OUTPUTS
   // The selects are read in the last cycle of P(t+2), so the copy for crossing t
-  // must be active by then.
+  // must be active by then. A cut at phase 0 of the commit's stage-2 period
+  // reads them a cycle before the copy, which the specification allows.
   assign hit_p2_flat = hit_p2_full;
   assign edge_hits_p2 = PHYS_PAD'(hit_p2_flat[NUM_CHANNELS-1:0]);
 
@@ -248,14 +242,18 @@ module dky_neighbor_keep
   end
 
   // EDGE INPUTS
-  // Cleared once snapshot, for a cut period that ends before the sample
+  // Cleared once snapshot, for a cut period that ends before the sample. A cut
+  // at the sample phase passes the sample straight to the snapshot.
+  assign remote_now = {edge_right_in, edge_left_in};
+  assign remote_p3_full = edge_sample ? remote_now : remote_p3_q;
+
   always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
       remote_p3_q <= '0;
-    end else if (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE)) begin
-      remote_p3_q <= {edge_right_in, edge_left_in};
     end else if (period_boundary) begin
       remote_p3_q <= '0;
+    end else if (edge_sample) begin
+      remote_p3_q <= remote_now;
     end
   end
 
@@ -304,9 +302,7 @@ module dky_neighbor_keep
   end
 
   // SPATIAL HISTORY
-  // Every slot shifts at the start, so a cut period leaves zeros, not a skew.
-  // At a late boundary the hit snapshot of slot 0 is still the previous
-  // crossing's, so slot 0 takes a zero there.
+  // Every slot shifts at the start, so a cut period leaves zeros, not a skew
   for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_history
     logic [NUM_LANES-1:0][HISTORY-1:0] slot_history_q;
 
@@ -317,16 +313,13 @@ module dky_neighbor_keep
     always_ff @(posedge slot_clk[s] or negedge rst_n) begin
       if (!rst_n) begin
         slot_history_q <= '0;
-      end else begin
+      end else if (pl_nk_start) begin
         for (int l = 0; l < NUM_LANES; l++) begin
-          if (pl_nk_start) begin
-            slot_history_q[l] <= {
-              slot_history_q[l][HISTORY-2:0],
-              (pl_nk_phase == PHASE_W'(s)) && phase_last_q && spatial_p4[l]
-            };
-          end else if (pl_nk_phase == PHASE_W'(s)) begin
-            slot_history_q[l][0] <= spatial_p4[l];
-          end
+          slot_history_q[l] <= {slot_history_q[l][HISTORY-2:0], phase_slot[s] && spatial_p4[l]};
+        end
+      end else if (phase_slot[s]) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          slot_history_q[l][0] <= spatial_p4[l];
         end
       end
     end

@@ -334,6 +334,7 @@ module dky_top
     .test_mode      (test_mode),
     .pl_nk_phase    (pl_all_phase),
     .pl_nk_start    (pl_all_start),
+    .pl_nk_capture  (pl_all_capture),
     .tt_nk_xing     (tt_all_xing),
     .cfg_nk_global  (cfg_all_global),
     .lane_nk_hit    (lane_nk_hit),

@@ -10,7 +10,10 @@ module dky_neighbor_keep_checker
   input logic [PHASE_W-1:0]                       pl_nk_phase,
   input logic                                     pl_nk_start,
   input xing_info_t                               tt_nk_xing,
+  input lane_global_cfg_t                         cfg_nk_global,
   input logic [NUM_LANES-1:0]                     lane_nk_hit,
+  input logic [EDGE_W-1:0]                        edge_left_in,
+  input logic [EDGE_W-1:0]                        edge_right_in,
   input logic [EDGE_W-1:0]                        edge_left_out,
   input logic [EDGE_W-1:0]                        edge_right_out,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_keep,
@@ -33,6 +36,7 @@ module dky_neighbor_keep_checker
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int HIT_STAGE = 2;  // H(t) arrives in P(t+2)
   localparam int EDGE_STAGE = 3;  // H(t) on the edge outputs in P(t+3)
+  localparam int STARTS_W = 2;
   localparam int SPATIAL_STAGE = 4;  // S(t) formed in P(t+4)
   localparam int RING_W = 3;
   localparam int RING = 1 << RING_W;  // periods remembered, more than D_GATE
@@ -235,21 +239,85 @@ module dky_neighbor_keep_checker
     $changed({nk_lane_keep, nk_lane_gate}) |-> $past(pl_nk_start)
   );
 
-  // EDGE OUTPUTS
-  edge_held_for_period: assert property (
+  // EDGE BITS
+  // H(t) arrives in P(t+2) and leaves for P(t+3), a cut P(t+2) included, so
+  // every start puts out the hits of the period that it ends, and the remote
+  // snapshot takes that period's phase-5 sample or zero.
+  slot_vector_t          hit_period_q;
+  slot_vector_t          hit_period;
+  logic [2*EDGE_W-1:0]   remote_period_q;
+  logic [2*EDGE_W-1:0]   remote_period;
+  logic [STARTS_W-1:0]   starts_q;
+  logic                  edge_crossing_live;
+  logic [2*EDGE_W-1:0]   edge_expected;
+
+  function automatic logic [EDGE_W-1:0] edge_bits(
+      input logic [EDGE_W-1:0][EDGE_SEL_W-1:0] select, input slot_vector_t hits);
+    int channel;
+    edge_bits = '0;
+    for (int i = 0; i < EDGE_W; i++) begin
+      channel = int'(select[i][EDGE_SEL_W-2:0]);
+      if (select[i][EDGE_SEL_W-1] && channel < NUM_CHANNELS) begin
+        edge_bits[i] = hits[channel%NUM_LANES][channel/NUM_LANES];
+      end
+    end
+  endfunction
+
+  always_comb begin
+    hit_period = pl_nk_start ? '0 : hit_period_q;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        if (pl_nk_phase == PHASE_W'(s)) begin
+          hit_period[l][s] = lane_nk_hit[l];
+        end
+      end
+    end
+    remote_period = pl_nk_start ? '0 : remote_period_q;
+    if (pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE)) begin
+      remote_period = {edge_right_in, edge_left_in};
+    end
+  end
+
+  // Crossings before the first count as OFF
+  assign edge_crossing_live = (int'(starts_q) + int'(pl_nk_start) >= EDGE_STAGE)
+                           && !off_seen_q[back(period, EDGE_STAGE - 1)];
+  assign edge_expected = edge_crossing_live
+      ? {edge_bits(cfg_nk_global.edge_right_sel, hit_period),
+         edge_bits(cfg_nk_global.edge_left_sel, hit_period)}
+      : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_period_q <= '0;
+      remote_period_q <= '0;
+      starts_q <= '0;
+    end else begin
+      hit_period_q <= hit_period;
+      remote_period_q <= remote_period;
+      if (pl_nk_start && starts_q != '1) begin
+        starts_q <= starts_q + 1'b1;
+      end
+    end
+  end
+
+  edge_changes_at_boundary: assert property (
     @(posedge clk) disable iff (!rst_n)
-    $changed({edge_left_out, edge_right_out}) |-> pl_nk_start || $past(pl_nk_start)
+    $changed({edge_left_out, edge_right_out}) |-> pl_nk_start
   );
 
-  edge_zero_when_off: assert property (
+  edge_carries_three_back: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (settled && pl_nk_start && off_seen_q[back(period, EDGE_STAGE)])
-    |-> edge_left_out == '0 && edge_right_out == '0
+    pl_nk_start |-> {edge_right_out, edge_left_out} == $past(edge_expected)
+  );
+
+  edge_inputs_of_ended_period: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_nk_start |-> remote_p4_q == $past(remote_period)
   );
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = &{1'b0, tt_nk_xing, hit_p3_q, hit_p4_q};
+  assign unused_inputs = &{1'b0, tt_nk_xing, cfg_nk_global, hit_p3_q, hit_p4_q};
 
   // COVER POINTS
   // The members that every covergroup is given are never used
