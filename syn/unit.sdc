@@ -19,7 +19,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 set input_classes {
   {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
   {^edge_(left|right)_in}                                 0.6  0
-  {^pl_(all_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
+  {^pl_(all_capture|nk_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
   {^(pl_lane_realign|pl_hist_realign|pz_flush|hf_flush)$}  0.6  0.02
   {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 0.02
   {^lane_hist_xing}                                        0.25 0.02
