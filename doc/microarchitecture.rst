@@ -298,10 +298,16 @@ Neighbour keep
 
 - ``lane_nk_hit[l]`` carries ``H(q, t)`` of slot ``s = phase`` in the cycle at phase ``s`` of
   ``P(t+2)``. ``dky_neighbor_keep`` collects the bits and snapshots ``H(t)`` at the edge that
-  starts ``P(t+3)``; the edge outputs are loaded at the same edge. The collected bits and the
-  sampled edge inputs are cleared at the snapshot, so slots that a cut period never reached
-  read as 0. At the late boundary after a realignment, slot 0 takes a zero ``S`` bit, because
-  its hit snapshot is not yet the new one.
+  starts ``P(t+3)``, and the edge outputs are loaded at the same edge. The snapshot is taken on
+  ``pl_all_capture``, so a realigning capture at phase ``p`` ends the period at once, and the
+  slot of the capture cycle (10, or ``p``) goes into the snapshot straight from the lane. The
+  collected bits and the sampled edge inputs are cleared at the snapshot, so slots that a cut
+  period never reached read as 0. A cut at phase 5 passes the edge inputs straight to the
+  snapshot. The crossing's run mode is shifted into the OFF history at the same edge, from
+  ``tt_all_xing`` of the period that ends.
+- The capture signal is decoded from ``adc_strobe`` in its own cycle, so it reaches the
+  boundary clock gate, the slot gates and the snapshot enables late. The hit and edge-select
+  paths do not depend on it: each slot's bit is muxed by phase alone.
 - ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
   ``s``, taken from the bank's active copy. The bank copies the map at phase 9 of ``P(B+3)``,
   two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are
