@@ -10,6 +10,7 @@ module dky_channel_bank
   input  logic                                rst_n,
   input  logic                                test_mode,
   input  logic [PHASE_W-1:0]                  pl_bank_phase,
+  input  logic                                pl_bank_realign,
   input  logic [COMMIT_STAGES-1:0]            cfg_bank_commit_stage,
   input  cfg_bus_req_t                        cfg_bank_req,
   output cfg_bus_rsp_t                        bank_cfg_rsp,
@@ -173,10 +174,13 @@ module dky_channel_bank
   // COMMIT TIMING
   // The neighbour map is copied two cycles before its stage pulse, so that the
   // registered map output shows the new entries from slot 0 of the stage period.
-  // Staged values cannot change then, because staged writes wait for the commit.
-  logic map_armed;
-  logic map_commit;
-  logic cfg_commit;
+  // A realigning strobe in the stage-3 period ends it before phase 9, so the
+  // copy is made in the strobe cycle instead. Staged values cannot change then,
+  // because staged writes wait for the commit.
+  logic                map_armed;
+  logic                map_commit;
+  logic                cfg_commit;
+  logic [MAP_BITS-1:0] map_first_next;  // slot 0 entries after this cycle's copy
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +196,9 @@ module dky_channel_bank
   assign unused_stages = ^{cfg_bank_commit_stage[2:1], cfg_bank_commit_stage[COMMIT_STAGES-1:5]};
   // verilator lint_on UNUSEDSIGNAL
 
-  assign map_commit = (map_armed && pl_bank_phase == PHASE_W'(MAP_LOAD_PHASE)) || cfg_bank_commit_stage[4];
+  assign map_commit = (map_armed && pl_bank_phase == PHASE_W'(MAP_LOAD_PHASE))
+                   || ((map_armed || cfg_bank_commit_stage[3]) && pl_bank_realign)
+                   || cfg_bank_commit_stage[4];
   assign cfg_commit = cfg_bank_commit_stage[0];
 
   // SCRUBBER
@@ -394,6 +400,10 @@ module dky_channel_bank
         end
       end
 
+      if (slot == 0) begin : g_first
+        assign map_first_next = map_load[slot] ? map_load_value : active_map[slot];
+      end
+
       assign cfg_load[slot] = cfg_commit && |slot_dirty[DIRTY_COEF_G:DIRTY_CTRL];
       assign map_load[slot] = map_commit && |slot_dirty[DIRTY_NEIGHBOR_1:DIRTY_NEIGHBOR_0];
 
@@ -445,7 +455,8 @@ module dky_channel_bank
   end
 
   // NEIGHBOUR MAP OUTPUT
-  // Entries of slot s are registered in the cycle before phase s
+  // Entries of slot s are registered in the cycle before phase s. A realigning
+  // strobe restarts the phases, so slot 0 follows it.
   logic [SLOT_W-1:0]   map_next_slot;
   logic [MAP_BITS-1:0] map_next;
 
@@ -457,6 +468,9 @@ module dky_channel_bank
       if (map_next_slot == SLOT_W'(slot)) begin
         map_next = active_map[slot];
       end
+    end
+    if (pl_bank_realign) begin
+      map_next = map_first_next;
     end
   end
 

@@ -85,6 +85,7 @@ module dky_lane
     .rst_n                  (rst_n),
     .test_mode              (test_mode),
     .pl_bank_phase          (pl_lane_phase),
+    .pl_bank_realign        (pl_lane_realign),
     .cfg_bank_commit_stage  (cfg_lane_commit_stage),
     .cfg_bank_req           (cfg_lane_req),
     .bank_cfg_rsp           (lane_cfg_rsp),

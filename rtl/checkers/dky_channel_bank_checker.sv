@@ -14,13 +14,15 @@ module dky_channel_bank_checker
   input cfg_bus_rsp_t             bank_cfg_rsp,
   input logic                     map_commit,
   input logic [PHASE_W-1:0]       pl_bank_phase,
+  input logic                     pl_bank_realign,
   input logic                     staged_enable,
   input logic [SLOTS_PER_LANE-1:0][2:0]            cfg_copy_write,
   input logic [SLOTS_PER_LANE-1:0][2:0]            map_copy_write,
   input chan_cfg_t [SLOTS_PER_LANE-1:0]            staged_cfg,
   input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   staged_map,
   input chan_cfg_t [SLOTS_PER_LANE-1:0]            active_cfg,
-  input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   active_map
+  input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   active_map,
+  input chan_map_t                                 bank_nk_map
 );
 
   logic       request_here;
@@ -46,11 +48,50 @@ module dky_channel_bank_checker
     bank_cfg_rsp.valid |-> $past(request_here, CFGBUS_LATENCY)
   );
 
-  // The map copy is made at phase 9 of the stage-3 period, or on stage 4 itself
+  // The map copy is made at phase 9 of the stage-3 period, at a realigning
+  // strobe that ends that period sooner, or on stage 4 itself
   map_copy_timing: assert property (
     @(posedge clk) disable iff (!rst_n)
-    map_commit && !cfg_bank_commit_stage[4] |-> pl_bank_phase == PHASE_W'(PHASE_LAST - 1)
-      && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
+    map_commit && !cfg_bank_commit_stage[4] && !pl_bank_realign
+      |-> pl_bank_phase == PHASE_W'(PHASE_LAST - 1) && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
+  );
+
+  localparam int SINCE_W = 4;
+  logic [SINCE_W-1:0] since_stage3_q;  // cycles since the stage-3 pulse, saturating
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_stage3_q <= '1;
+    end else if (cfg_bank_commit_stage[3]) begin
+      since_stage3_q <= SINCE_W'(1);
+    end else if (since_stage3_q != '1) begin
+      since_stage3_q <= since_stage3_q + 1'b1;
+    end
+  end
+
+  map_copy_at_realign: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    map_commit && !cfg_bank_commit_stage[4] && pl_bank_realign
+      |-> cfg_bank_commit_stage[3] || since_stage3_q < SINCE_W'(PHASE_LAST)
+  );
+
+  // NEIGHBOUR MAP OUTPUT
+  // A period starts with the active entries of slot 0, after a realigning
+  // strobe as after phase 10
+  logic map_is_first;
+
+  always_comb begin
+    map_is_first = 1'b1;
+    for (int entry = 0; entry < MAP_BITS / MAP_W; entry++) begin
+      if (bank_nk_map[entry] != active_map[0][entry*MAP_W+:MAP_W]) begin
+        map_is_first = 1'b0;
+      end
+    end
+  end
+
+  map_slot0_at_start: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $past(pl_bank_realign) || $past(pl_bank_phase) == PHASE_W'(PHASE_LAST) |-> map_is_first
   );
 
   // GATED STATE
@@ -79,11 +120,13 @@ bind dky_channel_bank dky_channel_bank_checker #(
   .bank_cfg_rsp          (bank_cfg_rsp),
   .map_commit            (map_commit),
   .pl_bank_phase         (pl_bank_phase),
+  .pl_bank_realign       (pl_bank_realign),
   .staged_enable         (staged_enable),
   .cfg_copy_write        (cfg_copy_write),
   .map_copy_write        (map_copy_write),
   .staged_cfg            (staged_cfg),
   .staged_map            (staged_map),
   .active_cfg            (active_cfg),
-  .active_map            (active_map)
+  .active_map            (active_map),
+  .bank_nk_map           (bank_nk_map)
 );
