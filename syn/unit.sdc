@@ -20,7 +20,7 @@ set input_classes {
   {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
   {^edge_(left|right)_in}                                 0.6  0
   {^pl_(all_capture|nk_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
-  {^(pl_lane_realign|pl_hist_realign|pz_flush|hf_flush)$}  0.6  0.02
+  {^(pl_lane_realign|pl_hist_realign|pl_bank_realign|pz_flush|hf_flush)$}  0.6  0.02
   {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 0.02
   {^lane_hist_xing}                                        0.25 0.02
   {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.85 0.02
@@ -45,11 +45,11 @@ set output_classes {
 # the 0.4 of the chip input and up to 0.2 of the phase lock's own logic (0.6). Configuration
 # values leave their registers through a majority voter or an address decode (0.25).
 #
-# Inside a lane the realign signal of the phase lock reaches the filter, hit finder and history
-# under their own port names, so those ports take its class (0.6). The pt_upd, pt_rd, hf_in,
-# pz_hist and hf_hist inputs of the lane units are driven straight by flops of the filter, the
-# hit finder or the lane itself, and the two readback slot inputs by the bank's request
-# register, so these take the class of a flop output (0.15).
+# Inside a lane the realign signal of the phase lock reaches the filter, hit finder, history and
+# channel bank under their own port names, so those ports take its class (0.6). The pt_upd,
+# pt_rd, hf_in, pz_hist and hf_hist inputs of the lane units are driven straight by flops of the
+# filter, the hit finder or the lane itself, and the two readback slot inputs by the bank's
+# request register, so these take the class of a flop output (0.15).
 #
 # A few lane ports split the period by what lies on each side. The crossing count leaves the
 # lane through a four-bit increment by the phase lock's start, so the lane has 0.25 of the
