@@ -174,13 +174,13 @@ module dky_channel_bank
   // COMMIT TIMING
   // The neighbour map is copied two cycles before its stage pulse, so that the
   // registered map output shows the new entries from slot 0 of the stage period.
-  // A realigning strobe in the stage-3 period ends it before phase 9, so the
-  // copy is made in the strobe cycle instead. Staged values cannot change then,
-  // because staged writes wait for the commit.
+  // Staged values cannot change then, because staged writes wait for the commit.
   logic                map_armed;
   logic                map_commit;
+  logic                map_copy_due;
   logic                cfg_commit;
-  logic [MAP_BITS-1:0] map_first_next;  // slot 0 entries after this cycle's copy
+  logic [MAP_BITS-1:0] map_first_copy;  // slot 0 entries as the copy leaves them
+  logic [MAP_BITS-1:0] map_second_copy;  // slot 1 entries as the copy leaves them
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,9 +196,8 @@ module dky_channel_bank
   assign unused_stages = ^{cfg_bank_commit_stage[2:1], cfg_bank_commit_stage[COMMIT_STAGES-1:5]};
   // verilator lint_on UNUSEDSIGNAL
 
-  assign map_commit = (map_armed && pl_bank_phase == PHASE_W'(MAP_LOAD_PHASE))
-                   || ((map_armed || cfg_bank_commit_stage[3]) && pl_bank_realign)
-                   || cfg_bank_commit_stage[4];
+  assign map_commit = (map_armed && pl_bank_phase == PHASE_W'(MAP_LOAD_PHASE)) || cfg_bank_commit_stage[4];
+  assign map_copy_due = map_armed || cfg_bank_commit_stage[3] || cfg_bank_commit_stage[4];
   assign cfg_commit = cfg_bank_commit_stage[0];
 
   // SCRUBBER
@@ -401,7 +400,11 @@ module dky_channel_bank
       end
 
       if (slot == 0) begin : g_first
-        assign map_first_next = map_load[slot] ? map_load_value : active_map[slot];
+        assign map_first_copy = map_load_value;
+      end
+
+      if (slot == 1) begin : g_second
+        assign map_second_copy = map_load_value;
       end
 
       assign cfg_load[slot] = cfg_commit && |slot_dirty[DIRTY_COEF_G:DIRTY_CTRL];
@@ -456,7 +459,10 @@ module dky_channel_bank
 
   // NEIGHBOUR MAP OUTPUT
   // Entries of slot s are registered in the cycle before phase s. A realigning
-  // strobe restarts the phases, so slot 0 follows it.
+  // strobe restarts the phases, so slot 0 follows it. A strobe that cuts the
+  // stage-3 period before the early copy leaves the copy to stage 4, so the
+  // registers of slots 0 and 1 take the copied entries ahead of it. The strobe
+  // arrives late, so it only picks between values formed from registers.
   logic [SLOT_W-1:0]   map_next_slot;
   logic [MAP_BITS-1:0] map_next;
 
@@ -469,8 +475,11 @@ module dky_channel_bank
         map_next = active_map[slot];
       end
     end
+    if (cfg_bank_commit_stage[4]) begin
+      map_next = map_second_copy;
+    end
     if (pl_bank_realign) begin
-      map_next = map_first_next;
+      map_next = map_copy_due ? map_first_copy : active_map[0];
     end
   end
 

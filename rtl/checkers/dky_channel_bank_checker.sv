@@ -48,50 +48,51 @@ module dky_channel_bank_checker
     bank_cfg_rsp.valid |-> $past(request_here, CFGBUS_LATENCY)
   );
 
-  // The map copy is made at phase 9 of the stage-3 period, at a realigning
-  // strobe that ends that period sooner, or on stage 4 itself
+  // The map copy is made at phase 9 of the stage-3 period, or on stage 4 itself
   map_copy_timing: assert property (
     @(posedge clk) disable iff (!rst_n)
-    map_commit && !cfg_bank_commit_stage[4] && !pl_bank_realign
-      |-> pl_bank_phase == PHASE_W'(PHASE_LAST - 1) && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
-  );
-
-  localparam int SINCE_W = 4;
-  logic [SINCE_W-1:0] since_stage3_q;  // cycles since the stage-3 pulse, saturating
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_stage3_q <= '1;
-    end else if (cfg_bank_commit_stage[3]) begin
-      since_stage3_q <= SINCE_W'(1);
-    end else if (since_stage3_q != '1) begin
-      since_stage3_q <= since_stage3_q + 1'b1;
-    end
-  end
-
-  map_copy_at_realign: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    map_commit && !cfg_bank_commit_stage[4] && pl_bank_realign
-      |-> cfg_bank_commit_stage[3] || since_stage3_q < SINCE_W'(PHASE_LAST)
+    map_commit && !cfg_bank_commit_stage[4] |-> pl_bank_phase == PHASE_W'(PHASE_LAST - 1)
+      && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
   );
 
   // NEIGHBOUR MAP OUTPUT
-  // A period starts with the active entries of slot 0, after a realigning
-  // strobe as after phase 10
+  // Outside a commit a period starts with the active entries of slot 0, after
+  // a realigning strobe as after phase 10. After stage 4 the entries of slot 1
+  // are the active ones, whether the early copy was made or not.
+  logic map_window_q;  // from stage 3 to stage 4
   logic map_is_first;
+  logic map_is_second;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_window_q <= 1'b0;
+    end else if (cfg_bank_commit_stage[3] || cfg_bank_commit_stage[4]) begin
+      map_window_q <= cfg_bank_commit_stage[3] && !cfg_bank_commit_stage[4];
+    end
+  end
 
   always_comb begin
     map_is_first = 1'b1;
+    map_is_second = 1'b1;
     for (int entry = 0; entry < MAP_BITS / MAP_W; entry++) begin
       if (bank_nk_map[entry] != active_map[0][entry*MAP_W+:MAP_W]) begin
         map_is_first = 1'b0;
+      end
+      if (bank_nk_map[entry] != active_map[1][entry*MAP_W+:MAP_W]) begin
+        map_is_second = 1'b0;
       end
     end
   end
 
   map_slot0_at_start: assert property (
     @(posedge clk) disable iff (!rst_n)
-    $past(pl_bank_realign) || $past(pl_bank_phase) == PHASE_W'(PHASE_LAST) |-> map_is_first
+    ($past(pl_bank_realign) || $past(pl_bank_phase) == PHASE_W'(PHASE_LAST))
+      && !$past(map_window_q) && !$past(cfg_bank_commit_stage[3]) |-> map_is_first
+  );
+
+  map_slot1_after_stage4: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $past(cfg_bank_commit_stage[4]) && !$past(pl_bank_realign) |-> map_is_second
   );
 
   // GATED STATE
