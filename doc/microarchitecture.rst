@@ -313,9 +313,11 @@ Neighbour keep
   two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are
   already the new ones; staged writes wait for the commit, so the early copy is safe.
 - The entries are registered in the cycle before their phase, so in a realigning strobe cycle
-  the bank registers those of slot 0, whose phase comes next. A realigning strobe in
-  ``P(B+3)`` before phase 9 makes the map copy in its own cycle, and slot 0's register takes
-  the copied entries.
+  the bank registers those of slot 0, whose phase comes next. A realigning strobe that cuts
+  ``P(B+3)`` before phase 9 leaves the map copy to stage 4, so the registers of slot 0 (in the
+  strobe cycle) and slot 1 (at stage 4) take the entries that the copy will write. The copy
+  itself stays off the strobe, which arrives late in its cycle: on the strobe it failed setup
+  by 38 ps in synthesis of the bank.
 - ``S(q, t)`` is formed at phase ``s`` of ``P(t+4)``.
 - ``nk_lane_keep[l]`` holds ``S(t-1) | S(t) | S(t+1)`` for the lane's 11 slots from phase 1 of
   ``P(t+6)`` to phase 0 of ``P(t+7)``. The lane adds keep-all and the carried mask.
