@@ -27,6 +27,21 @@ PLAIN_OPT_FLAGS = --output-groups 0 --output-split-cfuncs 3000 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 RUN_FLAGS = +verilator+rand+reset+2
 
+# COMPILER CACHE
+# Both simulators' generated makefiles put OBJCACHE before the compiler. The harness
+# objects that do not read the build's parameters, the Verilator run-time files and every
+# object of the mutant baselines are the same in many builds. The cache is found through the
+# environment, so the copies of dv/mutants share it, and paths below the root are hashed
+# relative to it. The precompiled headers of plain Verilator need the pch sloppiness.
+CCACHE ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE ?= $(CCACHE)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 LINT_CMD = $(VERILATOR) --lint-only -Wall --assert $(WAIVERS)
 SLANG_CMD = $(SLANG) --quiet
 FLOW_HOME ?= /opt/orfs/flow
