@@ -4,10 +4,11 @@ depth16
 
 [options]
 mode prove
+depth 2
 timeout 1800
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 depth4: read_slang --top dky_fifo_formal -G WIDTH=4 -G DEPTH=4 dky_fifo.sv dky_fifo_formal.sv

@@ -12,6 +12,7 @@ module dky_fifo_formal #(
 );
 
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam int POINTER_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   logic [WIDTH-1:0]       fifo_head;
   logic                   fifo_empty;
@@ -91,12 +92,25 @@ module dky_fifo_formal #(
   full_matches_count: assert property (@(posedge clk) fifo_full == (int'(fifo_count) == DEPTH));
 
   // ORDER AND LOSS
-  tracked_still_queued: assert property (
-    @(posedge clk) !rst_n || !tracked_q || tracked_ahead_q < fifo_count
-  );
+  // The tracked word sits tracked_ahead_q slots behind the read pointer, and the
+  // write pointer is fifo_count slots ahead of it. The steps are proved as one
+  // property, so that each serves the solver as a lemma for the others.
+  logic [POINTER_WIDTH-1:0] tracked_slot;
+  logic [POINTER_WIDTH-1:0] write_slot;
+  logic [WIDTH-1:0]         tracked_slot_data;
 
-  tracked_at_head_in_turn: assert property (
-    @(posedge clk) !rst_n || !tracked_q || tracked_ahead_q != '0 || fifo_head == tracked_data_q
+  assign tracked_slot = POINTER_WIDTH'((int'(u_fifo.read_pointer_q) + int'(tracked_ahead_q))
+      % DEPTH);
+  assign write_slot = POINTER_WIDTH'((int'(u_fifo.read_pointer_q) + int'(fifo_count)) % DEPTH);
+  assign tracked_slot_data = u_fifo.entry_q[tracked_slot];
+
+  tracked_word_in_order: assert property (
+    @(posedge clk) !rst_n
+        || (fifo_count == model_count_q && int'(fifo_count) <= DEPTH
+            && u_fifo.write_pointer_q == write_slot
+            && (!tracked_q
+                || (tracked_ahead_q < fifo_count && tracked_slot_data == tracked_data_q
+                    && (tracked_ahead_q != '0 || fifo_head == tracked_data_q))))
   );
 
 endmodule
