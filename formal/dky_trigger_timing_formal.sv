@@ -5,7 +5,6 @@ module dky_trigger_timing_formal
   parameter int NUM_CHANNELS  = 7,
   parameter int LATENCY_DEPTH = 16,
   parameter int ACCEPT_DEPTH  = 4,
-  parameter int QUEUE_FIELDS  = 'h7f,  // fields followed through the queue, one bit each
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
   input logic                             clk,
@@ -185,7 +184,7 @@ module dky_trigger_timing_formal
 
   queue_holds_every_accept: assert property (
     @(posedge clk) !rst_n
-        || queue_count + OPEN_W'(accept_1_q) + OPEN_W'(accept_2_q) == queued_q
+        || int'(queue_count) + int'(accept_1_q) + int'(accept_2_q) == int'(queued_q)
   );
 
   // TRACKED ACCEPT
@@ -201,24 +200,6 @@ module dky_trigger_timing_formal
     logic [OFFSET_W-1:0]   offset_mag;
     logic                  keep_all;
   } decision_t;
-
-  // Each queue slot moves every bit alike, so the fields can be followed
-  // through the queue a few at a time, which keeps the solver's invariant
-  // small. The push is always checked in full.
-  function automatic decision_t field_mask();
-    decision_t mask;
-    mask = '0;
-    mask.event_id = {EVENT_ID_W{QUEUE_FIELDS[0]}};
-    mask.bcid = {BCID_W{QUEUE_FIELDS[1]}};
-    mask.orbit = {ORBIT_W{QUEUE_FIELDS[2]}};
-    mask.xing_addr = {LB_XING_W{QUEUE_FIELDS[3]}};
-    mask.window_m1 = {WINDOW_W{QUEUE_FIELDS[4]}};
-    mask.offset_mag = {OFFSET_W{QUEUE_FIELDS[5]}};
-    mask.keep_all = QUEUE_FIELDS[6];
-    return mask;
-  endfunction
-
-  localparam decision_t FIELD_MASK = field_mask();
 
   logic [LATENCY_W-1:0] latency;
   logic                 before_t0;
@@ -372,10 +353,12 @@ module dky_trigger_timing_formal
           && u_tt.entry1_keep_all_q == tracked_q.keep_all);
   assign tracked_pushed_with_decision = !pipe_tracked_q[1] || (queue_push && pushed == tracked_q);
   assign tracked_in_its_slot = !queued_tracked_q || pipe_tracked_q != '0
-      || (queue_count > ahead_q && ((slot ^ tracked_q) & FIELD_MASK) == '0);
-  assign tracked_popped_in_turn = !tracked_pop || ((head ^ tracked_q) & FIELD_MASK) == '0;
-  assign queue_holds_all = queue_count + OPEN_W'(accept_1_q) + OPEN_W'(accept_2_q) == queued_q;
-  assign accounts_agree = open_q == queued_q + building_q && queued_q <= OPEN_LIMIT
+      || (queue_count > ahead_q && slot == tracked_q);
+  assign tracked_popped_in_turn = !tracked_pop || head == tracked_q;
+  assign queue_holds_all = int'(queue_count) + int'(accept_1_q) + int'(accept_2_q)
+      == int'(queued_q);
+  assign accounts_agree = int'(open_q) == int'(queued_q) + int'(building_q)
+      && queued_q <= OPEN_LIMIT && building_q <= OPEN_LIMIT
       && accept_1_q == u_tt.entry1_valid_q && accept_2_q == u_tt.entry2_valid_q
       && (!pipe_tracked_q[0] || accept_1_q) && (!pipe_tracked_q[1] || accept_2_q)
       && (!queued_tracked_q || ahead_q < queued_q)
@@ -388,6 +371,13 @@ module dky_trigger_timing_formal
         || (tracked_in_stage_1 && tracked_pushed_with_decision && tracked_in_its_slot
             && tracked_popped_in_turn && queue_holds_all && queue_pointers_agree
             && tt_cfg_outstanding == open_q && accounts_agree)
+  );
+
+  // Nothing younger than the tracked accept can be ahead of it in the entry stages
+  tracked_ahead_in_entry_stages: assert property (
+    @(posedge clk) !rst_n || !queued_tracked_q
+        || (pipe_tracked_q[0] ? ahead_q == queued_q - 1'b1
+            : !pipe_tracked_q[1] || ahead_q == queued_q - 1'b1 - OPEN_W'(accept_1_q))
   );
 
   tracked_outstanding_until_done: assert property (
