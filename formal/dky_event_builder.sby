@@ -4,10 +4,11 @@ depth4
 
 [options]
 mode prove
+depth 3
 timeout 1800
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 depth2: read_slang --top dky_event_builder_formal -G EVENT_DEPTH=2 dky_pkg.sv dky_fifo.sv dky_clock_gate_open.sv dky_event_builder_lane.sv dky_event_builder.sv dky_event_builder_formal.sv

@@ -128,6 +128,10 @@ module dky_event_builder_formal
 
   pending_held: assert property (@(posedge clk) !rst_n || pending_all_held);
 
+  event_queue_within_depth: assert property (
+    @(posedge clk) !rst_n || int'(u_eb.event_count) <= EVENT_DEPTH
+  );
+
   // TRACKED POP
   // One popped accept, picked by a free input, is followed to its descriptor.
   // Its push is the one that finds no earlier event left unpushed, so push
