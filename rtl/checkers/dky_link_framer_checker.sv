@@ -26,10 +26,26 @@ module dky_link_framer_checker
   input logic                          frame_idle,
   input logic                          link_first_q,
   input logic                          selftest_at_h0_q,
-  input logic                          cfg_lf_selftest_alarm
+  input logic                          cfg_lf_selftest_alarm,
+  input logic                          frame_in_payload,
+  input logic [EVENT_ID_W-1:0]         frame_event_id,
+  input logic                          walk_lf_head_valid,
+  input logic                          walk_lf_next_valid,
+  input logic                          head_split,
+  input logic                          head_item_valid,
+  input logic                          second_item_valid,
+  input logic                          packer_trailer_held,
+  input logic                          packer_crc_pending,
+  input logic                          packer_main_last,
+  input logic                          packer_skid_last
 );
 
   localparam int MAX_FRAMES = 4;
+  localparam int PENDING_LIMIT = 3;
+  localparam int FLAG_GROUPS = (NUM_CHANNELS + 15) / 16;
+  // Eight samples a channel at two a cycle, the header, bitmap and flag words, and the tail
+  localparam int PROGRESS_BOUND = 4 * NUM_CHANNELS + bitmap_words(NUM_CHANNELS) + FLAG_GROUPS
+                                 + 32;
 
   // LINK HANDSHAKE
   outputs_zero_in_reset: assert property (
@@ -188,6 +204,88 @@ module dky_link_framer_checker
     link_take && link_last |-> taken_selftest_q == selftest_seen_q
   );
 
+  // FRAME DONE
+  // Every popped descriptor gives exactly one frame done, and done number n ends
+  // the frame whose H1 carries the ID of pop number n
+  int                    pending_q;
+  logic [EVENT_ID_W-1:0] pending_id_q [MAX_FRAMES];
+  logic [EVENT_ID_W-1:0] frame_id_q;  // H1 of the frame on the link
+  logic [EVENT_ID_W-1:0] copy_id_q;  // ID of the frame in the sequencer
+  int                    pending_held;
+  int                    pending_kept;
+
+  assign pending_held = int'(!frame_idle) + int'(packer_trailer_held) + int'(packer_crc_pending)
+                      + int'(packer_main_last) + int'(packer_skid_last);
+  assign pending_kept = lf_tt_frame_done ? pending_q - 1 : pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 0;
+    end else begin
+      pending_q <= pending_kept + int'(frame_load);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < MAX_FRAMES; entry++) begin
+      if (frame_load && (entry == pending_kept)) begin
+        pending_id_q[entry] <= dr_lf_desc.event_id;
+      end else if (lf_tt_frame_done && (entry < MAX_FRAMES - 1)) begin
+        pending_id_q[entry] <= pending_id_q[entry+1];
+      end
+    end
+    if (link_take && (word_index_q == 1)) begin
+      frame_id_q <= link_data[EVENT_ID_W-1:0];
+    end
+    if (frame_load) begin
+      copy_id_q <= dr_lf_desc.event_id;
+    end
+  end
+
+  done_only_for_popped: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done |-> pending_q > 0
+  );
+
+  frames_accounted: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pending_q == pending_held && pending_q <= PENDING_LIMIT
+  );
+
+  copy_holds_loaded_id: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !frame_idle |-> frame_event_id == copy_id_q
+  );
+
+  done_ends_popped_frame: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done |-> word_index_q >= 2 && frame_id_q == pending_id_q[0]
+  );
+
+  // PROGRESS
+  // A frame done comes within PROGRESS_BOUND cycles in which a popped frame is not
+  // done, link_ready is high and the payload has the items it reads
+  logic items_short;
+  int   stall_q;
+
+  assign items_short = frame_in_payload && walk_lf_head_valid
+      && (!head_item_valid || (!second_item_valid && !(head_split && !walk_lf_next_valid)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= 0;
+    end else if (lf_tt_frame_done || pending_q == 0 || !link_ready || items_short) begin
+      stall_q <= 0;
+    end else begin
+      stall_q <= stall_q + 1;
+    end
+  end
+
+  done_within_bound: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stall_q < PROGRESS_BOUND
+  );
+
   // COVER POINTS
   // The members that every covergroup is given are never used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -208,4 +306,14 @@ endmodule
 
 bind dky_link_framer dky_link_framer_checker #(
   .NUM_CHANNELS (NUM_CHANNELS)
-) u_checker (.*);
+) u_checker (
+  .*,
+  .frame_in_payload    (frame_state_q == FRAME_PAYLOAD),
+  .frame_event_id      (frame_desc_q.event_id),
+  .head_item_valid     (item_head_first.valid),
+  .second_item_valid   (item_second.valid),
+  .packer_trailer_held (u_packer.trailer_in_acc_q),
+  .packer_crc_pending  (u_packer.crc_pending_q),
+  .packer_main_last    (u_packer.main_valid_q && u_packer.main_last_q),
+  .packer_skid_last    (u_packer.skid_valid_q && u_packer.skid_last_q)
+);
