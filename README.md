@@ -77,8 +77,8 @@ The test command, which CI runs through `.ci/run`, is
 make formal & make lint elab test coverage mutants
 ```
 
-The proofs run beside the other targets because each of their tasks holds one core for
-minutes, and the run fails when either command fails.
+The proofs run beside the other targets, each task on one core, and the run fails when either
+command fails.
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
 the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build
@@ -138,7 +138,7 @@ clock gate and the realignment changes. The layout tables name the RTL of each r
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2 and 4 (depth 4 one field group a task), the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, TMR and SECDED. The longest task, the BCID field of the accept queue at depth 4, took 1,195 s of its 1,800 s limit beside the other CI targets | all | `make formal` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. `make formal` alone took 91 s of processor time and 1 minute 54 s of wall time with `JOBS=2` on a machine shared with other builds; the longest task took 39 s of processor time | all | `make formal` |
 | Deliberate one-line faults (mutants) | 30 rows: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 534 s in CI | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
@@ -361,10 +361,10 @@ corner, ideal clocks):
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested by `phase_realign`, `realign_l1a` and `realign_acquire`. |
 | Acquisition load cut by a realignment | When a realigning strobe cuts the update that would load an acquiring slot, the slot stays acquiring, with its hit bit forced to zero, until its next acquisition start (an unmask, an ungating or leaving OFF). The specification states this and `realign_acquire` checks it against the model, but a slot blinded until the next such event is a weakness to fix before a release. |
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
-| Accept-queue proofs | The accept queue is proved at depths 2 and 4. At depth 4 each task proves one group of fields (event ID, BCID, orbit, the rest), because all of them at once was undecided after 30 minutes. Depth 16 was not run. The frame-done is an input of the trigger-timing proof, so that every pop gets exactly one frame-done is assumed there; it rests on the descriptor-queue and FIFO proofs, the link framer (no proof) and the simulation assertions `done_after_pop` and `outstanding_until_done`. |
+| Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`. The netlist was synthesized from the RTL before the last changes. |
 | Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
-| Time of CI | `.ci/run` on a clean clone took 42.3 minutes of wall time on this 8-core machine, with `make long` running beside it at the lowest priority, and 15,517 s of processor time. On a 2-core machine that is about 129 minutes, over the 120-minute limit. The coverage builds (about 2,800 s of processor time from an empty folder) and the simulator's builds of the same four harnesses are the largest parts. The BCID task of the accept-queue proof took 1,195 s of its 1,800 s limit, so a slower machine may stop it undecided. |
+| Time of CI | `.ci/run` on a clean clone took 42.3 minutes of wall time on this 8-core machine, with `make long` running beside it at the lowest priority, and 15,517 s of processor time. On a 2-core machine that is about 129 minutes, over the 120-minute limit. The coverage builds (about 2,800 s of processor time from an empty folder) and the simulator's builds of the same four harnesses are the largest parts. The proofs now take 91 s of processor time in all (`make formal`), where the BCID task of the accept-queue proof alone had taken 1,195 s of its 1,800 s limit and on a loaded machine stopped at that limit undecided. |
 | Synthesis and power of the synthesized netlist | `make synth` and `make power` were not run on this tree. The size table and the synthesized-netlist power come from the RTL before the accept queue's clock gate and the realignment changes. `make synth` on the RTL at the start of this work gave 904,159 cells and +57.5 ps of worst setup slack. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
