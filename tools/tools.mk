@@ -50,7 +50,10 @@ ELAB_CMD = $(SYNTH_LINT) --rules chip --no-latches --blackbox dky_clock_gate \
   --ours $(ASAP7_SEQ_CELLS) \
   --ours rtl/wrappers/macros/fakeram7_256x32.sv \
   --ours rtl/wrappers/macros/fakeram7_2048x39.sv
-COVERAGE_FLAGS = --coverage-line --coverage-user --coverage-underscore
+# The concurrent assertions run in the simulator of make test. Left out of the coverage build,
+# its runs take less than half the time, with the same line, branch and cover-point counts of the
+# RTL (checked on three runs of the minimum build, which differed only in lines of the checkers).
+COVERAGE_FLAGS = --coverage-line --coverage-user --coverage-underscore --no-assert
 
 # Equivalence of a mutant: its unit synthesized, then checked against the unmodified unit and
 # against itself, with the synthesis libraries
