@@ -477,7 +477,13 @@ the filter was primed by the sample whose load was cut. A slot whose samples are
 saturated therefore loads with its update of ``n - 7`` or ``n - 6``, the first of them that is
 made, and it leaves acquisition with the 64th fast update after that load. Until then it is
 acquiring (``CH_STATUS[0]`` reads 1 and ``H`` is 0), and ``CH_PEDESTAL`` and ``CH_NOISE`` read
-the values that the slot had before the cut until the load.
+the values that the slot had before the cut until the load. The dropped crossings count as
+masked, so they give no fast update. When in addition the slot's own ``over`` bit stays clear
+from its load on, its 64th fast update is that of ``n + 59``, and ``H`` is live again from
+crossing ``n + 67``, in slots ``p + 6`` to 10 (load cut at ``n - 8``, taken at ``n - 7``) and in
+slots ``max(p - 5, 0)`` to ``min(p + 1, 5)`` (load cut at ``n - 7``, taken at ``n - 6``). Slots
+``p + 2`` to 5, for ``p <= 3``, also lost crossing ``n - 1``: their 64th fast update is that of
+``n + 60``, and ``H`` is live again from crossing ``n + 68``.
 
 Hit finder
 ~~~~~~~~~~
