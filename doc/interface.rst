@@ -192,13 +192,17 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   every slot restarts.
 - The strobe also cuts the neighbour-keep stages of ``P(n)``. ``S(q, n - 4)`` is formed only in
   slots 0 to ``p`` and is 0 in slots ``p + 1`` to 10. The edge inputs of crossing ``n - 3`` are
-  sampled only when ``p >= 5`` and are 0 otherwise. ``S(q, n - 3)`` is 0 in slot 0 of every
-  lane, because that slot's spatial OR is formed in the first cycle of ``P(n + 1)``, before the
-  hit bits of ``n - 3`` are in place. ``keep`` and ``gate`` follow from these values by their
-  formulas (see Keep and gate), and nothing else about them changes.
-- The edge outputs carry ``H(n - 3)`` from the start of ``P(n)`` to the end of the first cycle
-  of ``P(n + 1)``, and ``H(n - 2)`` (with the zeros above) from then to the end of ``P(n + 1)``.
-  The realigning boundary is thus seen one cycle late at the edge outputs.
+  taken only when the cut period reaches its phase-5 sample (``p >= 5``). At ``p = 5`` they are
+  sampled by the edge that ends the strobe cycle. For ``p < 5`` they are 0. ``S(q, n - 3)`` is
+  formed in every slot during ``P(n + 1)`` by the usual formula, from all of ``H(n - 3)`` and
+  these edge inputs. ``S(q, n - 2)`` and ``S(q, n - 1)`` take the zeros of ``H(n - 2)`` and
+  ``H(n - 1)`` above and edge inputs sampled as usual. ``keep`` and ``gate`` follow from these
+  values by their formulas (see Keep and gate), and nothing else about them changes.
+- The edge outputs keep their fixed latency across the cut. They carry ``H(n - 3)`` during the
+  cut ``P(n)`` only, and ``H(n - 2)`` (with the zeros above) from the first cycle of
+  ``P(n + 1)`` for its 11 cycles. They therefore change at the edge that ends the strobe cycle,
+  in the same cycle as the new period starts. The edge inputs of ``n - 2`` are sampled at phase
+  5 of ``P(n + 1)``.
 - The words of crossing ``n - 6`` presented before the strobe are written, the others are not.
   Because the fill counts restart, no event ever reads them.
 
@@ -247,12 +251,19 @@ During ``P(t+3)``, output ``edge_left_out[i]`` is ``H(c, t)`` when entry ``i`` o
 ``EDGE_LEFT`` (as active for crossing ``t``) is enabled and names a physics channel
 ``c < NUM_CHANNELS``, and 0 otherwise; ``edge_right_out`` likewise with
 ``EDGE_RIGHT``. Shadow channels never drive an edge output. Both outputs change on the rising
-edge that starts ``P(t+3)`` and hold for its 11 cycles. They are zero while unlocked, and they
-carry zeros for a crossing ``t`` whose run mode is OFF.
+edge that starts ``P(t+3)`` and hold for the whole period, which is 11 cycles unless a
+realigning strobe cuts it (see Phase lock). They are zero while unlocked, and they carry zeros
+for a crossing ``t`` whose run mode is OFF.
+
+The selects for ``H(t)`` are read in the last cycle of ``P(t+2)``. When a realigning strobe
+falls at phase 0 of ``P(B + 2)`` of a commit (see Staging and commit), that cycle comes before
+the new edge selects are in place, so ``H(B)`` goes out with the selects active for crossing
+``B - 1``. Every other crossing uses its own.
 
 ``edge_left_in`` and ``edge_right_in`` are sampled by the rising edge at the end of the phase-5
-cycle of ``P(t+3)`` and are taken as the adjacent chips' bits for crossing ``t``. The left chip's
-``edge_right_out`` is wired to this chip's ``edge_left_in``, and so on.
+cycle of ``P(t+3)`` and are taken as the adjacent chips' bits for crossing ``t``. A period that
+a realigning strobe cuts before its phase-5 cycle takes no sample, and the bits of that crossing
+are 0. The left chip's ``edge_right_out`` is wired to this chip's ``edge_left_in``, and so on.
 
 Budget: the adjacent chip launches at the start of its own ``P(t+3)``. With its strobe ``d``
 cycles later than ours (``d`` may be negative) and a board delay of ``b`` cycles, its bits are
