@@ -44,6 +44,7 @@ void Model::timing_pass() {
   active_.assign(1, {0, decode_config(params_, staged)});
   config_of_.assign(count, 0);
   mode.assign(count, MODE_OFF);
+  decision.assign(count, L1A_NONE);
   bcid.assign(count, 0);
   orbit.assign(count, 0);
   cal_inject.assign(count + 300, 0);
@@ -172,15 +173,19 @@ void Model::timing_pass() {
       const bool full = outstanding_at(capture + 2) >= 16;
       if (mode[n] != MODE_RUN) {
         rejected_mode++;
+        decision[n] = L1A_MODE;
         dropped = true;
       } else if (full) {
         rejected_full++;
+        decision[n] = L1A_FULL;
         dropped = true;
       } else if (have_last_accept && int64_t(n) - last_accept < spacing) {
         rejected_spacing++;
+        decision[n] = L1A_SPACING;
         dropped = true;
       } else {
         accepted++;
+        decision[n] = L1A_ACCEPTED;
         Event event;
         const int latency = std::clamp(config.latency, 16, params_.latency_depth);
         event.id = id;
@@ -250,12 +255,6 @@ struct SlotState {
   int64_t machine_start = -1;
   bool machine_done = true;
   int fast = 0, over_run = 0;
-
-  // Machine before the latest start, taken back when a realignment cuts the load
-  Acquire saved_acquire = ACQ_NONE;
-  bool saved_done = true;
-  int saved_fast = 0, saved_over_run = 0;
-  int64_t stuck_start = -1;  // start whose load a realignment cut
 };
 
 template <typename T>
@@ -291,12 +290,14 @@ void Model::lane_pass() {
   // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
   // dropped. H(n - 1) and, in slots p + 2 to 10, H(n - 2) lose their look-ahead; slot p + 1
   // counts its peak of n - 2 but loses the hit bit. The neighbour stages of P(n) lose S(n - 4)
-  // in slots p + 1 to 10, S(n - 3) in slot 0 and, below phase 5, the edge inputs of n - 3.
+  // in slots p + 1 to 10 and, below phase 5, the edge inputs of n - 3. At phase 0 of P(B + 2)
+  // of a commit B, H(B) goes out with the edge selects of B - 1.
   // The cut also ends the updates prepared from phase p of P(n) on: slots p + 6 to 10 of
   // n - 8 and max(p - 5, 0) to 5 of n - 7. Slots 6 to p + 5 of n - 7 follow an update of n - 8
-  // of their slot by p + 1 cycles, too close to apply in sequence.
+  // of their slot by p + 1 cycles, too close to apply in sequence. Slots p to 10 of n are never
+  // presented, so their pile-up state skips n.
   dropped = grid8();
-  Grid<uint8_t> lookahead_lost = grid8(), update_cut = grid8(), update_close = grid8();
+  Grid<uint8_t> lookahead_lost = grid8(), update_cut = grid8(), update_close = grid8(), unpresented = grid8();
   Grid<uint8_t> hit_cut = grid8(), spatial_cut = grid8();
   std::vector<uint8_t> edges_lost(count, 0);
   for (size_t k = 2; k < count; k++) {
@@ -306,18 +307,22 @@ void Model::lane_pass() {
     for (int q = 0; q < slots; q++) {
       const int s = q / params_.lanes();
       dropped[n][size_t(q)] = 1;
+      unpresented[n][size_t(q)] = s >= p;
       dropped[n - 1][size_t(q)] = s >= p + 2;
       lookahead_lost[n - 1][size_t(q)] = 1;
       if (n >= 2 && s >= p + 2) lookahead_lost[n - 2][size_t(q)] = 1;
       if (n >= 2 && s == p + 1) hit_cut[n - 2][size_t(q)] = 1;
       if (n >= 4 && s >= p + 1) spatial_cut[n - 4][size_t(q)] = 1;
-      if (n >= 3 && s == 0) spatial_cut[n - 3][size_t(q)] = 1;
       if (n >= 8 && s >= p + 6) update_cut[n - 8][size_t(q)] = 1;
       if (n >= 7 && s >= std::max(p - 5, 0) && s <= 5) update_cut[n - 7][size_t(q)] = 1;
       if (n >= 7 && p + 1 < 4 && s >= 6 && s <= p + 5) update_close[n - 7][size_t(q)] = 1;
     }
     if (n >= 3 && p < 5) edges_lost[n - 3] = 1;
   }
+  std::vector<int64_t> select_from(count);
+  for (size_t t = 0; t < count; t++) select_from[t] = int64_t(t);
+  for (int64_t b : commit_crossings())
+    if (b >= 1 && size_t(b) + 3 < count && realign_phase[size_t(b) + 3] == 0) select_from[size_t(b)] = b - 1;
 
   // Pedestal update of crossing t, in P(t+7)
   auto update = [&](size_t t) {
@@ -329,10 +334,6 @@ void Model::lane_pass() {
       PedestalState& ped = pedestal[size_t(q)];
       if (slot.next_start < slot.starts.size() && slot.starts[slot.next_start] == int64_t(t)) {
         slot.next_start++;
-        slot.saved_acquire = slot.acquire;
-        slot.saved_done = slot.machine_done;
-        slot.saved_fast = slot.fast;
-        slot.saved_over_run = slot.over_run;
         slot.acquire = ACQ_WAIT_LOAD;
         slot.machine_start = int64_t(t);
         slot.machine_done = false;
@@ -343,18 +344,12 @@ void Model::lane_pass() {
       const int64_t y = y_scaled[t][size_t(q)];
 
       // An update that is not made changes nothing, unless it was the load of an acquisition:
-      // the machine then goes back to its state before the start, and the slot stays acquiring
+      // the next clean update that is made then loads, as after 16 over-threshold skips
       const bool prime_load = slot.acquire == ACQ_WAIT_LOAD && prime[t][size_t(q)];
       const bool load = prime_load || (slot.acquire == ACQ_RELOAD && clean);
       const bool close = update_close[t][size_t(q)] && t > 0 && updated[t - 1][size_t(q)] && !load;
       if (update_cut[t][size_t(q)] || close) {
-        if (prime_load) {
-          slot.acquire = slot.saved_acquire;
-          slot.machine_done = slot.saved_done;
-          slot.fast = slot.saved_fast;
-          slot.over_run = slot.saved_over_run;
-          slot.stuck_start = slot.machine_start;
-        }
+        if (prime_load) slot.acquire = ACQ_RELOAD;
         accumulator_history[size_t(q)][t] = ped.accumulator;
         continue;
       }
@@ -439,10 +434,12 @@ void Model::lane_pass() {
           x = selftest.stimulus(config, int64_t(n), index - 128);
         }
         sample[n][size_t(q)] = uint16_t(x);
-        const bool rise = x - slot.prev_x > config.pileup_step;
-        pileup[n][size_t(q)] = rise && slot.since + 1 <= config.pileup_window;
-        slot.since = rise ? 0 : std::min(slot.since + 1, 15);
-        slot.prev_x = x;
+        if (!unpresented[n][size_t(q)]) {
+          const bool rise = x - slot.prev_x > config.pileup_step;
+          pileup[n][size_t(q)] = rise && slot.since + 1 <= config.pileup_window;
+          slot.since = rise ? 0 : std::min(slot.since + 1, 15);
+          slot.prev_x = x;
+        }
         sat[n][size_t(q)] = x >= config.sat_level;
         masked[n][size_t(q)] = ch.mask;
         if (!processed) continue;
@@ -457,8 +454,7 @@ void Model::lane_pass() {
 
         // A dropped slot keeps its filter state and any prime it waits for
         if (dropped[n][size_t(q)]) {
-          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
-                                                             slot.last_start == slot.stuck_start);
+          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
           continue;
         }
         int64_t y;
@@ -482,8 +478,7 @@ void Model::lane_pass() {
         d_before[n][size_t(q)] = slot.last_d;
         slot.last_d = d;
         slot.last_tot = tot[n][size_t(q)];
-        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
-                                                           slot.last_start == slot.stuck_start);
+        acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
       }
     }
 
@@ -522,8 +517,9 @@ void Model::lane_pass() {
         }
         spatial[t][size_t(q)] = spatial_cut[t][size_t(q)] ? 0 : s;
       }
+      const Config selects = config_at(select_from[t]);
       for (int i = 0; i < 8; i++) {
-        const int left = config.edge_left[i], right = config.edge_right[i];
+        const int left = selects.edge_left[i], right = selects.edge_right[i];
         if ((left & 0x80) && (left & 0x7F) < channels) edge_left_out[t] |= uint8_t(hit[t][size_t(left & 0x7F)] << i);
         if ((right & 0x80) && (right & 0x7F) < channels) edge_right_out[t] |= uint8_t(hit[t][size_t(right & 0x7F)] << i);
       }
@@ -550,8 +546,7 @@ void Model::lane_pass() {
 
   for (int q = 0; q < slots; q++) {
     const SlotState& slot = state[size_t(q)];
-    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done ||
-                                                        slot.last_start == slot.stuck_start);
+    acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
   }
   samples = std::move(sample);
   saturated = std::move(sat);

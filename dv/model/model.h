@@ -24,6 +24,7 @@ struct Params {
 };
 
 enum RunMode { MODE_OFF = 0, MODE_PEDESTAL = 1, MODE_RUN = 2 };
+enum Decision { L1A_NONE, L1A_ACCEPTED, L1A_MODE, L1A_FULL, L1A_SPACING };
 
 // REGISTER MAP
 enum RegAccess { REG_NONE, REG_RO, REG_RW, REG_W1C, REG_WO };
@@ -168,6 +169,7 @@ class Model {
   std::vector<uint32_t> bcid, orbit;
   std::vector<uint8_t> edge_left_out, edge_right_out, cal_inject;
   std::vector<Event> events;                 // accepted, in order
+  std::vector<uint8_t> decision;             // [crossing] outcome of its L1A, a Decision
   std::vector<std::vector<uint8_t>> hit;     // [crossing][slot] final hit H
   std::vector<std::vector<uint8_t>> keep;    // [crossing][slot]
   std::vector<std::vector<uint8_t>> spatial; // [crossing][slot] S
