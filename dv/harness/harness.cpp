@@ -380,7 +380,7 @@ void Bench::monitor() {
   if (strobing_ && cycle > first_strobe_) {
     const uint64_t since = cycle - first_strobe_ - 1;
     const int64_t period = int64_t(since / 11);
-    const int phase = int(since % 11);
+    const int phase = cycle == cut_start_cycle_ ? 0 : int(since % 11);
     const uint8_t left = top->edge_left_out, right = top->edge_right_out, cal = top->cal_inject;
     if (phase == 0) {
       period_left_ = left;
@@ -464,6 +464,7 @@ int64_t Bench::realign(int phase) {
   rebase_pending_ = true;
   rebase_cycle_ = cut;
   rebase_first_ = cut - 11 * uint64_t(n + 1);
+  if (phase == 0) cut_start_cycle_ = cut;
   return n + 1;
 }
 
