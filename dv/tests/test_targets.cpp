@@ -242,11 +242,30 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
     return before;
   }());
   const uint32_t high_water = review::read(bench, reg::DR_HIGH_WATER) & 0x1FF;
-  const uint32_t full = review::read(bench, reg::REJECTED_FULL);
-  std::printf("%zu L1As sent in the measured part, %zu frames in it, %u rejected with 16 outstanding\n", measured,
-              bench.frames.size() - first, full);
+  std::printf("%zu L1As sent in the measured part, %zu frames in it\n", measured, bench.frames.size() - first);
   std::printf("%zu frames, peak derandomizer fill %u items (DR_HIGH_WATER)\n", bench.frames.size(), high_water);
   if (int(counted) != truncated) bench.error("TRUNCATED_EVENTS differs from the truncated frames");
+
+  // Decisions of the measured L1As by the model, against the counters cleared before them
+  const dky::Model& model = bench.model;
+  uint32_t decided[5] = {};
+  for (size_t i = sent; i < bench.l1a_crossings.size(); i++) {
+    const int64_t t = bench.l1a_crossings[i];
+    if (t < int64_t(model.decision.size())) decided[model.decision[size_t(t)]]++;
+  }
+  const int spacing = model.config_at(bench.captured()).min_spacing;
+  std::printf("measured L1As: %u accepted, %u rejected with 16 outstanding, %u for the minimum spacing of %d, "
+              "%u for the run mode\n",
+              decided[dky::L1A_ACCEPTED], decided[dky::L1A_FULL], decided[dky::L1A_SPACING], spacing,
+              decided[dky::L1A_MODE]);
+  if (decided[dky::L1A_NONE] != 0) bench.error(std::to_string(decided[dky::L1A_NONE]) + " measured L1As not in the model");
+  const std::pair<uint32_t, dky::Decision> counters[] = {{reg::ACCEPTED, dky::L1A_ACCEPTED},
+                                                          {reg::REJECTED_FULL, dky::L1A_FULL},
+                                                          {reg::REJECTED_SPACING, dky::L1A_SPACING},
+                                                          {reg::REJECTED_MODE, dky::L1A_MODE}};
+  for (const auto& [address, outcome] : counters)
+    review::expect_register(bench, address, decided[outcome], "counter of the measured L1As at " + review::hex(address));
+  if (decided[dky::L1A_FULL] != 0) bench.error("measured L1As rejected with 16 outstanding");
   target(bench, "truncated_events", truncated, 0, true);
 }
 
