@@ -9,8 +9,11 @@
 namespace dky {
 namespace realign {
 
-int compare_slots(Bench& bench, const std::string& when);
+// Optionally leaves CH_HIT_COUNT and CH_STATUS as read, physics channels then shadow
+int compare_slots(Bench& bench, const std::string& when, std::vector<uint32_t>* hit_counts = nullptr,
+                  std::vector<uint32_t>* statuses = nullptr);
 int64_t cut(Bench& bench, int phase);
+void with_edges_and_pileup(Bench& bench, RunSetup& setup);
 void pedestal_sweep(Bench& bench, const std::vector<int>& phases);
 void acquisition_cuts(Bench& bench);
 

@@ -286,6 +286,7 @@ void configure(Bench& bench, const RunSetup& setup) {
   bench.write(reg::ORBIT_LEN, uint32_t(setup.orbit_length));
   if (setup.latency >= 0) bench.write(reg::LATENCY, uint32_t(setup.latency));
   if (setup.window >= 0) bench.write(reg::WINDOW, uint32_t(setup.window));
+  if (setup.pileup >= 0) bench.write(reg::PILEUP, uint32_t(setup.pileup));
   bench.write(reg::TRIGGER, uint32_t(setup.min_spacing));
   bench.write(reg::HIT_OPTIONS, setup.peak_only ? 1 : 0);
   for (int c = 0; c < params.channels; c++) {

@@ -1,6 +1,7 @@
 // Directed tests of realignment against the model: lane values and triggers around the cut.
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 
@@ -15,8 +16,13 @@ using dky::RunSetup;
 namespace dky {
 namespace realign {
 
+// PILEUP.STEP 40, PILEUP.WINDOW 4
+constexpr int PILEUP_STEP = 40;
+constexpr int PILEUP_WINDOW = 4;
+
 // LANE VALUES
-int compare_slots(Bench& bench, const std::string& when) {
+int compare_slots(Bench& bench, const std::string& when, std::vector<uint32_t>* hit_counts,
+                  std::vector<uint32_t>* statuses) {
   const Params& params = bench.params;
   bench.model.crossings.resize(size_t(bench.captured() + 1));
   bench.model.run();
@@ -25,6 +31,8 @@ int compare_slots(Bench& bench, const std::string& when) {
   for (int j = 0; j < 4; j++) indices.push_back(128 + j);
   int mismatches = 0;
   std::vector<int> by_slot(11, 0);
+  if (hit_counts) hit_counts->clear();
+  if (statuses) statuses->clear();
   for (int index : indices) {
     const int slot = params.slot_of_index(index);
     const uint32_t want[4] = {
@@ -37,6 +45,8 @@ int compare_slots(Bench& bench, const std::string& when) {
     const char* names[4] = {"CH_PEDESTAL", "CH_NOISE", "CH_HIT_COUNT", "CH_STATUS"};
     for (int i = 0; i < 4; i++) {
       const ApbResult seen = bench.read(reg::lane_value(index, offsets[i]));
+      if (i == 2 && hit_counts) hit_counts->push_back(seen.data);
+      if (i == 3 && statuses) statuses->push_back(seen.data);
       if (!seen.error && seen.data == want[i]) continue;
       by_slot[size_t(slot / params.lanes())]++;
       if (++mismatches <= 6)
@@ -61,64 +71,160 @@ int64_t cut(Bench& bench, int phase) {
   return crossing;
 }
 
-// PEDESTAL AND NOISE AROUND A CUT
+// Edge selects of the tower map, random edge inputs and the pile-up flag on
+void with_edges_and_pileup(Bench& bench, RunSetup& setup) {
+  setup.edges = true;
+  setup.pileup = PILEUP_STEP | PILEUP_WINDOW << 16;
+  bench.edge_probability = 0.05;
+}
+
+// One sample of a channel, a number of counts above its baseline
+void spike(Bench& bench, int channel, int64_t crossing, int counts) {
+  const long base = std::lround(bench.adc.baseline[size_t(channel)]);
+  bench.adc.forced[{channel, crossing}] = uint16_t(base + counts);
+}
+
+std::vector<int> edge_channels(Bench& bench, bool left) {
+  std::vector<int> list;
+  for (int word = 0; word < 2; word++)
+    for (int i = 0; i < 4; i++) {
+      const uint32_t entry = bench.map.edge_word(left, word) >> (8 * i) & 0xFF;
+      if (entry & 0x80) list.push_back(int(entry & 0x7F));
+    }
+  return list;
+}
+
+// PEDESTAL, NOISE AND EDGE BITS AROUND A CUT
 // The slots acquire from OFF at k = 4, track at k = 4 for a while, and the strobe then moves to
-// phase p. The lanes stop a few crossings later, so that the readback shows the updates around
-// the cut before later updates wash them out.
+// phase p of P(n). Spikes on the left edge channels at n - 3 and on the right ones at n - 2 put
+// hit bits on the edge outputs across the cut. The lanes stop a few crossings later, so that the
+// readback shows the updates around the cut before later updates wash them out.
 void pedestal_sweep(Bench& bench, const std::vector<int>& phases) {
   dky::RunSetup setup;
   setup.latency = 20;
   setup.orbit_length = 64;
-  setup.edges = false;
+  with_edges_and_pileup(bench, setup);
   bench.reset();
-  bench.edge_probability = 0;
   dky::configure(bench, setup);
   bench.write(reg::PEDESTAL, 4);
   bench.commit();
   bench.start_strobes();
   for (int phase : phases) {
     dky::set_mode(bench, MODE_PEDESTAL);
-    bench.run_crossings(100);
-    cut(bench, phase);
+    bench.run_crossings(95);
+    const int64_t n = bench.captured() + 8;
+    for (int channel : edge_channels(bench, true)) {
+      spike(bench, channel, n - 5, 300);
+      spike(bench, channel, n - 3, 300);
+    }
+    for (int channel : edge_channels(bench, false)) spike(bench, channel, n - 2, 300);
+    while (bench.captured() < n - 3) bench.step();
+    if (cut(bench, phase) != n + 1) throw Failure("the cut missed its crossing");
     bench.run_crossings(3);
     dky::set_mode(bench, MODE_OFF);
     bench.run_crossings(12);
     const int mismatches = compare_slots(bench, "realignment at phase " + std::to_string(phase));
     std::printf("realignment at phase %d: %d lane values differ from the model\n", phase, mismatches);
   }
+  dky::check_against_model(bench);
   review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(phases.size()), "PHASE_REALIGNS after the sweep");
 }
 
 // ACQUISITION AROUND A CUT
-// The lanes leave OFF at crossing c, and a cut at phase 0 drops the prime that c carries
-// (n = c), or does not make the load of c in slots 0 to 5 (n = c + 7) or 6 to 10 (n = c + 8).
-// The dropped start comes last, so that a difference there cannot carry into the other two.
+// Per phase p (10 is the ordinary strobe, with nothing cut), the lanes leave OFF at c and the
+// strobe moves at phase p of P(n), with n = c + 7 or c + 8, so that the loads of c that the
+// table of cut updates names are not made. H is live again from n + 68 in slots p + 2 to 5
+// for p <= 3, and from n + 67 in the other slots, whose load was cut or not. With n = c the
+// cut drops the prime of c, the sample of n + 1 primes and loads, and H is live from n + 73.
+// A spike on every channel at its first live crossing must count once in CH_HIT_COUNT, and
+// CH_STATUS must read 0 after it. Thresholds of 100 counts and no seeds keep over-threshold
+// bits out of the count of 64.
+// Takes the hit counters read before, and leaves those read after.
+void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& hit_counts) {
+  const Params& params = bench.params;
+  const std::vector<uint32_t> before = hit_counts;
+
+  int64_t start = 0, n = 0;
+  if (lead == 0) {
+    n = bench.realign(phase) - 1;
+    start = n;
+    while (bench.captured() < start - 1) bench.step();
+    dky::set_mode(bench, MODE_PEDESTAL);
+    while (bench.captured() < n + 1) bench.step();
+  } else {
+    dky::set_mode(bench, MODE_PEDESTAL);
+    start = bench.captured() + 1;
+    while (bench.captured() < start + lead - 3) bench.step();
+    if (phase < 10) {
+      n = cut(bench, phase) - 1;
+    } else {
+      n = start + lead;
+      while (bench.captured() < n + 1) bench.step();
+    }
+  }
+  if (n != start + lead) throw Failure("the cut missed its crossing");
+
+  auto live = [&](int slot) -> int64_t {
+    const int s = slot / params.lanes();
+    if (lead == 0) return n + 73;
+    return n + (phase <= 3 && s >= phase + 2 && s <= 5 ? 68 : 67);
+  };
+  for (int c = 0; c < params.channels; c++) spike(bench, c, live(params.slot_of_index(c)), 400);
+  while (bench.captured() < n + 75) bench.step();
+  dky::set_mode(bench, MODE_OFF);
+  bench.run_crossings(12);
+
+  const std::string when = "cut at phase " + std::to_string(phase) + " with n = c + " + std::to_string(lead);
+  std::vector<uint32_t> statuses;
+  const int mismatches = compare_slots(bench, when, &hit_counts, &statuses);
+  int late = 0;
+  for (int index = 0; index < params.channels + 4; index++) {
+    const int channel = index < params.channels ? index : 128 + index - params.channels;
+    const int slot = params.slot_of_index(channel);
+    const std::string name = "channel " + std::to_string(channel) + " (slot " + std::to_string(slot / params.lanes()) +
+                             " of lane " + std::to_string(slot % params.lanes()) + ")";
+    bool missed = false;
+    if (channel < params.channels) {
+      const uint32_t counted = hit_counts[size_t(channel)] - before[size_t(channel)];
+      if (counted != 1) {
+        missed = true;
+        if (late < 4)
+          bench.error(when + ": " + name + " counted " + std::to_string(counted) + " peaks for the spike at n + " +
+                      std::to_string(live(slot) - n) + ", expected 1");
+      }
+    }
+    if (statuses[size_t(index)] & 1) {
+      missed = true;
+      if (late < 4) bench.error(when + ": " + name + " still acquiring after crossing n + 75");
+    }
+    if (bench.model.acquiring[size_t(live(slot))][size_t(slot)])
+      bench.error(when + ": the model has " + name + " acquiring at n + " + std::to_string(live(slot) - n));
+    late += missed;
+  }
+  std::printf("%s: %d lane values differ from the model, %d channels not live by the bound\n", when.c_str(),
+              mismatches, late);
+}
+
+// Every phase with n = c + 7, phases 0 to 4 also with n = c + 8, and phase 0 with n = c.
 // Called after pedestal_sweep, with the lanes OFF.
 void acquisition_cuts(Bench& bench) {
+  const Params& params = bench.params;
   const int64_t realigns = review::read(bench, review::PHASE_REALIGNS);
-  const int leads[] = {7, 8, 0};
-  for (int lead : leads) {
-    int64_t start = 0, crossing = 0;
-    if (lead == 0) {
-      crossing = bench.realign(0);
-      start = crossing - 1;
-      while (bench.captured() < start - 1) bench.step();
-      dky::set_mode(bench, MODE_PEDESTAL);
-      while (bench.captured() < crossing) bench.step();
-    } else {
-      dky::set_mode(bench, MODE_PEDESTAL);
-      start = bench.captured() + 1;
-      while (bench.captured() < start + lead - 3) bench.step();
-      crossing = cut(bench, 0);
-    }
-    if (crossing - 1 != start + lead) throw Failure("the cut missed its crossing");
-    bench.run_crossings(3);
-    dky::set_mode(bench, MODE_OFF);
-    bench.run_crossings(12);
-    const int mismatches = compare_slots(bench, "cut at n = c + " + std::to_string(lead));
-    std::printf("cut at n = c + %d after leaving OFF at c: %d lane values differ from the model\n", lead, mismatches);
+  bench.adc.seed_probability = 0;
+  for (int c = 0; c < params.channels; c++) bench.write(reg::channel(c, reg::CH_THRESHOLD), 100 | 0x50 << 16);
+  bench.commit();
+  bench.run_crossings(60);
+  std::vector<uint32_t> hit_counts;
+  for (int c = 0; c < params.channels; c++) hit_counts.push_back(review::read(bench, reg::lane_value(c, reg::CH_HIT_COUNT)));
+  int cuts = 0;
+  for (int phase = 0; phase <= 10; phase++) {
+    acquisition_cut(bench, phase, 7, hit_counts);
+    if (phase < 5) acquisition_cut(bench, phase, 8, hit_counts);
+    cuts += phase < 10 ? 1 + (phase < 5) : 0;
   }
-  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(realigns + 3), "PHASE_REALIGNS after the acquisition cuts");
+  acquisition_cut(bench, 0, 0, hit_counts);
+  cuts++;
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(realigns + cuts), "PHASE_REALIGNS after the acquisition cuts");
 }
 
 }  // namespace realign
@@ -126,10 +232,11 @@ void acquisition_cuts(Bench& bench) {
 
 // ACQUISITION CUT BY A REALIGNMENT
 DKY_TEST(realign_acquire) {
-  bench.budget = 300000;
+  bench.budget = 900000;
   bench.adc.seed_probability = 0.003;
   dky::realign::pedestal_sweep(bench, {0});
   dky::realign::acquisition_cuts(bench);
+  dky::check_against_model(bench);
 }
 
 // L1A WITH A REALIGNING STROBE AT EVERY PHASE
@@ -137,22 +244,27 @@ DKY_TEST(realign_acquire) {
 // realigning strobe (n + 1), right after it (n + 2, below the minimum spacing) and L crossings
 // after it, so that a window spans the dropped crossings n - 1 and n. The link runs at 8 of 11
 // cycles, so events are outstanding across the cut.
+// The channels of lane 0 spike at n - 1 and n + 4, with their baseline between. Slots p to 10
+// skip n in the pile-up state, so the rise of n + 4 is flagged in them (four crossings since
+// the last rise) and not in slots 0 to p - 1 (five), and the L1A of n + 4 + L ships it.
 DKY_TEST(realign_l1a) {
   bench.budget = 600000;
   RunSetup setup;
   setup.latency = 20;
   setup.orbit_length = 64;
-  setup.edges = false;
   setup.min_spacing = 3;
-  bench.edge_probability = 0;
+  dky::realign::with_edges_and_pileup(bench, setup);
   bench.adc.seed_probability = 0.01;
   bench.adc.share = 0.3;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   review::start(bench, setup);
   bench.run_crossings(setup.latency + 20);
+  const int lanes = bench.params.lanes();
   for (int phase = 0; phase <= 9; phase++) {
     const int64_t n = bench.captured() + 3;
     for (int64_t t : {n - 2, n + 1, n + 2, n + 1 + setup.latency, n + 4 + setup.latency}) review::l1a_at(bench, t);
+    for (int c = 0; c < bench.params.channels; c += lanes)
+      for (int64_t t = n - 1; t <= n + 5; t++) dky::realign::spike(bench, c, t, t == n - 1 ? 600 : t == n + 4 ? 100 : 0);
     dky::realign::cut(bench, phase);
     bench.run_crossings(setup.latency + 20);
   }
@@ -170,8 +282,12 @@ DKY_TEST(realign_l1a) {
   dky::check_counters(bench);
   review::expect_register(bench, review::PHASE_REALIGNS, 10, "PHASE_REALIGNS");
   review::expect_register(bench, review::STROBE_PHASE_ERRORS, 33, "STROBE_PHASE_ERRORS");
-  int empty = 0;
-  for (const dky::Event& event : bench.model.events) empty += event.shipped.empty() && !event.partial;
-  std::printf("%zu frames, %u accepted, %u rejected for spacing, %d without a channel and not partial\n",
-              bench.frames.size(), bench.model.accepted, bench.model.rejected_spacing, empty);
+  int empty = 0, flagged = 0;
+  for (const dky::Event& event : bench.model.events) {
+    empty += event.shipped.empty() && !event.partial;
+    for (const dky::ShippedChannel& channel : event.shipped) flagged += channel.pileup;
+  }
+  std::printf("%zu frames, %u accepted, %u rejected for spacing, %d without a channel and not partial, "
+              "%d shipped channels flagged for pile-up\n",
+              bench.frames.size(), bench.model.accepted, bench.model.rejected_spacing, empty, flagged);
 }

@@ -462,7 +462,7 @@ DKY_TEST(phase_realign) {
   RunSetup setup;
   setup.latency = 20;
   setup.orbit_length = 64;
-  setup.edges = false;  // the monitor cannot place periods while the phase moves
+  dky::realign::with_edges_and_pileup(bench, setup);
   bench.adc.seed_probability = 0.005;
   review::start(bench, setup);
   bench.l1a_rate = 1.0 / 8;
@@ -484,12 +484,9 @@ DKY_TEST(phase_realign) {
   review::drain(bench);
   const size_t frames_before = bench.frames.size();
   const uint32_t events_before = review::read(bench, reg::EVENT_COUNT);
-  bench.wait_phase(4);
-  bench.start_strobes();
-  bench.run_crossings(5);
-  const uint32_t errors = review::read(bench, review::STROBE_PHASE_ERRORS);
-  if (errors != 3 && errors != 4) bench.error("STROBE_PHASE_ERRORS after a slip reads " + std::to_string(errors));
-  std::printf("ignored strobes counted after the slip: %u (2 or 3 accepted for the third)\n", errors - 1);
+  dky::realign::cut(bench, 4);
+  bench.run_crossings(2);
+  review::expect_register(bench, review::STROBE_PHASE_ERRORS, 4, "STROBE_PHASE_ERRORS after a slip");
   review::expect_register(bench, review::PHASE_REALIGNS, 1, "PHASE_REALIGNS after a slip");
   if ((review::read(bench, reg::STICKY) & 3) != 3) bench.error("STICKY REALIGN not set after a slip");
 
@@ -513,6 +510,9 @@ DKY_TEST(phase_realign) {
   }
   if (new_frames == 0 || whole == 0) bench.error("no whole frame after realignment");
   if (review::read(bench, reg::ACCEPTED) != bench.frames.size()) bench.error("ACCEPTED differs from the frames seen");
+  dky::drain_and_stop(bench, setup.latency);
+  dky::check_against_model(bench);
+  dky::check_counters(bench);
 
   // Pedestal and noise of every slot after a cut at each phase, from a fresh reset
   dky::realign::pedestal_sweep(bench, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9});

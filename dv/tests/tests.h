@@ -41,6 +41,7 @@ struct RunSetup {
   bool peak_only = true;
   int latency = -1;  // register value, -1 keeps the reset value
   int window = -1;   // WINDOW register value
+  int pileup = -1;   // PILEUP register value
   int orbit_length = 3564;
   int min_spacing = 1;
   int pedestal_crossings = 150;
