@@ -241,8 +241,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
      - written
-     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); stalled link;
-       ``throughput_long`` repeats the target run over at least 1,000 L1As in ``make long``
+     - 30% kept occupancy at 1 MHz with ready 8 in 11 (no truncation, target); the measured
+       L1As by outcome from the model against the counters, none rejected with 16 outstanding;
+       stalled link; ``throughput_long`` repeats the target run over at least 1,000 L1As in
+       ``make long``
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
      - ``ped_accuracy``
      - written
@@ -670,10 +672,14 @@ The model takes these readings where the specification is silent:
   schedule by crossing count, and its first replay after the slip comes about 100 crossings
   later.
 - A slot dropped by a realignment counts as masked in the run of step 4 of Acquisition. The
-  realignment tests hold ``PILEUP.WINDOW`` at 0, because the specification does not say how a
-  cut moves the pile-up state. They leave the edge selects and inputs at zero, because the edge
-  outputs show the realigning boundary one cycle late and the harness takes one edge value per
-  period.
+  realignment tests run with ``PILEUP.WINDOW`` at 4, the edge selects of the tower map and
+  random edge inputs. The harness takes one edge value per period, and with a realigning strobe
+  at phase 0 it takes the strobe cycle as the whole cut period.
+- ``realign_acquire`` checks the bound of Updates around a realignment directly: after a cut at
+  each phase 0 to 9 (and an ordinary strobe as the control), a spike on every channel at the
+  first crossing where its hit bit must be live counts once in ``CH_HIT_COUNT``, and every slot
+  then reads ``CH_STATUS[0] = 0``. Thresholds of 100 counts and no seeds keep the count of 64
+  fast updates free of over-threshold skips.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
