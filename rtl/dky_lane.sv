@@ -85,6 +85,7 @@ module dky_lane
     .rst_n                  (rst_n),
     .test_mode              (test_mode),
     .pl_bank_phase          (pl_lane_phase),
+    .pl_bank_realign        (pl_lane_realign),
     .cfg_bank_commit_stage  (cfg_lane_commit_stage),
     .cfg_bank_req           (cfg_lane_req),
     .bank_cfg_rsp           (lane_cfg_rsp),
@@ -541,8 +542,9 @@ module dky_lane
     end
   end
 
-  // Loads cut by a realignment reach the tracker a cycle after the strobe, when
-  // the dropped update leaves it without an update to meet
+  // Loads cut by a realignment reach the tracker a cycle after the strobe, off
+  // its late path. That cycle carries no update, because the update prepared
+  // with the strobe was dropped.
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_cut_s0 <= '0;
