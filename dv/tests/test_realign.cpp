@@ -16,7 +16,7 @@ using dky::RunSetup;
 namespace dky {
 namespace realign {
 
-// PILEUP.STEP 40, PILEUP.WINDOW 4
+// PILE-UP FLAG OF THE CUT TESTS
 constexpr int PILEUP_STEP = 40;
 constexpr int PILEUP_WINDOW = 4;
 
