@@ -178,9 +178,18 @@ module dky_lane_history
       assign drop_prev = pl_hist_realign && slot > int'(pl_hist_phase) + 1;
       assign drop_over_current = pl_hist_realign && slot == 0;
 
+      // The record of slot p - 1 (slot 10 at p = 0) arrives in the strobe cycle
+      // itself. Its entry still holds the prime of the crossing eight back, so
+      // the prime is taken from the record being written.
+      logic prime_current;
+      logic prime_prev;
+
+      assign prime_current = (record_slot_write && record_xing == lane_hist_xing)
+                           ? lane_hist_prime : bank_prime[lane_hist_xing[ENTRY_W-1:0]];
+      assign prime_prev = (record_slot_write && record_xing == xing_prev)
+                        ? lane_hist_prime : bank_prime[xing_prev[ENTRY_W-1:0]];
       assign hist_lane_prime_drop[slot] =
-        (drop_current && bank_prime[lane_hist_xing[ENTRY_W-1:0]])
-        || (drop_prev && bank_prime[xing_prev[ENTRY_W-1:0]]);
+        (drop_current && prime_current) || (drop_prev && prime_prev);
 
       if (slot < FIRST_LATE_SLOT) begin : g_cut_early
         assign hist_lane_load_cut[slot] = pl_hist_realign
