@@ -5,8 +5,11 @@ module dky_lane_history_checker
   input logic              clk,
   input logic              rst_n,
   input logic [PHASE_W-1:0] pl_hist_phase,
+  input logic              pl_hist_realign,
   input logic              lane_hist_valid,
   input logic [SLOT_W-1:0] lane_hist_slot,
+  input logic              lane_hist_prime,
+  input logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop,
   input logic              pz_hist_valid,
   input logic [SLOT_W-1:0] pz_hist_slot,
   input logic [SLOT_W-1:0] hist_lane_upd_slot,
@@ -94,6 +97,16 @@ module dky_lane_history_checker
   record_at_slot_phase: assert property (
     @(posedge clk) disable iff (!rst_n)
     lane_hist_valid |-> int'(pl_hist_phase) == (int'(lane_hist_slot) + 1) % SLOTS_PER_LANE
+  );
+
+  // The record that arrives with a realigning strobe is dropped with its own prime
+  logic [2**SLOT_W-1:0] prime_drop_padded;
+
+  assign prime_drop_padded = (2**SLOT_W)'(hist_lane_prime_drop);
+
+  prime_drop_of_strobe_record: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_hist_realign && lane_hist_valid |-> prime_drop_padded[lane_hist_slot] == lane_hist_prime
   );
 
   y_at_slot_phase: assert property (
