@@ -193,8 +193,10 @@ register. The filter writes ``x1`` and ``y1`` only at
 ``L0 + 9``, after the slot has left the hit finder, so a dropped slot keeps its filter state.
 ``dky_lane_history`` marks the records of the dropped slots and of the uncaptured rest of the
 cut crossing as masked, clears the ``over`` bits that the cut period would have written, and
-returns the dropped primes, which the lane arms again. The hit finder clears every slot's
-``over`` and time-over-threshold state.
+returns the dropped primes, which the lane arms again. The record of slot ``p - 1`` (slot 10 at
+``p = 0``) arrives in the strobe cycle itself, while its entry still holds the crossing eight
+back, so its prime is taken from the record being written and not from the entry. The hit
+finder clears every slot's ``over`` and time-over-threshold state.
 
 Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
 lane and travel with it to the hit finder, because they apply to the previous crossing's hit
