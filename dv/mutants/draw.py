@@ -209,10 +209,27 @@ OPERATORS = [
 ]
 
 
+def swap_concatenation(code):
+    start = assignment_end(code)
+    match = re.search(r"\{\s*([\w.]+)\s*,\s*([\w.]+)\s*\}", code[start:])
+    if match:
+        return code[:start + match.start()] + "{" + match.group(2) + ", " + match.group(1) + "}" + \
+            code[start + match.end():]
+    return None
+
+
+# Tried in this order only where no operator of the list applies, so that the
+# lines drawn before they were added keep their faults
+FALLBACKS = [
+    ("xnor", substitute(r"(?<=[\w)\]}] )\^(?= )", lambda text: "~^")),
+    ("swap", swap_concatenation),
+]
+
+
 def mutate(path, number, code, seed):
     order = list(OPERATORS)
     random.Random(f"{seed}:{path}:{number}").shuffle(order)
-    for _, operator in order:
+    for _, operator in order + FALLBACKS:
         new = operator(code)
         if new and new != code:
             return new
