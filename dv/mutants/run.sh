@@ -50,14 +50,17 @@ copy_tree() {
 
 # TARGETS OF A TEST
 # Prints the binary and the result file of a unit folder or of the first line
-# of tests.list with that name
+# of tests.list with that name. NAME@BUILD takes the seed of that line and runs
+# it on the named build.
 targets() {
   if [ -f "$root/dv/unit/$1/test.mk" ]; then
     echo "build/unit/$1.bin build/results/unit/$1.result"
     return
   fi
   sed -e 's/#.*//' "$root/dv/tests/tests.list" |
-    awk -v name="$1" '$1 == name {print "build/sim_" $3 "/Vdky_top build/results/top/" $3 "/" $1 "/" $2 ".result"; exit}'
+    awk -v name="${1%@*}" -v build="${1#*@}" '$1 == name {
+      if (build != name) $3 = build
+      print "build/sim_" $3 "/Vdky_top build/results/top/" $3 "/" $1 "/" $2 ".result"; exit}'
 }
 
 binary_dir() {
@@ -202,7 +205,7 @@ known=$(sed -e 's/#.*//' "$root/dv/tests/known_issues.list" | awk 'NF >= 3 {prin
 judged=()
 for row in "${selected[@]}"; do
   IFS=$'\t' read -r id _ _ _ _ _ test status <<< "$row"
-  if [[ $status != equivalent:* ]] && grep -qx -- "$test" <<< "$known"; then
+  if [[ $status != equivalent:* ]] && grep -qx -- "${test%@*}" <<< "$known"; then
     printf '%s\t%s\tpending\t-\t-\ttest listed as a known issue\n' "$id" "$test" > "$out/$id.result"
     cat "$out/$id.result"
   else
