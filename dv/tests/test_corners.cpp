@@ -1,4 +1,5 @@
-// Directed corner cases: saturation inside a gated pedestal interval, refill after a pause.
+// Directed corner cases: saturation inside a gated pedestal interval, refill after a pause,
+// pedestal settings committed during acquisition.
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -231,4 +232,32 @@ DKY_TEST(pause_refill) {
                     (covered ? "covered" : "partial"));
     }
   }
+}
+
+// PEDESTAL SETTINGS COMMITTED DURING ACQUISITION
+// The weight and decimation change at crossing B while every channel updates. The lane values
+// are read three crossings later, before a slower weight can wash out an update that used the
+// other crossing's settings.
+DKY_TEST(pedestal_commit) {
+  bench.budget = 200000;
+  RunSetup setup;
+  setup.orbit_length = 48;
+  setup.latency = 24;
+  bench.reset();
+  bench.write(reg::PEDESTAL, 4);
+  dky::configure(bench, setup);
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  bench.run_crossings(200);
+
+  const uint32_t settings[] = {12, 6 | 1 << 4, 9 | 2 << 4, 4};
+  for (uint32_t value : settings) {
+    bench.write(reg::PEDESTAL, value);
+    bench.commit();
+    bench.run_crossings(3);
+  }
+  dky::set_mode(bench, dky::MODE_OFF);
+  bench.run_crossings(12);
+  dky::check_against_model(bench);
+  dky::check_lane_values(bench);
 }
