@@ -189,6 +189,33 @@ DKY_TEST(tmr_scrub) {
   review::finish(bench, setup.latency);
 }
 
+// UPSETS IN GROUPS THAT A COMMIT LEAVES
+// A commit copies only the staged registers written since the last one, so an upset in any
+// other group waits for the scrubber, which rewrites it and counts it. The commit runs
+// unlocked, where it completes within 4 cycles, ahead of most scrub visits.
+DKY_TEST(tmr_commit_clean) {
+  bench.budget = 100000;
+  bench.reset();
+  bench.write(reg::WINDOW, 0x25);
+  bench.commit();
+
+  std::vector<Triple> groups;
+  for (const auto& instance : review::instances("dky_tmr_reg"))
+    if (instance.name.find(".u_global.") != std::string::npos || instance.name.find(".u_selftest.") != std::string::npos)
+      groups.push_back(triple(instance));
+  if (groups.empty()) throw dky::Failure("no triplicated global or self-test group found");
+  std::printf("%zu triplicated global and self-test groups\n", groups.size());
+
+  const uint32_t before = review::read(bench, review::TMR_CORRECTED);
+  for (const Triple& t : groups) review::flip(t.copy[0], 0);
+  bench.commit();
+  bench.steps(600);
+  for (const Triple& t : groups)
+    if (!agree(t)) bench.error("upset in " + t.instance.name + " not repaired within 600 cycles");
+  review::expect_register(bench, review::TMR_CORRECTED, before + uint32_t(groups.size()),
+                          "TMR_CORRECTED after a commit with no staged write");
+}
+
 // SECDED FAULTS IN THE LATENCY BUFFER AND DERANDOMIZER
 DKY_TEST(secded_inject) {
   bench.budget = 500000;
