@@ -541,7 +541,20 @@ We ran three planted faults, each in a copy of the netlist given to the target a
 - One accumulator bit of a pedestal slot in lane 10 stuck at one: ``e2e_basic`` failed in the
   lane-value readback (14 channels differ in pedestal or noise). Every frame still matched.
 - One XOR in the link framer's arithmetic changed to XNOR: ``e2e_basic`` passed, so that run
-  does not reach the fault. We did not find which register the gate feeds.
+  does not reach the fault. The changed gate was not recorded.
+
+To find the registers that such a gate can feed, we synthesized the framer with its walker,
+packer and CRC step alone from the current RTL and followed each XOR cell to the flops it
+reaches. Of 28, 25 feed only the packer's CRC register, one the top bit of the packer's word
+count, one the top bit of its fill count, one the walker's queue count and one the framer's
+sequencer. We then made the same change in RTL copies of the packer, on the minimum build.
+Inverting CRC bit 6 failed ``commit_channel`` at its first frame with a CRC mismatch. Toggling
+the top bit of the word count at each increment passed ``commit_channel`` and
+``saturated_gate``, whose frames all have an even length, so the trailer's count comes out
+right. It failed ``e2e_basic`` at cycle 4,768 and ``windows`` at cycle 2,931, with a wrong
+trailer word count. The RTL tests therefore catch the change in either register, and no mutant
+row was added for it. Which gate of the earlier netlist was changed, and why ``e2e_basic``
+missed it there, is still open.
 
 The same netlist build also passed ``apb_first_cycle``, ``reset_traffic``, ``edge_offset`` and
 ``shadow`` on seed 1 (``make netlist-traffic NETLIST_TEST=NAME`` runs one of them).
