@@ -10,6 +10,7 @@ module dky_channel_bank
   input  logic                                rst_n,
   input  logic                                test_mode,
   input  logic [PHASE_W-1:0]                  pl_bank_phase,
+  input  logic                                pl_bank_realign,
   input  logic [COMMIT_STAGES-1:0]            cfg_bank_commit_stage,
   input  cfg_bus_req_t                        cfg_bank_req,
   output cfg_bus_rsp_t                        bank_cfg_rsp,
@@ -174,9 +175,12 @@ module dky_channel_bank
   // The neighbour map is copied two cycles before its stage pulse, so that the
   // registered map output shows the new entries from slot 0 of the stage period.
   // Staged values cannot change then, because staged writes wait for the commit.
-  logic map_armed;
-  logic map_commit;
-  logic cfg_commit;
+  logic                map_armed;
+  logic                map_commit;
+  logic                map_copy_due;
+  logic                cfg_commit;
+  logic [MAP_BITS-1:0] map_first_copy;  // slot 0 entries as the copy leaves them
+  logic [MAP_BITS-1:0] map_second_copy;  // slot 1 entries as the copy leaves them
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,6 +197,7 @@ module dky_channel_bank
   // verilator lint_on UNUSEDSIGNAL
 
   assign map_commit = (map_armed && pl_bank_phase == PHASE_W'(MAP_LOAD_PHASE)) || cfg_bank_commit_stage[4];
+  assign map_copy_due = map_armed || cfg_bank_commit_stage[3] || cfg_bank_commit_stage[4];
   assign cfg_commit = cfg_bank_commit_stage[0];
 
   // SCRUBBER
@@ -394,6 +399,14 @@ module dky_channel_bank
         end
       end
 
+      if (slot == 0) begin : g_first
+        assign map_first_copy = map_load_value;
+      end
+
+      if (slot == 1) begin : g_second
+        assign map_second_copy = map_load_value;
+      end
+
       assign cfg_load[slot] = cfg_commit && |slot_dirty[DIRTY_COEF_G:DIRTY_CTRL];
       assign map_load[slot] = map_commit && |slot_dirty[DIRTY_NEIGHBOR_1:DIRTY_NEIGHBOR_0];
 
@@ -445,7 +458,11 @@ module dky_channel_bank
   end
 
   // NEIGHBOUR MAP OUTPUT
-  // Entries of slot s are registered in the cycle before phase s
+  // Entries of slot s are registered in the cycle before phase s. A realigning
+  // strobe restarts the phases, so slot 0 follows it. A strobe that cuts the
+  // stage-3 period before the early copy leaves the copy to stage 4, so the
+  // registers of slots 0 and 1 take the copied entries ahead of it. The strobe
+  // arrives late, so it only picks between values formed from registers.
   logic [SLOT_W-1:0]   map_next_slot;
   logic [MAP_BITS-1:0] map_next;
 
@@ -457,6 +474,12 @@ module dky_channel_bank
       if (map_next_slot == SLOT_W'(slot)) begin
         map_next = active_map[slot];
       end
+    end
+    if (cfg_bank_commit_stage[4]) begin
+      map_next = map_second_copy;
+    end
+    if (pl_bank_realign) begin
+      map_next = map_copy_due ? map_first_copy : active_map[0];
     end
   end
 
