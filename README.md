@@ -139,7 +139,7 @@ clock gate and the realignment changes. The layout tables name the RTL of each r
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2 and 4 (depth 4 one field group a task), the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, TMR and SECDED. The longest task, the BCID field of the accept queue at depth 4, took 1,195 s of its 1,800 s limit beside the other CI targets | all | `make formal` |
-| Deliberate one-line faults (mutants) | 30 rows in the CI run: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 534 s in CI. 28 rows (m35 to m62) added since and run outside CI: 24 killed, 1 proved, 2 waived, m37 survived (mutant notes, "Rows m35 to m62") | all but two, each waived with a reason | `make mutants` |
+| Deliberate one-line faults (mutants) | 30 rows in the CI run: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 534 s in CI. 58 rows since m35 to m62 were added, in one run outside CI on a loaded machine: 49 killed, 5 proved, 2 waived, m37 survived, and m33 unjudged because unmodified `e2e_basic` hit the wall-clock limit; 3,360 s of processor time (mutant notes, "Rows m35 to m62") | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
