@@ -326,6 +326,35 @@ void run_full_scale(Bench& bench, std::vector<int>& worst_offset, int crossings)
   }
 }
 
+// Falling edges faster than the zero, on a pole as slow as the zero, so that the zero term is
+// negative while the output stays far above the lower clamp. Returns the count of such samples.
+int run_falling(Bench& bench, int crossings) {
+  const Coefs slow = {64881, 64881, 1024};
+  std::mt19937 rng(11);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  std::array<int, kSlots> x1{};
+  std::array<IntFilter, kSlots> model{};
+  int negative = 0;
+  bench.reset();
+  for (int crossing = 0; crossing < crossings; ++crossing) {
+    for (int s = 0; s < kSlots; ++s) {
+      const int age = (crossing + 5 * s) % 60;
+      const double pulse = 3000.0 * std::pow(0.7, age);
+      const int x = std::clamp(static_cast<int>(std::lround(1000.0 + 50.0 * s + pulse +
+                                                            20.0 * gauss(rng))),
+                               0, kSampleMax);
+      const bool prime = crossing == 0;
+      const int64_t v8 = floor_shift(int64_t{x} * 65536 - int64_t{slow.a} * x1[s] + 128, 8);
+      const int64_t y = model[s].step(x, prime, slow);
+      negative += !prime && v8 < 0 && y > 0;
+      x1[s] = x;
+      bench.cycle(s, crossing, x, prime, slow);
+    }
+  }
+  bench.flush();
+  return negative;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -396,6 +425,18 @@ int main(int argc, char** argv) {
                   worst_offset[s] / 256.0);
     report(worst_offset[s] <= 256, "full_scale_recovery", detail);
   }
+
+  // FALLING EDGES
+  bench.samples.clear();
+  bench.mismatches = 0;
+  bench.valid_errors = 0;
+  const int negative = run_falling(bench, 3000);
+  std::snprintf(detail, sizeof detail,
+                "%zu samples, %d with a negative zero term and a positive output, %d mismatches, "
+                "%d valid errors",
+                bench.samples.size(), negative, bench.mismatches, bench.valid_errors);
+  report(bench.mismatches == 0 && bench.valid_errors == 0 && negative > 1000,
+         "falling_bit_exact", detail);
 
   std::printf("harness: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
