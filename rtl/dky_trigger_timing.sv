@@ -225,17 +225,32 @@ module dky_trigger_timing
 
   // EVENT COUNTER
   logic [EVENT_ID_W-1:0] event_count_q;
+  logic [EVENT_ID_W-1:0] event_count_next;
+  logic [EVENT_ID_W-1:0] event_count_d;
   logic [EVENT_ID_W-1:0] event_base;
   logic                  l1a_cap_q;
   logic [EVENT_ID_W-1:0] l1a_cap_id_q;
 
+  // The fast commands come from the strobe late in the capture cycle, so the
+  // increment is formed from the count alone and the commands only select.
+  assign event_count_next = event_count_q + 1'b1;
   assign event_base = (cmd_resync || cmd_ecr) ? '0 : event_count_q;
+
+  always_comb begin
+    if (cmd_resync || cmd_ecr) begin
+      event_count_d = EVENT_ID_W'(cmd_l1a);
+    end else if (cmd_l1a) begin
+      event_count_d = event_count_next;
+    end else begin
+      event_count_d = event_count_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_count_q <= '0;
     end else if (pl_tt_capture) begin
-      event_count_q <= cmd_l1a ? event_base + 1'b1 : event_base;
+      event_count_q <= event_count_d;
     end
   end
 
