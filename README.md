@@ -358,13 +358,15 @@ corner, ideal clocks):
 | Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is thin (11.0 ps of setup at WC, 1.1 ps of hold at BC). Hold at BC is between 1.1 and 6.9 ps in every lane unit (`make pnr`). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
 | Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units outside the lane no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 62 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout table). The flow's repair buffers those nets, so no RTL change was made for them. |
-| A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested by `phase_realign`, `realign_l1a` and `realign_acquire`. |
-| Acquisition load cut by a realignment | When a realigning strobe cuts the update that would load an acquiring slot, the slot stays acquiring, with its hit bit forced to zero, until its next acquisition start (an unmask, an ungating or leaving OFF). The specification states this and `realign_acquire` checks it against the model, but a slot blinded until the next such event is a weakness to fix before a release. |
+| A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. A load of an acquisition among the updates not made is taken by the slot's next made update with a clean sample, so a cut slot with clean samples is live again from crossing n + 67 (n + 68 in slots p + 2 to 5 for p up to 3). Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested on the three shipped builds with a pile-up window, edge selects and driven edge inputs by `phase_realign`, `realign_l1a` and `realign_acquire`. |
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
-| Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`. The netlist was synthesized from the RTL before the last changes. |
+| Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
 | Time of CI | `.ci/run` on a clean clone took 42.3 minutes of wall time on this 8-core machine, with `make long` running beside it at the lowest priority, and 15,517 s of processor time. On a 2-core machine that is about 129 minutes, over the 120-minute limit. The coverage builds (about 2,800 s of processor time from an empty folder) and the simulator's builds of the same four harnesses are the largest parts. The proofs now take 91 s of processor time in all (`make formal`), where the BCID task of the accept-queue proof alone had taken 1,195 s of its 1,800 s limit and on a loaded machine stopped at that limit undecided. |
 | Synthesis and power of the synthesized netlist | `make synth` and `make power` were not run on this tree. The size table and the synthesized-netlist power come from the RTL before the accept queue's clock gate and the realignment changes. `make synth` on the RTL at the start of this work gave 904,159 cells and +57.5 ps of worst setup slack. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
+| Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. The specification states this and the model follows it, but no test drives that case. |
+| Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`; at phase 0 it is slot 10 of n - 1, and no test realigns at phase 0 with an acquisition prime at n - 9, so that case was not run. |
+| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter and wins over a count in the same cycle. The reference model does not model the clear and no test writes the register, so the clear is not tested. |
