@@ -16,9 +16,11 @@ export SYNTH_NETLIST_FILES ?= $(UNIT_BUILD)/synth/$(UNIT).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(DESIGN_DIR)/unit.sdc
 
-# The reset input is timed from clock tree synthesis on, and hold is repaired in full there
+# The reset input is timed from clock tree synthesis on. Once the tree is built the ports take
+# its latency, and setup and hold are repaired in full after that.
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
+export POST_CTS_TCL = $(DESIGN_DIR)/post_cts.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # CORNERS
 # Setup is closed at the slow corner and hold is checked at both

@@ -41,3 +41,24 @@ report_check_types -max_slew -max_capacitance -violators > $::env(LAYOUT_TIMING)
 foreach corner {WC BC} {
   report_power -corner $corner -digits 6 > $::env(LAYOUT_TIMING).power_$corner
 }
+
+# Register clock latencies, and the clock latency and worst hold slack of each memory's inputs
+foreach corner {WC BC} {
+  report_clock_latency -clocks clk -scenes $corner -digits 1 > $::env(LAYOUT_TIMING).clock_$corner
+}
+set macros [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+if {[llength $macros] > 0} {
+  set out [open $::env(LAYOUT_TIMING).macros w]
+  foreach macro $macros {
+    set inputs [get_pins -of_objects $macro -filter "direction == input && name != clk"]
+    set line [get_full_name $macro]
+    foreach corner {WC BC} {
+      set path [lindex [find_timing_paths -path_delay min -corner $corner -to $inputs] 0]
+      set clock_latency [sta::time_sta_ui [$path target_clk_delay]]
+      append line [format " %s clock %.1f hold %.1f at %s" $corner $clock_latency \
+        [sta::time_sta_ui [$path slack]] [get_full_name [$path pin]]]
+    }
+    puts $out $line
+  }
+  close $out
+}

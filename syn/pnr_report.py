@@ -109,6 +109,48 @@ def count_unrouted(unit, path):
     return unrouted
 
 
+# HOLD BUFFERS
+# Every hold repair of the flow ends with "Inserted N hold buffers." or "No hold violations
+# found.", and the repairs after the clock tree must have run. A repair of setup alone has none.
+HOLD_INSERTED = re.compile(r"\bInserted (\d+) hold buffers\.")
+HOLD_NONE = re.compile(r"\bNo hold violations found\.")
+HOLD_REPAIR = re.compile(r"^repair_timing\b(?!.*\s-setup(\s|$))")
+
+
+def count_hold_buffers(unit, logs):
+    if not (logs / "4_1_cts.log").is_file():
+        fail(unit, f"no log {logs / '4_1_cts.log'}")
+        return None
+    inserted = 0
+    for log in sorted(logs.glob("*.log")):
+        repairs = results = 0
+        for line in log.read_text(errors="replace").splitlines():
+            if HOLD_REPAIR.match(line):
+                repairs += 1
+            match = HOLD_INSERTED.search(line)
+            if match:
+                inserted += int(match.group(1))
+                results += 1
+            elif HOLD_NONE.search(line):
+                results += 1
+        if repairs and results < repairs:
+            fail(unit, f"{log} has {repairs} repairs and {results} hold results")
+            return None
+    return inserted
+
+
+# RTL COMMIT
+def read_commit(unit, path):
+    if not path.is_file():
+        fail(unit, f"no RTL commit {path}")
+        return None
+    commit = path.read_text().strip()
+    if not re.fullmatch(r"[0-9a-f]{7,40}", commit):
+        fail(unit, f"unparsed RTL commit in {path}: {commit}")
+        return None
+    return commit
+
+
 # TABLE
 rows = []
 for folder in map(Path, args.units):
@@ -124,11 +166,13 @@ for folder in map(Path, args.units):
     slack = read_timing(unit, folder / "timing.txt")
     power = read_power(unit, folder / "timing.txt.power_WC")
     unrouted = count_unrouted(unit, results / "6_final.def")
+    hold_buffers = count_hold_buffers(unit, logs)
+    commit = read_commit(unit, folder / "synth" / "rtl_commit")
     status_file = folder / "eq" / "status"
     equivalence = status_file.read_text().strip() if status_file.is_file() else None
     if equivalence is None:
         fail(unit, "no equivalence result")
-    if None in (design, drc, slack, power, unrouted):
+    if None in (design, drc, slack, power, unrouted, hold_buffers, commit):
         continue
     cells, area, utilization, macros = design
     drive = slack.pop("drive")
@@ -137,16 +181,18 @@ for folder in map(Path, args.units):
     rows.append([unit, f"{cells:.0f}", f"{macros:.0f}", f"{area:.0f}", f"{100 * utilization:.1f}",
                  f"{slack['setup', 'WC']:.1f}", f"{slack['hold', 'WC']:.1f}",
                  f"{slack['setup', 'BC']:.1f}", f"{slack['hold', 'BC']:.1f}",
+                 f"{hold_buffers} ({100 * hold_buffers / cells:.1f}%)",
                  str(unrouted), f"{drc[0]:.0f}", str(drive), gates, f"{1000 * power:.3f}",
                  "pass" if equivalence == "0" else f"exit {equivalence}",
-                 "yes" if closed else "no"])
+                 "yes" if closed else "no", commit])
     if not closed:
         fail(unit, "not closed")
     if equivalence not in (None, "0"):
         fail(unit, f"equivalence check ended with exit {equivalence}")
 
 header = ["unit", "cells", "macros", "area um2", "util %", "setup WC", "hold WC", "setup BC",
-          "hold BC", "unrouted", "DRC", "slew/cap", "gates/slew", "power mW", "equivalence", "closed"]
+          "hold BC", "hold buffers", "unrouted", "DRC", "slew/cap", "gates/slew", "power mW",
+          "equivalence", "closed", "RTL"]
 widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
 for row in [header] + rows:
     print("  ".join(cell.rjust(width) if column else cell.ljust(width)

@@ -9,35 +9,51 @@ foreach port [get_ports -quiet {clk *_clk}] {
   }
 }
 create_clock -name clk -period $clk_period $clock_ports
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Setup keeps 50 ps for jitter and for the wires that routing adds after the repairs. Hold is
+# checked on one edge, so jitter does not count there. Its 20 ps cover the variation between
+# the launch and capture branches of a tree, which the flow does not derate (about a tenth
+# of a 150 ps tree), and the skew that the top level leaves between the trees of two units.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set hold_uncertainty 20
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # PORT CLASSES
-# Port delays are fractions of the period, by port class. A unit port is named
-# source_destination_meaning, so an input is classed by the unit that drives it and an output by
-# the unit that loads it. The first class whose pattern matches a port name sets its maximum and
-# minimum delay.
+# Maximum delays are fractions of the period, by port class, and minimum delays are in ps. A
+# unit port is named source_destination_meaning, so an input is classed by the unit that drives
+# it and an output by the unit that loads it. The first class whose pattern matches a port name
+# sets its delays.
+#
+# Port delays count from the clock edge as a flop of the neighbouring unit sees it. The top
+# level is taken to balance the unit trees, so that a neighbour's flops see the edge when this
+# unit's own flops do and a path across a unit boundary is timed as one inside a unit. Until the
+# tree is built the clock is ideal on both sides. Once it is built, the flow refers every input
+# delay to the clock pin of this unit's earliest register and every output delay to that of its
+# latest one, so that the ports follow the tree at each corner (post_cts.tcl).
+set flop_output_min 45
 set input_classes {
   {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
   {^edge_(left|right)_in}                                 0.6  0
-  {^pl_(all_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 0.02
-  {^(pl_lane_realign|pl_hist_realign|pz_flush|hf_flush)$}  0.6  0.02
-  {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 0.02
-  {^lane_hist_xing}                                        0.25 0.02
-  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.85 0.02
-  {^pl_}                                                   0.15 0.02
-  {^cfg_}                                                  0.25 0.02
-  {.}                                                      0.4  0.02
+  {^pl_(all_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 flop
+  {^(pl_lane_realign|pl_hist_realign|pz_flush|hf_flush)$}  0.6  flop
+  {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 flop
+  {^lane_hist_xing}                                        0.25 flop
+  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.85 flop
+  {^pl_}                                                   0.15 flop
+  {^cfg_}                                                  0.25 flop
+  {.}                                                      0.4  flop
 }
 set output_classes {
-  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.15 -0.02
-  {^lane_hist_xing}                                     0.75 -0.02
+  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop)} 0.15 load
+  {^lane_hist_xing}                                     0.75 load
   {^(apb_p\w+|link_(data|valid|last)|cal_inject|alarm)}  0.4  0
   {^edge_(left|right)_out}                              0.4  0
-  {.}                                                   0.4  -0.02
+  {.}                                                   0.4  load
 }
 
-# Top-level ports keep the classes of the chip's own constraints. Edge bits are sampled at
-# phase 5, so a board path of up to one cycle is allowed in each direction.
+# Top-level ports keep the delays of the chip's own constraints, with a minimum of 0 against
+# the clock of their neighbour. Edge bits are sampled at phase 5, so a board path of up to one
+# cycle is allowed in each direction.
 #
 # The phase lock drives its phase, lock and start signals from its own flops, so only the
 # clock-to-output time and the wire across the die come before them (0.15). Its capture,
@@ -58,23 +74,28 @@ set output_classes {
 # them and the lane the rest.
 #
 # Every other unit output leaves a flop through at most a select, a decode or a small compare,
-# and takes up to 0.4 of the period with the wire. The minimum input delay is the
-# clock-to-output time of a flop at the fast corner.
-#
-# A unit output feeds a flop of its load through logic of up to 0.4 of the period. The negative
-# minimum keeps an output 45 ps past the edge, for the hold time of the load flop and the skew
-# between the clock trees of two units.
+# and takes up to 0.4 of the period with the wire. A unit input driven by another unit has the
+# clock-to-output time of a flop at the fast corner as its minimum delay (flop, 45 ps; the
+# routed monitor's reset flops have 43 ps). A unit output holds its value for that time after
+# the edge, the minimum that the loading unit takes (load). Its own hold uncertainty is counted
+# in it, so the output check asks for 25 ps beyond the uncertainty and the two checks of a
+# boundary add up to one path with one uncertainty.
 proc port_delays {command ports classes} {
-  global clk_period
+  global clk_period flop_output_min hold_uncertainty
   foreach port $ports {
     set name [get_property $port full_name]
     if {$name in {clk rst_n test_mode} || [string match *_clk $name]} {
       continue
     }
-    foreach {pattern max_fraction min_fraction} $classes {
+    foreach {pattern max_fraction min_delay} $classes {
       if {[regexp $pattern $name]} {
+        if {$min_delay eq "flop"} {
+          set min_delay $flop_output_min
+        } elseif {$min_delay eq "load"} {
+          set min_delay [expr {$hold_uncertainty - $flop_output_min}]
+        }
         $command -clock clk -max [expr {$clk_period * $max_fraction}] $port
-        $command -clock clk -min [expr {$clk_period * $min_fraction}] $port
+        $command -clock clk -min $min_delay $port
         break
       }
     }
