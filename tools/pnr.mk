@@ -31,10 +31,14 @@ PNR_SYNTH_ENV = SYNTH_OUT=$(PNR_DIR)/synth SYNTH_TOP=$(UNIT) SYNTH_SDC=syn/unit.
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=$(SYNTH_EFFORT) \
   SYNTH_MEM_MAX_BITS=$(SYNTH_MEM_MAX_BITS) SYNTH_BOXES="$(PNR_BOXES)"
 
-# The flow would synthesize again unless make is told that its synthesis outputs are made
+# The flow would synthesize again unless make is told that its synthesis outputs are made.
+# laypnr's tree spends up to a tenth of the period on skew unless told otherwise; the units'
+# setup has room, and skew between a memory and the flops around it cost thousands of hold
+# buffers in the derandomizer, so the tree is built for skew alone.
+PNR_CTS_ARGS ?= -max_skew 40 -useful_skew 0
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) WORK_HOME=$(abspath $(PNR_DIR)) \
-  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) CTS_ARGS="$(PNR_CTS_ARGS)" \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 .PHONY: pnr pnr-synth pnr-flow pnr-timing pnr-eq pnr-report pnr-all
@@ -43,8 +47,11 @@ pnr:
 	@status=0; $(MAKE) --no-print-directory pnr-eq UNIT=$(UNIT) || status=1; \
 	$(MAKE) --no-print-directory pnr-report PNR_REPORT_UNITS=$(UNIT) || status=1; exit $$status
 
+# The RTL of a run is the last commit that changed rtl/, or none if rtl/ differs from it
 pnr-synth:
 	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	@if git diff --quiet HEAD -- rtl; then git log -1 --format=%h -- rtl > $(PNR_DIR)/synth/rtl_commit; \
+	  else echo "pnr: rtl/ has changes that are not committed"; exit 1; fi
 	$(PNR_SYNTH_ENV) nice -n 10 $(SYNTH) tools/synth_unit.tcl > $(PNR_DIR)/synth/synth.log 2>&1 || \
 	  { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@cat $(PNR_DIR)/synth/results.txt
