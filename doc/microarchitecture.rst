@@ -245,6 +245,18 @@ after a realignment, which is itself an error, does no harm. At four cycles ever
 landed. The checker asserts that no two applied updates of one slot, a load aside, are closer
 than four cycles.
 
+A load that a realignment cuts never reaches stage 0. ``dky_lane_history`` reads the prime bits
+of the updates that the strobe cuts (``n - 8`` of slots ``p + 6`` to 10 and ``n - 7`` of slots
+``max(p - 5, 0)`` to 5) and reports those of crossings with work on ``hist_lane_load_cut``. The
+lane registers them and hands them to the tracker at phase 0, the cycle in which the dropped
+update would have arrived, so they never meet an update. The tracker clears the slot's pending
+start and puts it in the reload phase of step 4 with its counts cleared. The slot's next made
+update with an unmasked, unsaturated sample then loads, whatever its gate or ``over`` bit, and
+the filter is not primed again. A start taken in the strobe cycle loses its pending flag to the
+cut a cycle later. We accept that, because the reload phase keeps the slot acquiring, and at
+most five fast updates come before that start's own load. The checker asserts that a cut slot
+stays acquiring until its next clean made update and that this update loads.
+
 Buffer words
 ~~~~~~~~~~~~
 
@@ -298,14 +310,26 @@ Neighbour keep
 
 - ``lane_nk_hit[l]`` carries ``H(q, t)`` of slot ``s = phase`` in the cycle at phase ``s`` of
   ``P(t+2)``. ``dky_neighbor_keep`` collects the bits and snapshots ``H(t)`` at the edge that
-  starts ``P(t+3)``; the edge outputs are loaded at the same edge. The collected bits and the
-  sampled edge inputs are cleared at the snapshot, so slots that a cut period never reached
-  read as 0. At the late boundary after a realignment, slot 0 takes a zero ``S`` bit, because
-  its hit snapshot is not yet the new one.
+  starts ``P(t+3)``, and the edge outputs are loaded at the same edge. The snapshot is taken on
+  ``pl_all_capture``, so a realigning capture at phase ``p`` ends the period at once, and the
+  slot of the capture cycle (10, or ``p``) goes into the snapshot straight from the lane. The
+  collected bits and the sampled edge inputs are cleared at the snapshot, so slots that a cut
+  period never reached read as 0. A cut at phase 5 passes the edge inputs straight to the
+  snapshot. The crossing's run mode is shifted into the OFF history at the same edge, from
+  ``tt_all_xing`` of the period that ends.
+- The capture signal is decoded from ``adc_strobe`` in its own cycle, so it reaches the
+  boundary clock gate, the slot gates and the snapshot enables late. The hit and edge-select
+  paths do not depend on it: each slot's bit is muxed by phase alone.
 - ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
   ``s``, taken from the bank's active copy. The bank copies the map at phase 9 of ``P(B+3)``,
   two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are
   already the new ones; staged writes wait for the commit, so the early copy is safe.
+- The entries are registered in the cycle before their phase, so in a realigning strobe cycle
+  the bank registers those of slot 0, whose phase comes next. A realigning strobe that cuts
+  ``P(B+3)`` before phase 9 leaves the map copy to stage 4, so the registers of slot 0 (in the
+  strobe cycle) and slot 1 (at stage 4) take the entries that the copy will write. The copy
+  itself stays off the strobe, which arrives late in its cycle: on the strobe it failed setup
+  by 38 ps in synthesis of the bank.
 - ``S(q, t)`` is formed at phase ``s`` of ``P(t+4)``.
 - ``nk_lane_keep[l]`` holds ``S(t-1) | S(t) | S(t+1)`` for the lane's 11 slots from phase 1 of
   ``P(t+6)`` to phase 0 of ``P(t+7)``. The lane adds keep-all and the carried mask.
@@ -479,8 +503,8 @@ them and in the units around them, registers that load on a known event take a g
 - ``dky_pedestal_tracker``: an update that is skipped (gated, decimated, masked or saturated)
   holds the inputs of the error subtractor at zero, and stages 1 to 4 clock only while an applied
   update is in flight. Each slot's accumulator, noise, remainders and acquisition state clock
-  only for its start, for an update that moves its acquisition, and for the writes of an applied
-  update.
+  only for its start, for a cut load, for an update that moves its acquisition, and for the writes
+  of an applied update.
 - ``dky_lane_history``: the buffer-word registers load only while ``back_end_active`` holds,
   so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load, because the
   pedestal update reads them.

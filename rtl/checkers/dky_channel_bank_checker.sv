@@ -14,13 +14,15 @@ module dky_channel_bank_checker
   input cfg_bus_rsp_t             bank_cfg_rsp,
   input logic                     map_commit,
   input logic [PHASE_W-1:0]       pl_bank_phase,
+  input logic                     pl_bank_realign,
   input logic                     staged_enable,
   input logic [SLOTS_PER_LANE-1:0][2:0]            cfg_copy_write,
   input logic [SLOTS_PER_LANE-1:0][2:0]            map_copy_write,
   input chan_cfg_t [SLOTS_PER_LANE-1:0]            staged_cfg,
   input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   staged_map,
   input chan_cfg_t [SLOTS_PER_LANE-1:0]            active_cfg,
-  input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   active_map
+  input logic [SLOTS_PER_LANE-1:0][MAP_BITS-1:0]   active_map,
+  input chan_map_t                                 bank_nk_map
 );
 
   logic       request_here;
@@ -53,6 +55,46 @@ module dky_channel_bank_checker
       && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
   );
 
+  // NEIGHBOUR MAP OUTPUT
+  // Outside a commit a period starts with the active entries of slot 0, after
+  // a realigning strobe as after phase 10. After stage 4 the entries of slot 1
+  // are the active ones, whether the early copy was made or not.
+  logic map_window_q;  // from stage 3 to stage 4
+  logic map_is_first;
+  logic map_is_second;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_window_q <= 1'b0;
+    end else if (cfg_bank_commit_stage[3] || cfg_bank_commit_stage[4]) begin
+      map_window_q <= cfg_bank_commit_stage[3] && !cfg_bank_commit_stage[4];
+    end
+  end
+
+  always_comb begin
+    map_is_first = 1'b1;
+    map_is_second = 1'b1;
+    for (int entry = 0; entry < MAP_BITS / MAP_W; entry++) begin
+      if (bank_nk_map[entry] != active_map[0][entry*MAP_W+:MAP_W]) begin
+        map_is_first = 1'b0;
+      end
+      if (bank_nk_map[entry] != active_map[1][entry*MAP_W+:MAP_W]) begin
+        map_is_second = 1'b0;
+      end
+    end
+  end
+
+  map_slot0_at_start: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ($past(pl_bank_realign) || $past(pl_bank_phase) == PHASE_W'(PHASE_LAST))
+      && !$past(map_window_q) && !$past(cfg_bank_commit_stage[3]) |-> map_is_first
+  );
+
+  map_slot1_after_stage4: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $past(cfg_bank_commit_stage[4]) && !$past(pl_bank_realign) |-> map_is_second
+  );
+
   // GATED STATE
   staged_still_while_closed: assert property (
     @(posedge clk) disable iff (!rst_n)
@@ -79,11 +121,13 @@ bind dky_channel_bank dky_channel_bank_checker #(
   .bank_cfg_rsp          (bank_cfg_rsp),
   .map_commit            (map_commit),
   .pl_bank_phase         (pl_bank_phase),
+  .pl_bank_realign       (pl_bank_realign),
   .staged_enable         (staged_enable),
   .cfg_copy_write        (cfg_copy_write),
   .map_copy_write        (map_copy_write),
   .staged_cfg            (staged_cfg),
   .staged_map            (staged_map),
   .active_cfg            (active_cfg),
-  .active_map            (active_map)
+  .active_map            (active_map),
+  .bank_nk_map           (bank_nk_map)
 );
