@@ -183,7 +183,7 @@ for folder in map(Path, args.units):
                  f"{slack['setup', 'BC']:.1f}", f"{slack['hold', 'BC']:.1f}",
                  f"{hold_buffers} ({100 * hold_buffers / cells:.1f}%)",
                  str(unrouted), f"{drc[0]:.0f}", str(drive), gates, f"{1000 * power:.3f}",
-                 "pass" if equivalence == "0" else f"exit {equivalence}",
+                 "pass" if equivalence == "0" else f"exit {equivalence}" if equivalence else "none",
                  "yes" if closed else "no", commit])
     if not closed:
         fail(unit, "not closed")
