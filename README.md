@@ -256,67 +256,88 @@ delay by port class, named after the unit that drives or loads the port, with th
 each class. The reset is timed from clock tree synthesis on. Units with macros have their
 floorplan settings in `syn/units/`.
 
+Hold is checked with 20 ps of clock uncertainty and setup with 50 ps, since jitter counts only
+between two edges. A port is timed against the clock as a flop of the neighbouring unit sees
+it. We take the top level to balance the unit trees, so once a unit's tree is built
+(`syn/post_cts.tcl`) every input delay counts from the clock pin of the unit's earliest register
+and every output delay from that of its latest one, at each corner. A path across a unit
+boundary is then checked for hold as a path inside one unit. A unit input takes the
+clock-to-output time of a flop at the fast corner (45 ps) as its minimum delay, and a unit
+output must hold its value that long after the edge, less its own uncertainty. The top-level
+inputs and outputs keep the minimum of 0 of the chip's constraints (`syn/dky.sdc`) against the
+same register. The tree is built for skew alone, at most 40 ps, with none spent on purpose.
+
+We tried first a virtual clock for the ports whose latency is the insertion delay of the trees.
+Its latency is applied, but the timer takes one early and one late value for both corners,
+while a unit tree is about twice as slow at WC as at BC (129 and 244 ps at the derandomizer's
+earliest register). The virtual clock could therefore only span the tree from its earliest BC
+to its latest WC arrival, and the derandomizer laid out that way got 17,786 hold buffers at the
+tree. The notes on the tools (`tools/README.rst`) give the details.
+
 We laid out every unit type outside the lane at the default parameters (128 channels,
 8 neighbours, 512 crossings of latency). No unit outside the lane is over 40,000 cells in its
 synthesized netlist, so none is split or reduced. The link framer was laid out whole, and its
-walker and packer also on their own. The configuration units (global registers, commit control,
-self-test configuration, staged copy, monitor) were laid out one by one. The configuration
-registers as a whole (`dky_cfg_regs`, with its own decode and readback logic) were not laid out
-(see the known issues). The event builder was laid out whole and its per-lane part also on its own. The
-lane's units are in the second table below.
+walker and packer also on their own. The configuration registers were laid out as a whole
+(`dky_cfg_regs`, with the global registers, commit control, self-test configuration, staged
+copies and monitor inside), and each of these units also on its own. The event builder was laid
+out whole and its per-lane part also on its own. The lane's units are in the second table
+below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
 each unit.
 
-| unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_phase_lock` | 151 | 0 | 14 | 73.7 | 40.0 | 41.1 | 239.2 | 6.1 | 0 | 0 | 0 | 0 / 0 | 0.024 | pass | yes |
-| `dky_apb_regs` | 812 | 0 | 75 | 99.2 | 591.0 | 43.1 | 672.6 | 3.2 | 0 | 0 | 0 | 0 / 0 | 0.056 | pass | yes |
-| `dky_commit_ctrl` | 132 | 0 | 11 | 67.1 | 161.2 | 38.1 | 296.4 | 1.5 | 0 | 0 | 0 | 0 / 0 | 0.011 | pass | yes |
-| `dky_cfg_staged` | 415 | 0 | 40 | 79.3 | 1068.7 | 18.6 | 1200.2 | 4.2 | 0 | 0 | 0 | 0 / 0 | 0.036 | pass | yes |
-| `dky_link_walker` | 2669 | 0 | 283 | 50.0 | 765.3 | 31.0 | 1058.7 | 7.1 | 0 | 0 | 0 | 0 / 0 | 0.545 | pass | yes |
-| `dky_link_packer` | 1868 | 0 | 238 | 49.1 | 743.9 | 44.4 | 1044.1 | 5.7 | 0 | 0 | 0 | 0 / 0 | 4.997 | pass | yes |
-| `dky_self_test` | 4093 | 0 | 445 | 64.3 | 410.8 | 44.9 | 641.6 | 7.1 | 0 | 0 | 0 | 1 / 22 | 0.097 | pass | yes |
-| `dky_monitor` | 4861 | 0 | 571 | 52.4 | 463.8 | 30.1 | 913.8 | 5.8 | 0 | 0 | 0 | 21 / 31 | 0.495 | pass | yes |
-| `dky_cfg_global` | 9134 | 0 | 1087 | 51.9 | 176.5 | 44.5 | 480.2 | 5.6 | 0 | 0 | 0 | 5 / 40 | 0.507 | pass | yes |
-| `dky_cfg_selftest` | 37674 | 0 | 4534 | 51.6 | 51.1 | 69.3 | 423.6 | 5.5 | 0 | 0 | 0 | 5 / 30 | 1.847 | pass | yes |
-| `dky_trigger_timing` | 14600 | 0 | 1776 | 53.7 | 149.3 | 66.7 | 530.6 | 4.3 | 0 | 0 | 0 | 1 / 24 | 1.473 | pass | yes |
-| `dky_link_framer` | 12326 | 0 | 1353 | 60.5 | 107.6 | 65.0 | 268.5 | 5.3 | 0 | 0 | 0 | 1 / 19 | 6.785 | pass | yes |
-| `dky_event_builder_lane` | 3816 | 0 | 441 | 54.4 | 275.2 | 47.3 | 343.6 | 5.4 | 0 | 0 | 0 | 0 / 0 | 0.548 | pass | yes |
-| `dky_event_builder` | 51048 | 0 | 6150 | 56.9 | 130.6 | 68.7 | 279.3 | 4.6 | 0 | 0 | 0 | 1 / 22 | 4.893 | pass | yes |
-| `dky_input_capture` | 51070 | 0 | 6044 | 76.0 | 73.5 | 69.5 | 245.4 | 4.3 | 0 | 0 | 0 | 133 / 28 | 2.848 | pass | yes |
-| `dky_neighbor_keep` | 22959 | 0 | 2675 | 47.3 | 482.0 | 44.9 | 754.7 | 7.2 | 0 | 0 | 0 | 14 / 31 | 0.841 | pass | yes |
-| `dky_latency_buffer` | 53732 | 24 | 85743 | 51.8 | 91.4 | 64.1 | 798.6 | 7.0 | 0 | 0 | 0 | 15 / 62 | 12.428 | pass | yes |
-| `dky_derandomizer` | 79944 | 12 | 13291 | 55.3 | 86.1 | -89.6 | 722.1 | -89.0 | 0 | 0 | 0 | 14 / 39 | 28.619 | pass | no |
+| unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dky_phase_lock` | 106 | 0 | 10 | 53.8 | 59.2 | 25.4 | 244.3 | 8.6 | 4 (3.8%) | 0 | 0 | 0 | 0 / 0 | 0.017 | pass | yes | 545056c |
+| `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | 545056c |
+| `dky_commit_ctrl` | 116 | 0 | 10 | 59.7 | 159.8 | 18.1 | 296.3 | 18.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.010 | pass | yes | 545056c |
+| `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 545056c |
+| `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 545056c |
+| `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 545056c |
+| `dky_self_test` | 3506 | 0 | 394 | 57.0 | 459.9 | 41.4 | 667.1 | 11.4 | 13 (0.4%) | 0 | 0 | 0 | 1 / 22 | 0.094 | pass | yes | 545056c |
+| `dky_monitor` | 4107 | 0 | 511 | 46.9 | 461.5 | 1.8 | 911.2 | 8.8 | 36 (0.9%) | 0 | 0 | 0 | 21 / 32 | 0.461 | pass | yes | 545056c |
+| `dky_cfg_global` | 7071 | 0 | 914 | 43.7 | 335.8 | 50.2 | 555.2 | 26.9 | 7 (0.1%) | 0 | 0 | 0 | 5 / 40 | 0.474 | pass | yes | 545056c |
+| `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 545056c |
+| `dky_cfg_regs` | 38393 | 0 | 5320 | 43.3 | 144.4 | 30.4 | 290.5 | 11.4 | 140 (0.4%) | 0 | 0 | 0 | 31 / 29 | 2.508 | pass | yes | 545056c |
+| `dky_trigger_timing` | 10211 | 0 | 1438 | 43.4 | 159.8 | 39.1 | 537.6 | 8.4 | 79 (0.8%) | 0 | 0 | 0 | 1 / 23 | 1.318 | pass | yes | 545056c |
+| `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 545056c |
+| `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 545056c |
+| `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 545056c |
+| `dky_input_capture` | 29997 | 0 | 4065 | 49.9 | 81.3 | 61.5 | 258.6 | 9.9 | 4910 (16.4%) | 0 | 0 | 0 | 133 / 28 | 1.851 | pass | yes | 545056c |
+| `dky_neighbor_keep` | 21498 | 0 | 2563 | 45.0 | 409.8 | 43.1 | 686.1 | 8.6 | 411 (1.9%) | 0 | 0 | 0 | 14 / 29 | 1.482 | pass | yes | 6c4276b |
+| `dky_latency_buffer` | 34385 | 24 | 84067 | 50.8 | 622.1 | 53.3 | 965.0 | 9.4 | 4100 (11.9%) | 0 | 0 | 0 | 15 / 23 | 12.228 | pass | yes | 545056c |
+| `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 545056c |
 
 - Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
   without fillers. Utilization is that of the core.
 - Slacks are in ps, from OpenSTA on the routed netlist with the extracted parasitics and
   propagated clocks. Slew/cap counts the nets over a slew or capacitance limit at either
   corner.
+- Hold buffers are the buffers that the flow's hold repairs inserted, from its logs, with their
+  share of the routed cells. Three units are over a tenth. The input capture's 1,792 sample
+  bits, strobe and fast commands come from the chip's pins with a minimum delay of 0, so each
+  needs the hold time of its flop and the uncertainty, about 34 ps at BC, which is two buffers a
+  bit. The APB block's inputs are chip pins too, in a unit of 501 cells. The latency buffer's
+  repair keeps 30 ps of hold in hand (`syn/units/dky_latency_buffer.mk`), because routing takes
+  about 20 ps of hold slack at its memory pins, and that margin pads every register path under
+  it as well.
 - Power is the WC-corner figure of OpenSTA with its default activity on every input, not the
   activity of a test run. It ranks the units and is not the routed power of the requirements.
 - Equivalence is the check of the routed netlist against the unit's RTL. Only a pass counts.
-- The trigger timing was laid out again with its accept queue behind a clock gate, and its row
-  is from that run. The synthesized netlist before the gate missed setup by 117.6 ps with ideal
-  clocks and wire loads, and its routed layout met it with 92.4 ps at WC.
-- The input capture, latency buffer and event builder rows come from the RTL before the last
-  changes of the realignment rules (see the known issues).
+- RTL is the last commit that had changed `rtl/` when the unit was synthesized.
 
 The lane's units were laid out one by one for lane 0. The lane's own logic was laid out with its
 five units cut out of its netlist as ports (`syn/units/dky_lane.boxes`), and its routed netlist
-was proved equal to the RTL with the units pasted back. The pedestal tracker and the lane's own
-logic were laid out again after the realignment changes, and their rows are from that run. The
-report of the other four lane units has no column for the clock-gate outputs.
+was proved equal to the RTL with the units pasted back.
 
-| unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_lane` (own logic) | 5144 | 0 | 498 | 87.5 | 8.7 | 48.4 | 99.3 | 8.6 | 0 | 0 | 0 | 1 / 23 | 0.322 | pass | yes |
-| `dky_channel_bank` | 43481 | 0 | 5686 | 48.2 | 782.2 | 76.0 | 1062.1 | 6.5 | 0 | 0 | 0 | not reported | 0.395 | pass | yes |
-| `dky_pz_filter` | 9210 | 0 | 1229 | 47.1 | 674.2 | 61.4 | 780.0 | 2.0 | 0 | 0 | 0 | not reported | 0.884 | pass | yes |
-| `dky_pedestal_tracker` | 8062 | 0 | 1084 | 48.9 | 76.6 | 50.5 | 247.9 | 7.2 | 0 | 0 | 0 | 12 / 23 | 0.562 | pass | yes |
-| `dky_hit_finder` | 4459 | 0 | 572 | 48.6 | 56.5 | 54.6 | 243.5 | 5.7 | 0 | 0 | 0 | not reported | 0.427 | pass | yes |
-| `dky_lane_history` | 23568 | 0 | 3106 | 52.8 | 33.8 | 54.5 | 298.9 | 6.9 | 0 | 0 | 0 | not reported | 0.909 | pass | yes |
+| unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dky_lane` (own logic) | 3088 | 0 | 351 | 60.2 | 44.6 | 12.9 | 119.2 | 8.5 | 218 (7.1%) | 0 | 0 | 0 | 1 / 22 | 0.254 | pass | yes | 6c4276b |
+| `dky_channel_bank` | 35680 | 0 | 5093 | 42.9 | 492.9 | 31.9 | 685.6 | 17.9 | 110 (0.3%) | 0 | 0 | 0 | 5 / 42 | 0.359 | pass | yes | 6c4276b |
+| `dky_pz_filter` | 7718 | 0 | 1109 | 42.5 | 748.6 | 34.5 | 807.5 | 17.7 | 9 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.837 | pass | yes | 545056c |
+| `dky_pedestal_tracker` | 6601 | 0 | 972 | 43.5 | 91.0 | 24.1 | 254.1 | 13.4 | 46 (0.7%) | 0 | 0 | 0 | 12 / 32 | 0.708 | pass | yes | 6c4276b |
+| `dky_hit_finder` | 3654 | 0 | 508 | 43.2 | 114.9 | 40.9 | 273.0 | 16.0 | 7 (0.2%) | 0 | 0 | 0 | 0 / 0 | 0.403 | pass | yes | 545056c |
+| `dky_lane_history` | 16648 | 0 | 2526 | 42.9 | 142.6 | 20.9 | 377.9 | 17.9 | 130 (0.8%) | 0 | 0 | 0 | 34 / 25 | 0.822 | pass | yes | 6c4276b |
 
 Cells and area are those of one lane; the default build has twelve.
 
@@ -335,14 +356,25 @@ corner, ideal clocks):
 | `dky_monitor` | 2,969 | 586 | 440 | 223.1 |
 | `dky_cfg_global` | 5,923 | 1,072 | 844 | 144.9 |
 | `dky_cfg_selftest` | 25,040 | 4,482 | 3,520 | 159.6 |
-| `dky_trigger_timing` | 8,672 | 2,362 | 1,328 | -117.6 |
+| `dky_cfg_regs` | 32,509 | 6,244 | 4,931 | -122.8 |
+| `dky_trigger_timing` | 8,581 | 2,362 | 1,327 | -169.5 |
 | `dky_link_framer` | 6,256 | 970 | 897 | 57.6 |
 | `dky_event_builder_lane` | 2,294 | 554 | 328 | 214.5 |
 | `dky_event_builder` | 30,150 | 7,454 | 4,333 | 267.4 |
-| `dky_input_capture` | 19,160 | 4,868 | 3,189 | 87.1 |
-| `dky_neighbor_keep` | 17,292 | 1,363 | 2,270 | 137.9 |
-| `dky_latency_buffer` | 11,050 | 1,860 | 82,085 | 542.5 |
+| `dky_input_capture` | 19,599 | 5,010 | 3,270 | 95.0 |
+| `dky_neighbor_keep` | 17,427 | 1,373 | 2,288 | 141.2 |
+| `dky_latency_buffer` | 11,063 | 1,863 | 82,086 | 552.5 |
 | `dky_derandomizer` | 35,788 | 9,531 | 9,553 | 517.9 |
+| `dky_lane` | 1,373 | 305 | 223 | 464.1 |
+| `dky_channel_bank` | 30,764 | 6,123 | 4,759 | 248.0 |
+| `dky_pz_filter` | 6,605 | 1,291 | 1,045 | 364.0 |
+| `dky_pedestal_tracker` | 5,487 | 1,221 | 897 | 80.1 |
+| `dky_hit_finder` | 3,030 | 630 | 474 | 69.8 |
+| `dky_lane_history` | 14,047 | 3,691 | 2,358 | 79.0 |
+
+The synthesized netlists of the configuration registers and the trigger timing miss setup by
+122.8 and 169.5 ps with ideal clocks and wires estimated by fan-out. Their routed layouts meet
+it with 144.4 and 159.8 ps at WC.
 
 ## Known issues
 
@@ -351,13 +383,12 @@ corner, ideal clocks):
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
 | Routed power | `make pnr-power` reports 67.5 mW in the 20%-occupancy run and 54.7 mW in PEDESTAL mode over the routed instances that passed every check, 80.9% against at most 45%. The miss has the reason given for the synthesized figure (the lanes run in PEDESTAL mode by the run-mode table). The lane history was reported for lane 0 alone, and the event builder's report fails its check (8 of 8,654 pins not annotated), so the target exits 1 on this tree. The top-level wiring and clock between units are estimates. |
-| Routed units and the last RTL changes | The accept queue's clock gate, the realignment rules of the specification (capture, lane, pedestal tracker, latency buffer, trigger timing) and the cover points changed the RTL after most units were laid out. The trigger timing, the pedestal tracker and the lane's own logic were laid out again on the final RTL and closed (`make pnr`). The layout rows of the input capture and latency buffer, and every row of the routed power, come from the RTL before those changes; a second layout of the input capture was stopped to leave the machine to the CI run. The other units' RTL did not change, but for the builder's queue depth, now a parameter with the same default. |
-| Derandomizer hold after layout | The routed derandomizer misses hold at two write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps and `wd_in[15]` by 55.7 ps at WC, 89.0 ps at BC, total -145 ps at WC). Every other end meets hold, setup meets with 86.1 ps at WC, and the routed netlist is proved equal to the RTL (`make pnr UNIT=dky_derandomizer`). A second run with 30 ps of hold margin (`HOLD_SLACK_MARGIN`) missed by more, 98.5 ps at WC and 94.5 ps at BC on the same memory, so the settings and figures are those of the first run. The next step is a register or a delay cell on those write-data bits in the RTL or a look at the macro's clock pin latency in the floorplan. The unit also grows from 35,788 synthesized cells to 79,944 with hold buffers. |
-| Hold padding in the layout | The SDC's 50 ps clock uncertainty applies to hold as well as setup, and the top-level inputs have a minimum delay of 0 against a unit clock tree with its own latency, so the layout pads hold with buffers: 26,460 of the 51,070 cells of the routed input capture, 16,319 of the 51,048 of the event builder and 8,657 of the 37,674 of the self-test configuration (`make pnr`). The latency buffer, whose hold repair keeps 30 ps in hand, grows from 11,050 synthesized cells to 53,732. Their area and power include these buffers. A hold uncertainty of its own and minimum input delays that follow the clock tree latency were not tried. |
-| Configuration registers as a whole | `dky_cfg_regs` with its submodules was not laid out: its run was stopped at global placement to keep to one large layout run at a time. Its submodules were laid out one by one, so its own decode, request and readback logic (about 8,300 cells in `make synth`) has no routed figure. |
-| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is thin (11.0 ps of setup at WC, 1.1 ps of hold at BC). Hold at BC is between 1.1 and 6.9 ps in every lane unit (`make pnr`). |
+| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The channel bank, neighbour keep, pedestal tracker, lane history and the lane's own logic were laid out on the final RTL (6c4276b). The rows of 545056c, the RTL before the last realignment changes, are of units none of whose files changed after it, so they hold the final RTL as well. |
+| Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
+| Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
+| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (44.6 ps of setup at WC, 8.5 ps of hold at BC). Hold at BC is between 8.5 and 17.9 ps in every lane unit (`make pnr`). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
-| Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units outside the lane no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 62 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout table). The flow's repair buffers those nets, so no RTL change was made for them. |
+| Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested by `phase_realign`, `realign_l1a` and `realign_acquire`. |
 | Acquisition load cut by a realignment | When a realigning strobe cuts the update that would load an acquiring slot, the slot stays acquiring, with its hit bit forced to zero, until its next acquisition start (an unmask, an ungating or leaving OFF). The specification states this and `realign_acquire` checks it against the model, but a slot blinded until the next such event is a weakness to fix before a release. |
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
