@@ -317,10 +317,12 @@ each unit.
   share of the routed cells. Three units are over a tenth. The input capture's 1,792 sample
   bits, strobe and fast commands come from the chip's pins with a minimum delay of 0, so each
   needs the hold time of its flop and the uncertainty, about 34 ps at BC, which is two buffers a
-  bit. The APB block's inputs are chip pins too, in a unit of 501 cells. The latency buffer's
-  repair keeps 30 ps of hold in hand (`syn/units/dky_latency_buffer.mk`), because routing takes
-  about 20 ps of hold slack at its memory pins, and that margin pads every register path under
-  it as well.
+  bit. The APB block's inputs are chip pins too, in a unit of 501 cells. The latency buffer has
+  the longest tree (263 to 298 ps at BC), and the write-data flops that take its 804 lane write
+  bits see the clock up to 35 ps after its earliest register, from which its inputs count. A
+  run with 15 ps of hold in hand at its repair instead of 30 ps
+  (`syn/units/dky_latency_buffer.mk`) gave 3,944 hold buffers (11.5%) and left 4.5 ps at a
+  memory pin at BC, so the 30 ps were kept.
 - Power is the WC-corner figure of OpenSTA with its default activity on every input, not the
   activity of a test run. It ranks the units and is not the routed power of the requirements.
 - Equivalence is the check of the routed netlist against the unit's RTL. Only a pass counts.
