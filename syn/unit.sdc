@@ -34,8 +34,8 @@ set flop_output_min 45
 set input_classes {
   {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
   {^edge_(left|right)_in}                                 0.6  0
-  {^pl_(all_capture|nk_capture|tt_strobe_ok|all_realign|cfg_phase_error)} 0.6 flop
-  {^(pl_lane_realign|pl_hist_realign|pl_bank_realign|pz_flush|hf_flush)$}  0.6  flop
+  {^pl_\w+_(capture|realign|strobe_ok|phase_error)$}       0.6  flop
+  {^(pz_flush|hf_flush)$}                                  0.6  flop
   {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 flop
   {^lane_hist_xing}                                        0.25 flop
   {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop|load_cut)} 0.85 flop
@@ -58,11 +58,13 @@ set output_classes {
 # The phase lock drives its phase, lock and start signals from its own flops, so only the
 # clock-to-output time and the wire across the die come before them (0.15). Its capture,
 # realign, strobe and phase-error signals are decoded from adc_strobe in the same cycle, after
-# the 0.4 of the chip input and up to 0.2 of the phase lock's own logic (0.6). Configuration
-# values leave their registers through a majority voter or an address decode (0.25).
+# the 0.4 of the chip input and up to 0.2 of the phase lock's own logic (0.6). Each unit takes
+# them under its own name (pl_ic_capture, pl_st_strobe_ok, pl_mon_realign), so the class goes
+# by the meaning at the end of the name. Configuration values leave their registers through a
+# majority voter or an address decode (0.25).
 #
-# Inside a lane the realign signal of the phase lock reaches the filter, hit finder, history and
-# channel bank under their own port names, so those ports take its class (0.6). The pt_upd,
+# Inside a lane the realign signal of the phase lock also reaches the filter and hit finder as
+# their flush inputs, so those take its class (0.6). The pt_upd,
 # pt_rd, hf_in, pz_hist and hf_hist inputs of the lane units are driven straight by flops of the
 # filter, the hit finder or the lane itself, and the two readback slot inputs by the bank's
 # request register, so these take the class of a flop output (0.15).
