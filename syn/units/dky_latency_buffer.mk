@@ -10,6 +10,6 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
 # TIMING REPAIR
-# Hold is repaired with 30 ps in hand, because the routed wires took up to 24 ps of hold slack
+# Hold is repaired with 50 ps in hand, because the routed wires took up to 37 ps of hold slack
 # at the macro data and address pins at BC
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 50
