@@ -10,6 +10,6 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
 # TIMING REPAIR
-# Hold is repaired with 50 ps in hand, because the routed wires took up to 37 ps of hold slack
-# at the macro data and address pins at BC
+# Hold is repaired with 50 ps in hand, because detailed routing took up to 46 ps of hold slack
+# at the data pins of one lane's memories at BC
 export HOLD_SLACK_MARGIN = 50
