@@ -294,18 +294,18 @@ each unit.
 | `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 545056c |
 | `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 545056c |
 | `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 545056c |
-| `dky_self_test` | 3506 | 0 | 394 | 57.0 | 459.9 | 41.4 | 667.1 | 11.4 | 13 (0.4%) | 0 | 0 | 0 | 1 / 22 | 0.094 | pass | yes | 545056c |
-| `dky_monitor` | 4107 | 0 | 511 | 46.9 | 461.5 | 1.8 | 911.2 | 8.8 | 36 (0.9%) | 0 | 0 | 0 | 21 / 32 | 0.461 | pass | yes | 545056c |
+| `dky_self_test` | 3576 | 0 | 394 | 57.0 | 418.9 | 16.0 | 650.9 | 13.2 | 14 (0.4%) | 0 | 0 | 0 | 1 / 18 | 0.093 | pass | yes | 6c4276b |
+| `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 6c4276b |
 | `dky_cfg_global` | 7071 | 0 | 914 | 43.7 | 335.8 | 50.2 | 555.2 | 26.9 | 7 (0.1%) | 0 | 0 | 0 | 5 / 40 | 0.474 | pass | yes | 545056c |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 545056c |
-| `dky_cfg_regs` | 38393 | 0 | 5320 | 43.3 | 144.4 | 30.4 | 290.5 | 11.4 | 140 (0.4%) | 0 | 0 | 0 | 31 / 29 | 2.508 | pass | yes | 545056c |
-| `dky_trigger_timing` | 10211 | 0 | 1438 | 43.4 | 159.8 | 39.1 | 537.6 | 8.4 | 79 (0.8%) | 0 | 0 | 0 | 1 / 23 | 1.318 | pass | yes | 545056c |
+| `dky_cfg_regs` | 38386 | 0 | 5323 | 43.3 | 172.1 | 41.1 | 297.6 | 9.5 | 139 (0.4%) | 0 | 0 | 0 | 31 / 48 | 0.975 | pass | yes | 6c4276b |
+| `dky_trigger_timing` | 10276 | 0 | 1438 | 43.4 | 118.7 | 38.1 | 517.3 | 3.9 | 111 (1.1%) | 0 | 0 | 0 | 1 / 24 | 1.307 | pass | yes | 2ff9e11 |
 | `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 545056c |
 | `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 545056c |
 | `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 545056c |
-| `dky_input_capture` | 29997 | 0 | 4065 | 49.9 | 81.3 | 61.5 | 258.6 | 9.9 | 4910 (16.4%) | 0 | 0 | 0 | 133 / 28 | 1.851 | pass | yes | 545056c |
+| `dky_input_capture` | 30507 | 0 | 4115 | 50.5 | 84.8 | 57.6 | 262.1 | 8.3 | 5597 (18.3%) | 0 | 0 | 0 | 133 / 28 | 1.978 | pass | yes | 6c4276b |
 | `dky_neighbor_keep` | 21498 | 0 | 2563 | 45.0 | 409.8 | 43.1 | 686.1 | 8.6 | 411 (1.9%) | 0 | 0 | 0 | 14 / 29 | 1.482 | pass | yes | 6c4276b |
-| `dky_latency_buffer` | 34385 | 24 | 84067 | 50.8 | 622.1 | 53.3 | 965.0 | 9.4 | 4100 (11.9%) | 0 | 0 | 0 | 15 / 23 | 12.228 | pass | yes | 545056c |
+| `dky_latency_buffer` | 36825 | 24 | 84383 | 50.9 | 264.5 | 81.1 | 578.0 | 3.6 | 9231 (25.1%) | 0 | 0 | 0 | 15 / 24 | 12.065 | pass | yes | 6c4276b |
 | `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 545056c |
 
 - Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
@@ -319,14 +319,24 @@ each unit.
   needs the hold time of its flop and the uncertainty, about 34 ps at BC, which is two buffers a
   bit. The APB block's inputs are chip pins too, in a unit of 501 cells. The latency buffer has
   the longest tree (263 to 298 ps at BC), and the write-data flops that take its 804 lane write
-  bits see the clock up to 35 ps after its earliest register, from which its inputs count. A
-  run with 15 ps of hold in hand at its repair instead of 30 ps
-  (`syn/units/dky_latency_buffer.mk`) gave 3,944 hold buffers (11.5%) and left 4.5 ps at a
-  memory pin at BC, so the 30 ps were kept.
+  bits see the clock up to 35 ps after its earliest register, from which its inputs count. Its
+  repair keeps 50 ps of hold in hand (`syn/units/dky_latency_buffer.mk`), because detailed
+  routing took up to 46 ps from flop-to-memory data paths of lanes 5 and 6 after the repair: with
+  30 ps it missed hold by 6.6 ps at BC with 6,827 hold buffers, and with 50 ps it meets it with
+  3.6 ps and 9,231 buffers (25.1%). A lower placement density, which the repair's packed-row
+  messages point to, was not tried.
 - Power is the WC-corner figure of OpenSTA with its default activity on every input, not the
   activity of a test run. It ranks the units and is not the routed power of the requirements.
 - Equivalence is the check of the routed netlist against the unit's RTL. Only a pass counts.
 - RTL is the last commit that had changed `rtl/` when the unit was synthesized.
+- The trigger timing, self-test, monitor, input capture, latency buffer and configuration
+  registers were laid out a second time with one constraint fixed. The phase lock's capture,
+  realign, strobe-ok and phase-error signals are decoded from `adc_strobe` in the same cycle,
+  but under these units' own port names (`pl_ic_capture`, `pl_lb_realign`) they had fallen into
+  the class of a flop output (0.15 of the period) instead of 0.6. Their rows are from the second
+  run. The trigger timing was laid out a third time after its event counter was restructured
+  (`2ff9e11`), because full synthesis had found a 47 ps miss from `adc_strobe` through the
+  counter's increment.
 
 The lane's units were laid out one by one for lane 0. The lane's own logic was laid out with its
 five units cut out of its netlist as ports (`syn/units/dky_lane.boxes`), and its routed netlist
@@ -354,18 +364,18 @@ corner, ideal clocks):
 | `dky_cfg_staged` | 133 | 33 | 21 | 947.7 |
 | `dky_link_walker` | 1,881 | 186 | 229 | 447.0 |
 | `dky_link_packer` | 1,263 | 221 | 197 | 545.6 |
-| `dky_self_test` | 1,824 | 224 | 279 | 326.0 |
-| `dky_monitor` | 2,969 | 586 | 440 | 223.1 |
+| `dky_self_test` | 1,888 | 224 | 280 | 223.0 |
+| `dky_monitor` | 2,967 | 586 | 440 | 324.1 |
 | `dky_cfg_global` | 5,923 | 1,072 | 844 | 144.9 |
 | `dky_cfg_selftest` | 25,040 | 4,482 | 3,520 | 159.6 |
-| `dky_cfg_regs` | 32,509 | 6,244 | 4,931 | -122.8 |
-| `dky_trigger_timing` | 8,581 | 2,362 | 1,327 | -169.5 |
+| `dky_cfg_regs` | 32,519 | 6,244 | 4,932 | -97.9 |
+| `dky_trigger_timing` | 8,594 | 2,362 | 1,328 | -253.5 |
 | `dky_link_framer` | 6,256 | 970 | 897 | 57.6 |
 | `dky_event_builder_lane` | 2,294 | 554 | 328 | 214.5 |
 | `dky_event_builder` | 30,150 | 7,454 | 4,333 | 267.4 |
-| `dky_input_capture` | 19,599 | 5,010 | 3,270 | 95.0 |
+| `dky_input_capture` | 19,570 | 5,010 | 3,269 | 66.3 |
 | `dky_neighbor_keep` | 17,427 | 1,373 | 2,288 | 141.2 |
-| `dky_latency_buffer` | 11,063 | 1,863 | 82,086 | 552.5 |
+| `dky_latency_buffer` | 11,115 | 1,863 | 82,091 | 301.9 |
 | `dky_derandomizer` | 35,788 | 9,531 | 9,553 | 517.9 |
 | `dky_lane` | 1,373 | 305 | 223 | 464.1 |
 | `dky_channel_bank` | 30,764 | 6,123 | 4,759 | 248.0 |
@@ -375,8 +385,9 @@ corner, ideal clocks):
 | `dky_lane_history` | 14,047 | 3,691 | 2,358 | 79.0 |
 
 The synthesized netlists of the configuration registers and the trigger timing miss setup by
-122.8 and 169.5 ps with ideal clocks and wires estimated by fan-out. Their routed layouts meet
-it with 144.4 and 159.8 ps at WC.
+97.9 and 253.5 ps with ideal clocks, wires estimated by fan-out and no repair, on paths from
+the strobe-cycle inputs of the 0.6 class. Their routed layouts meet it with 172.1 and 118.7 ps
+at WC.
 
 ## Known issues
 
