@@ -136,8 +136,8 @@ clock gate and the realignment changes. The layout tables name the RTL of each r
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 904,159 cells | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | +29.1 ps, no failing end | 0 or more | `make synth` |
+| Cells, registers, area | 907,702 cells, 193,903 flops and latches, 835 clock gates, 226,584 um2 (36 macros); by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -95.0 ps at 4 ends with ideal clocks, wires by fan-out and no repair: three bits of the trigger timing's BCID increment from `adc_strobe` (-95.0 to -20.3 ps) and a pedestal tracker subtract (-13.2 ps). The synthesis tool's estimate of the layout meets 2272 ps with 14 ps, and the routed trigger timing and pedestal tracker meet setup with 118.7 and 91.0 ps at WC | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. `make formal` alone took 91 s of processor time and 1 minute 54 s of wall time with `JOBS=2` on a machine shared with other builds; the longest task took 39 s of processor time | all | `make formal` |
 | Deliberate one-line faults (mutants) | 30 rows in the CI run: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 534 s in CI. 58 rows since m35 to m62 were added, in one run outside CI on a loaded machine: 49 killed, 5 proved, 2 waived, m37 survived, and m33 unjudged because unmodified `e2e_basic` hit the wall-clock limit; 3,360 s of processor time (mutant notes, "Rows m35 to m62") | all but two, each waived with a reason | `make mutants` |
 
@@ -219,32 +219,32 @@ the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 14,949 | 1,077 |
-| `u_apb_regs` | 1 | 52 | 110 | 26 |
-| `u_cfg_regs` | 1 | 97 | 8,257 | 835 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 26 | 5 |
-| `u_cfg_regs.u_global` | 1 | 1,072 | 4,378 | 703 |
-| `u_cfg_regs.u_monitor` | 1 | 549 | 2,902 | 430 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,449 | 2,853 |
-| `u_derandomizer` | 1 | 9,537 | 24,053 | 8,540 |
-| `u_event_builder` | 1 | 7,466 | 30,335 | 4,437 |
-| `u_input_capture` | 1 | 4,868 | 17,989 | 3,098 |
-| `u_lane` | 12 | 3,387 | 55,215 | 6,436 |
-| `u_lane.u_channel_bank` | 12 | 73,453 | 357,670 | 55,808 |
-| `u_lane.u_hit_finder` | 12 | 7,536 | 34,953 | 5,496 |
-| `u_lane.u_lane_history` | 12 | 44,268 | 147,538 | 25,760 |
-| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,912 | 10,302 |
-| `u_lane.u_pz_filter` | 12 | 15,396 | 79,020 | 12,921 |
-| `u_latency_buffer` | 1 | 1,860 | 10,894 | 82,093 |
-| `u_link_framer` | 1 | 566 | 6,169 | 925 |
-| `u_link_framer.u_packer` | 1 | 218 | 3,103 | 441 |
-| `u_link_framer.u_walker` | 1 | 186 | 2,047 | 243 |
-| `u_neighbor_keep` | 1 | 1,363 | 16,505 | 2,289 |
-| `u_phase_lock` | 1 | 12 | 33 | 7 |
+| `top` | 1 | 0 | 12,629 | 975 |
+| `u_apb_regs` | 1 | 52 | 109 | 26 |
+| `u_cfg_regs` | 1 | 97 | 8,205 | 831 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 30 | 5 |
+| `u_cfg_regs.u_global` | 1 | 1,072 | 4,402 | 704 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 2,916 | 430 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,502 | 2,852 |
+| `u_derandomizer` | 1 | 9,537 | 25,324 | 8,596 |
+| `u_event_builder` | 1 | 7,466 | 30,384 | 4,439 |
+| `u_input_capture` | 1 | 5,010 | 18,457 | 3,179 |
+| `u_lane` | 12 | 3,519 | 55,354 | 6,506 |
+| `u_lane.u_channel_bank` | 12 | 73,453 | 361,062 | 56,069 |
+| `u_lane.u_hit_finder` | 12 | 7,536 | 34,291 | 5,478 |
+| `u_lane.u_lane_history` | 12 | 44,268 | 147,641 | 25,724 |
+| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,823 | 10,299 |
+| `u_lane.u_pz_filter` | 12 | 15,396 | 79,027 | 12,920 |
+| `u_latency_buffer` | 1 | 1,863 | 11,010 | 82,101 |
+| `u_link_framer` | 1 | 566 | 6,269 | 935 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,084 | 444 |
+| `u_link_framer.u_walker` | 1 | 186 | 2,005 | 242 |
+| `u_neighbor_keep` | 1 | 1,373 | 16,908 | 2,331 |
+| `u_phase_lock` | 1 | 12 | 35 | 7 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_self_test` | 1 | 224 | 1,854 | 277 |
-| `u_trigger_timing` | 1 | 2,363 | 6,372 | 1,164 |
-| total | | 193,616 | 903,736 | 226,168 |
+| `u_self_test` | 1 | 224 | 1,759 | 276 |
+| `u_trigger_timing` | 1 | 2,363 | 7,473 | 1,212 |
+| total | | 193,903 | 907,702 | 226,584 |
 
 ### Layout by unit
 
@@ -408,7 +408,7 @@ at WC.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
 | Time of CI | `.ci/run` on a clean clone took 42.3 minutes of wall time on this 8-core machine, with `make long` running beside it at the lowest priority, and 15,517 s of processor time. On a 2-core machine that is about 129 minutes, over the 120-minute limit. The coverage builds (about 2,800 s of processor time from an empty folder) and the simulator's builds of the same four harnesses are the largest parts. The proofs now take 91 s of processor time in all (`make formal`), where the BCID task of the accept-queue proof alone had taken 1,195 s of its 1,800 s limit and on a loaded machine stopped at that limit undecided. |
-| Synthesis and power of the synthesized netlist | `make synth` and `make power` were not run on this tree. The size table and the synthesized-netlist power come from the RTL before the accept queue's clock gate and the realignment changes. `make synth` on the RTL at the start of this work gave 904,159 cells and +57.5 ps of worst setup slack. |
+| Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands; the BCID increment has the same structure and is the next to change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. The specification states this and the model follows it, but no test drives that case. |
