@@ -115,9 +115,10 @@ Only what was measured is listed, with the target or test that measured it. The 
 figures come from `make test` (the test named in the last column); the synthesis figures from
 `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
 coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
-and the long runs from `make long` on the same RTL. The synthesis and synthesized-netlist figures
-(size, slack, `make power`, `make netlist-test`) were made on the RTL before the accept queue's
-clock gate and the realignment changes. The layout tables name the RTL of each row.
+and the long runs from `make long` on the same RTL. The synthesis size and slack are from the
+final RTL. The power of the synthesized netlist (`make power`) and the netlist tests (`make
+netlist-test`) were made on the RTL before the accept queue's clock gate and the realignment
+changes. The layout tables name the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
