@@ -71,14 +71,17 @@ The C register header is `sw/dky_regs.h`.
 
 ## Building and testing
 
-The test command, which CI runs through `.ci/run`, is
+CI runs `.ci/run`, which installs what the targets use and runs
 
 ```
-make formal & make lint elab test coverage mutants
+make lint elab test     # in the background, at a lower priority
+make coverage           # in the background, at a lower priority
+make formal; make mutants
 ```
 
-The proofs run beside the other targets, each task on one core, and the run fails when either
-command fails.
+so that the tests and the coverage run side by side, the proofs beside them, and the mutants
+once the proofs are done. The run fails when any of the four
+commands fails, and it prints each one's output with its wall and processor time.
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
 the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build
