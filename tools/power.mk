@@ -65,11 +65,9 @@ PNR_POWER_VOLTAGE = $(shell sed -n 's/^ *nom_voltage : \([0-9.]*\);/\1/p' \
   $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib | head -n 1)
 
 # Every unit of the sum with its instances (* for a lane), and the part of the design it is in;
-# the walker, packer, builder lanes and staged words are inside the units that hold them
+# the walker, packer, builder lanes and the configuration units are inside the units that hold them
 PNR_POWER_UNITS = dky_phase_lock=u_phase_lock=timing dky_trigger_timing=u_trigger_timing=timing \
-  dky_apb_regs=u_apb_regs=configuration dky_cfg_global=u_cfg_regs.u_global=configuration \
-  dky_cfg_selftest=u_cfg_regs.u_selftest=configuration \
-  dky_commit_ctrl=u_cfg_regs.u_commit_ctrl=configuration dky_monitor=u_cfg_regs.u_monitor=configuration \
+  dky_apb_regs=u_apb_regs=configuration dky_cfg_regs=u_cfg_regs=configuration \
   dky_input_capture=u_input_capture=input_capture dky_lane=g_lane[*].u_lane=lane \
   dky_channel_bank=g_lane[*].u_lane.u_channel_bank=lane \
   dky_pz_filter=g_lane[*].u_lane.u_pz_filter=lane \
@@ -120,6 +118,7 @@ PNR_POWER_ROUTED = $(firstword $(foreach root,$(PNR_POWER_FROM),$(if $(wildcard 
 PNR_POWER_BASE = $(PNR_POWER_ROUTED)/results/asap7/$(UNIT)/base
 PNR_POWER_RECORD = $(firstword $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) \
   $(PNR_POWER_UNIT_DIR)/synth/registers.txt)
+PNR_POWER_SYNTH = $(dir $(PNR_POWER_RECORD))$(UNIT).v
 .PHONY: pnr-power-unit
 pnr-power-unit: SHELL = /bin/bash
 pnr-power-unit:
@@ -140,6 +139,8 @@ pnr-power-unit:
 	    --netlist $(PNR_POWER_BASE)/6_final.v --saif $(PNR_POWER_DIR)/$$name.rtl.saif --top $(UNIT) \
 	    --scopes $(PNR_POWER_UNIT_DIR)/instances.txt --out $(PNR_POWER_UNIT_DIR)/$$name \
 	    $(if $(wildcard $(PNR_POWER_ROUTED)/synth/boxes.json),--boxes $(PNR_POWER_ROUTED)/synth/boxes.json) \
+	    --synth-netlist $(PNR_POWER_SYNTH) --libs "$(PNR_WC_LIBS)" \
+	    --layout-log $(PNR_POWER_ROUTED)/logs/asap7/$(UNIT)/base/2_1_floorplan.log \
 	    --period $(POWER_PERIOD) || { echo "pnr-power: activity of $$name not mapped onto $(UNIT)"; exit 1; }; \
 	done; \
 	activity=$$(ls $(PNR_POWER_UNIT_DIR)/*.saif); reports=$$(echo "$$activity" | sed 's/\.saif$$//'); \

@@ -2,6 +2,7 @@
 
 import argparse
 import contextlib
+import gzip
 import json
 import os
 import pickle
@@ -14,6 +15,12 @@ ICG_CELL = re.compile(r"^\s*(ICG\w+)\s+\\?(\S+)\s*\(")
 MACRO_CELL = re.compile(r"^\s*(fakeram\w+)\s+\\?(\S+)\s*\(")
 TIE_CELL = re.compile(r"^\s*TIE(HI|LO)\w+\s+\\?(\S+)\s*\(")
 INPUT_PORT = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+CELL = re.compile(r"^\s*(\w+)\s+(\\\S+|[\w$]+)\s*\(")
+CONNECTION = re.compile(r"\.(\w+)\s*\(\s*(\\\S+|[\w$\[\]]+)?\s*\)")
+LIB_CELL = re.compile(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)")
+LIB_PIN = re.compile(r"^\s*(?:pin|bus)\s*\(\s*\"?(\w+)\"?\s*\)")
+LIB_OUTPUT = re.compile(r"^\s*direction\s*:\s*\"?output\"?\s*;")
 SAIF_NET = re.compile(r"^\((\S+)\s+\(T0 (\d+)\)\s+\(T1 (\d+)\).*\(TC (\d+)\)\)$")
 SAIF_NAME = re.compile(r"^[A-Za-z_][A-Za-z0-9_$.\[\]]*$")
 MIN_ANNOTATED = 0.999
@@ -138,22 +145,165 @@ def box_aliases(path):
     return aliases
 
 
+def read_record(path):
+    """Register bits of the synthesis record: source, fate, instance, pin, polarity, detail."""
+    bits = []
+    with open(path) as record:
+        for line in record:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) < 6:
+                raise ValueError("unparsed register record line: " + line)
+            bits.append(fields[:6])
+    return bits
+
+
+def netlist_cells(path):
+    """Cells of a flat netlist with their connections, and the bits of its input and output ports."""
+    cells = []
+    ports = {"input": [], "output": []}
+    statement = None
+    with open(path) as netlist:
+        for line in netlist:
+            if statement is None:
+                port = PORT.match(line)
+                if port:
+                    direction, msb, lsb, name = port.groups()
+                    ports[direction].extend([name] if msb is None else
+                                            ["%s[%d]" % (name, bit) for bit in range(int(lsb), int(msb) + 1)])
+                    continue
+                cell = CELL.match(line)
+                if not cell or cell.group(1) == "module":
+                    continue
+                statement = [cell.group(1), cell.group(2).lstrip("\\"), line]
+            else:
+                statement[2] += line
+            if ");" in statement[2]:
+                connections = [(pin, net.lstrip("\\")) for pin, net in CONNECTION.findall(statement[2]) if net]
+                cells.append((statement[0], statement[1], connections))
+                statement = None
+    return cells, ports
+
+
+def liberty_outputs(paths):
+    """Output pins of every cell of the libraries."""
+    outputs = defaultdict(set)
+    for path in paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        cell = pin = None
+        with opener(path, "rt") as library:
+            for line in library:
+                match = LIB_CELL.match(line)
+                if match:
+                    cell, pin = match.group(1), None
+                    continue
+                match = LIB_PIN.match(line)
+                if match:
+                    pin = match.group(1)
+                elif pin and cell and LIB_OUTPUT.match(line):
+                    outputs[cell].add(pin)
+    return outputs
+
+
+def unobservable_cells(netlist, libraries):
+    """Cells of a netlist from which no path reaches an output port or a macro."""
+    outputs = liberty_outputs(libraries)
+    cells, ports = netlist_cells(netlist)
+    driver = {}
+    inputs = {}
+    live_nets = list(ports["output"])
+    for cell, instance, connections in cells:
+        if cell not in outputs:
+            raise ValueError("cell %s of %s not in the libraries" % (cell, instance))
+        inputs[instance] = [net for pin, net in connections if pin not in outputs[cell]]
+        for pin, net in connections:
+            if pin in outputs[cell]:
+                driver[net] = instance
+        if MACRO_CELL.match("%s %s (" % (cell, instance)):
+            live_nets.extend(net for _, net in connections)
+    live = set()
+    while live_nets:
+        instance = driver.get(live_nets.pop())
+        if instance is not None and instance not in live:
+            live.add(instance)
+            live_nets.extend(inputs[instance])
+    return {instance for _, instance, _ in cells if instance not in live}
+
+
+def read_netlist(path):
+    """Instances, clock gates, macros, tie cells and input bits of the netlist that is annotated."""
+    found = {"instances": set(), "gates": [], "macros": [], "ties": [], "inputs": []}
+    with open(path) as netlist:
+        for line in netlist:
+            icg = ICG_CELL.match(line)
+            macro = MACRO_CELL.match(line)
+            tie = TIE_CELL.match(line)
+            port = INPUT_PORT.match(line)
+            cell = CELL.match(line)
+            if cell and cell.group(1) != "module":
+                found["instances"].add(cell.group(2).lstrip("\\"))
+            if tie:
+                found["ties"].append(tie.groups())
+            elif icg:
+                found["gates"].append(icg.group(2))
+            elif macro:
+                found["macros"].append(macro.group(2))
+            elif port:
+                msb, lsb, name = port.groups()
+                if name == "clk":
+                    continue
+                if msb is None:
+                    found["inputs"].append(name)
+                else:
+                    found["inputs"].extend("%s[%d]" % (name, bit) for bit in range(int(lsb), int(msb) + 1))
+    return found
+
+
+def layout_removals(args, record, netlist):
+    """Kept flops that the layout took out, each with its reason; a live flop that is gone is an error."""
+    absent = sorted({bit[2] for bit in record if bit[1] == "kept" and bit[2] not in netlist["instances"]})
+    if not absent:
+        return {}
+    if not args.synth_netlist or not args.libs:
+        raise ValueError("%d kept flops not in %s, such as %s, and no synthesized netlist to check them"
+                         % (len(absent), args.netlist, absent[0]))
+    # The layout deletes logic that reaches no output, such as a flop that only feeds itself
+    dead = unobservable_cells(args.synth_netlist, args.libs.split())
+    live = [instance for instance in absent if instance not in dead]
+    if live:
+        raise ValueError("%d kept flops with a path to an output not in %s, such as %s"
+                         % (len(live), args.netlist, live[0]))
+    counts = [int(match.group(1)) for match in
+              (re.match(r"^Removed (\d+) unused instances", line) for line in read_lines(args.layout_log))
+              if match] if args.layout_log else []
+    if counts != [len(dead)]:
+        raise ValueError("%d cells without a path to an output, the layout log %s tells %s removed"
+                         % (len(dead), args.layout_log, counts or "none"))
+    return {instance: "no path to an output in the synthesized netlist, removed by the layout"
+            for instance in absent}
+
+
 def map_activity(args):
     cycles, nets = read_rtl_saif(args.saif)
+    record = read_record(args.registers)
+    netlist = read_netlist(args.netlist)
+    removals = layout_removals(args, record, netlist)
     if not args.scopes:
-        return map_scope(args, cycles, nets, args.out)
+        return map_scope(args, cycles, nets, args.out, record, netlist, removals)
     status = 0
     for scope in read_lines(args.scopes):
         prefix = "%s.%s" % (args.out, scope_tag(scope))
         with open(prefix + ".mapping.txt", "w") as report, contextlib.redirect_stdout(report):
-            result = map_scope(args, cycles, instance_nets(nets, scope), prefix + ".saif")
+            result = map_scope(args, cycles, instance_nets(nets, scope), prefix + ".saif", record, netlist,
+                               removals)
         if result:
             print("activity of %s not mapped, see %s.mapping.txt" % (scope, prefix))
             status = 1
     return status
 
 
-def map_scope(args, cycles, nets, out):
+def map_scope(args, cycles, nets, out, record, netlist, removals):
     aliases = box_aliases(args.boxes) if args.boxes else {}
     period = args.period
     read_ports = defaultdict(list)
@@ -165,80 +315,61 @@ def map_scope(args, cycles, nets, out):
     ports = []
     counts = defaultdict(int)
     missing = []
+    dropped = []
 
     # FLOP OUTPUTS
-    with open(args.registers) as record:
-        for line in record:
-            if line.startswith("#") or not line.strip():
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) < 6:
-                raise ValueError("unparsed register record line: " + line)
-            source, fate, instance, pin, polarity = fields[:5]
-            if fate != "kept":
-                counts[fate] += 1
-                continue
-            counts["kept"] += 1
-            # The simulator numbers the bits of a vector from 0 whatever its declared range, so
-            # a register whose low index is above 0 is shifted and misses its top bits
-            found = nets.get(canonical(source))
-            if found is None:
-                missing.append(source)
-                continue
-            high, toggles = found
-            if polarity == "inverted":
-                high = cycles - high
-            pins[instance].append((pin, high * period, toggles))
-            counts["annotated"] += 1
+    for source, fate, instance, pin, polarity, detail in record:
+        if fate != "kept":
+            counts[fate] += 1
+            dropped.append("%s %s: %s" % (fate, source, detail))
+            continue
+        counts["kept"] += 1
+        if instance in removals:
+            counts["removed by the layout"] += 1
+            dropped.append("removed by the layout %s: %s" % (source, removals[instance]))
+            continue
+        # The simulator numbers the bits of a vector from 0 whatever its declared range, so
+        # a register whose low index is above 0 is shifted and misses its top bits
+        found = nets.get(canonical(source))
+        if found is None:
+            missing.append(source)
+            continue
+        high, toggles = found
+        if polarity == "inverted":
+            high = cycles - high
+        pins[instance].append((pin, high * period, toggles))
+        counts["annotated"] += 1
 
     # GATED CLOCKS, TIE CELLS, MACRO READ PORTS AND INPUTS
     # A gate passes two edges, high for half a period, in each cycle its enable was high.
     # Tie outputs are written as still, because OpenSTA would give the output of a cell
     # without inputs its default input activity.
-    inputs = []
-    with open(args.netlist) as netlist:
-        for line in netlist:
-            icg = ICG_CELL.match(line)
-            macro = MACRO_CELL.match(line)
-            tie = TIE_CELL.match(line)
-            port = INPUT_PORT.match(line)
-            if tie:
-                counts["tie cells"] += 1
-                level, instance = tie.groups()
-                pins[instance].append(("H", cycles * period, 0) if level == "HI" else ("L", 0, 0))
-            elif icg:
-                counts["clock gates"] += 1
-                instance = icg.group(2)
-                scope = instance.rsplit(".", 1)[0]
-                found = nets.get(canonical(scope + "/enable_latched"))
-                if found is None:
-                    missing.append(scope + "/enable_latched")
-                    continue
-                high = found[0]
-                pins[instance].append(("GCLK", high * period // 2, 2 * high))
-                counts["clock gates annotated"] += 1
-            elif macro:
-                counts["macros"] += 1
-                instance = macro.group(2)
-                bits = read_ports.get(canonical(instance), [])
-                if not bits:
-                    missing.append(instance + "/rd_out")
-                    continue
-                for key in bits:
-                    high, toggles = nets[key]
-                    pins[instance].append((key.rsplit("/", 1)[1], high * period, toggles))
-                counts["macros annotated"] += 1
-            elif port:
-                msb, lsb, name = port.groups()
-                if name == "clk":
-                    continue
-                if msb is None:
-                    inputs.append(name)
-                else:
-                    inputs.extend("%s[%d]" % (name, bit) for bit in range(int(lsb), int(msb) + 1))
+    for level, instance in netlist["ties"]:
+        counts["tie cells"] += 1
+        pins[instance].append(("H", cycles * period, 0) if level == "HI" else ("L", 0, 0))
+    for instance in netlist["gates"]:
+        counts["clock gates"] += 1
+        scope = instance.rsplit(".", 1)[0]
+        found = nets.get(canonical(scope + "/enable_latched"))
+        if found is None:
+            missing.append(scope + "/enable_latched")
+            continue
+        high = found[0]
+        pins[instance].append(("GCLK", high * period // 2, 2 * high))
+        counts["clock gates annotated"] += 1
+    for instance in netlist["macros"]:
+        counts["macros"] += 1
+        bits = read_ports.get(canonical(instance), [])
+        if not bits:
+            missing.append(instance + "/rd_out")
+            continue
+        for key in bits:
+            high, toggles = nets[key]
+            pins[instance].append((key.rsplit("/", 1)[1], high * period, toggles))
+        counts["macros annotated"] += 1
 
     input_toggles = 0
-    for name in inputs:
+    for name in netlist["inputs"]:
         counts["input bits"] += 1
         found = nets.get(canonical(aliases.get(name, name)))
         if found is None:
@@ -251,10 +382,12 @@ def map_scope(args, cycles, nets, out):
     write_saif(out, args.top, cycles, period, ports, pins)
 
     written = len(ports) + sum(len(instance_pins) for instance_pins in pins.values())
+    present = counts["kept"] - counts["removed by the layout"]
     print("activity window: %d cycles" % cycles)
     print("register bits: %d kept, %d merged into a kept flop, %d removed"
           % (counts["kept"], counts["merged"], counts["removed"]))
-    print("flop outputs annotated: %d of %d" % (counts["annotated"], counts["kept"]))
+    print("kept flops removed by the layout: %d" % counts["removed by the layout"])
+    print("flop outputs annotated: %d of %d" % (counts["annotated"], present))
     print("clock gate outputs annotated: %d of %d" % (counts["clock gates annotated"], counts["clock gates"]))
     print("macros with annotated read ports: %d of %d" % (counts["macros annotated"], counts["macros"]))
     print("input port bits annotated: %d of %d" % (counts["input bits annotated"], counts["input bits"]))
@@ -264,7 +397,10 @@ def map_scope(args, cycles, nets, out):
     for name in missing[:20]:
         print("not in the activity file: " + name)
     print("%d names not in the activity file" % len(missing))
-    complete = (counts["annotated"] >= MIN_ANNOTATED * counts["kept"]
+    print("register bits without a flop of their own:")
+    for line in dropped:
+        print("  " + line)
+    complete = (counts["annotated"] >= MIN_ANNOTATED * present
                 and counts["clock gates annotated"] == counts["clock gates"]
                 and counts["macros annotated"] == counts["macros"]
                 and counts["input bits annotated"] == counts["input bits"])
@@ -407,11 +543,12 @@ def read_power(prefix, written):
 def mapping_figures(path):
     figures = {}
     for line in read_lines(path):
-        match = re.match(r"^(pins written|input toggles per cycle): (\S+)$", line)
+        match = re.match(r"^(pins written|input toggles per cycle|kept flops removed by the layout): (\S+)$",
+                         line)
         if match:
             figures[match.group(1)] = float(match.group(2))
-    if len(figures) != 2:
-        raise ValueError("no pin count or input toggles in " + path)
+    if len(figures) != 3:
+        raise ValueError("no pin count, input toggles or layout removals in " + path)
     return figures
 
 
@@ -454,6 +591,7 @@ def routed_table(args):
     rows = []
     missing_units = []
     layout = {}
+    removed = {}
     for entry in args.units.split():
         unit, label = entry.split("=")
         folder = "%s/%s" % (args.dir, unit)
@@ -467,7 +605,7 @@ def routed_table(args):
         if not scopes:
             raise ValueError("no instances of " + unit)
         power = {run: [0.0] * 6 for run in runs}
-        toggles = 0.0
+        toggles = {run: 0.0 for run in runs}
         for scope in scopes:
             for run in runs:
                 prefix = "%s/%s.%s" % (folder, run, scope_tag(scope))
@@ -475,8 +613,9 @@ def routed_table(args):
                 groups = read_power(prefix, int(figures["pins written"]))
                 for index, group in enumerate(GROUPS):
                     power[run][index] += groups[group][3]
-                if run == runs[0]:
-                    toggles += figures["input toggles per cycle"]
+                toggles[run] += figures["input toggles per cycle"]
+                if figures["kept flops removed by the layout"]:
+                    removed[unit] = int(figures["kept flops removed by the layout"])
         rows.append((unit, label.replace("_", " "), len(scopes), power, toggles))
 
     # TABLE BY UNIT
@@ -517,14 +656,25 @@ def routed_table(args):
     per_um = capacitance / length
     branch = 0.5 * area ** 0.5
     energy = 0.5 * per_um * 1e-15 * branch * args.voltage ** 2
-    toggles = sum(row[4] for row in rows)
     instances = sum(row[2] for row in rows)
+    clock_estimate = 2 * instances * energy * frequency
     print("\nleft out, estimated from the routed units' wires (%.3f fF/um, %.0f um2 of dies):"
           % (per_um, area))
-    print("top-level wiring: %.0f input toggles a cycle on %.0f um each: %.3f mW in %s"
-          % (toggles, branch, toggles * energy * frequency * 1e3, first))
-    print("clock between units: %d branches of %.0f um: %.3f mW"
-          % (instances, branch, 2 * instances * energy * frequency * 1e3))
+    estimated = {}
+    for run in runs:
+        toggles = sum(row[4][run] for row in rows)
+        wiring = toggles * energy * frequency
+        estimated[run] = totals[run][GROUPS.index("Total")] + wiring + clock_estimate
+        print("top-level wiring, estimate: %.0f input toggles a cycle on %.0f um each: %.3f mW in %s"
+              % (toggles, branch, wiring * 1e3, run))
+    print("clock between units, estimate: %d branches of %.0f um, wire alone: %.3f mW"
+          % (instances, branch, clock_estimate * 1e3))
+    print("routed instances with these estimates: %.3f mW in %s, %.3f mW in %s, %.1f%%"
+          % (estimated[first] * 1e3, first, estimated[second] * 1e3, second,
+             100.0 * estimated[second] / estimated[first]))
+    for unit in sorted(removed):
+        print("%s: %d kept flops of each instance removed by the layout, no path to an output "
+              "(named in its mapping reports)" % (unit, removed[unit]))
     for unit in missing_units:
         print("not covered, not routed: " + unit)
     return 1 if missing_units else 0
@@ -543,6 +693,10 @@ def main():
     mapping.add_argument("--scopes", help="file of the unit's instances in the simulated top; "
                          "--out is then the prefix of each instance's files")
     mapping.add_argument("--boxes", help="record of the submodules cut out of the unit")
+    mapping.add_argument("--synth-netlist", help="the unit's netlist as synthesis left it, for the flops "
+                         "that the layout removed")
+    mapping.add_argument("--libs", help="libraries of that netlist, separated by spaces")
+    mapping.add_argument("--layout-log", help="log of the layout step that removed unused cells")
     table = commands.add_parser("units")
     table.add_argument("--netlist", required=True)
     table.add_argument("--mapping", required=True)
