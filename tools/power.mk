@@ -119,11 +119,19 @@ PNR_POWER_BASE = $(PNR_POWER_ROUTED)/results/asap7/$(UNIT)/base
 PNR_POWER_RECORD = $(firstword $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) \
   $(PNR_POWER_UNIT_DIR)/synth/registers.txt)
 PNR_POWER_SYNTH = $(dir $(PNR_POWER_RECORD))$(UNIT).v
+# A unit is reported again when its layout, record, activity or scripts are newer than its last report
+PNR_POWER_INPUTS = $(PNR_POWER_BASE)/6_final.v $(PNR_POWER_BASE)/6_final.spef $(PNR_POWER_BASE)/6_final.sdc \
+  $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) $(POWER_NAMES:%=$(PNR_POWER_DIR)/%.rtl.saif) \
+  tools/power_activity.py syn/unit_power.tcl
 .PHONY: pnr-power-unit
 pnr-power-unit: SHELL = /bin/bash
 pnr-power-unit:
-	@rm -rf $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif && mkdir -p $(PNR_POWER_UNIT_DIR)
-	@if [ -z "$(PNR_POWER_ROUTED)" ]; then echo "not routed" > $(PNR_POWER_UNIT_DIR)/source.txt; \
+	@if [ -n "$(PNR_POWER_ROUTED)" ] && [ "$$(cat $(PNR_POWER_UNIT_DIR)/done 2>/dev/null)" = "$(abspath $(PNR_POWER_ROUTED))" ] && \
+	  [ -z "$$(find $(PNR_POWER_INPUTS) -newer $(PNR_POWER_UNIT_DIR)/done)" ]; then \
+	  echo "$(UNIT): up to date"; exit 0; fi; \
+	rm -rf $(PNR_POWER_UNIT_DIR)/done $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif; \
+	mkdir -p $(PNR_POWER_UNIT_DIR); \
+	if [ -z "$(PNR_POWER_ROUTED)" ]; then echo "not routed" > $(PNR_POWER_UNIT_DIR)/source.txt; \
 	  echo "$(UNIT): not routed"; exit 0; fi; \
 	echo "$(abspath $(PNR_POWER_BASE)) $(abspath $(PNR_POWER_ROUTED))/logs/asap7/$(UNIT)/base" \
 	  > $(PNR_POWER_UNIT_DIR)/source.txt; \
@@ -151,4 +159,5 @@ pnr-power-unit:
 	  { echo "pnr-power: the power report of $(UNIT) failed"; tail -n 20 $(PNR_POWER_UNIT_DIR)/sta.log; exit 1; }; \
 	if grep -q '^Error' $(PNR_POWER_UNIT_DIR)/sta.log; then \
 	  echo "pnr-power: errors in the power report of $(UNIT)"; grep '^Error' $(PNR_POWER_UNIT_DIR)/sta.log | head; exit 1; fi; \
+	echo "$(abspath $(PNR_POWER_ROUTED))" > $(PNR_POWER_UNIT_DIR)/done; \
 	echo "$(UNIT): $$(wc -l < $(PNR_POWER_UNIT_DIR)/instances.txt) instances from $(PNR_POWER_ROUTED)"
