@@ -92,7 +92,7 @@ pnr-power-sim: $(POWER_SIM)
 	    echo "pnr-power: $$name failed or wrote no activity ($$log)"; tail -n 5 $$log; exit 1; fi; \
 	done
 
-# Units are independent, so make -j runs several sessions at once
+# Each unit runs one session a run, side by side, so the units go one at a time without -j
 PNR_POWER_UNIT_NAMES = $(foreach entry,$(PNR_POWER_UNITS),$(firstword $(subst =, ,$(entry))))
 pnr-power-report: $(PNR_POWER_UNIT_NAMES:%=pnr-power-unit-%)
 	@$(PYTHON) tools/power_activity.py routed --dir $(PNR_POWER_DIR) --runs "$(POWER_NAMES)" \
@@ -129,7 +129,7 @@ pnr-power-unit:
 	@if [ -n "$(PNR_POWER_ROUTED)" ] && [ "$$(cat $(PNR_POWER_UNIT_DIR)/done 2>/dev/null)" = "$(abspath $(PNR_POWER_ROUTED))" ] && \
 	  [ -z "$$(find $(PNR_POWER_INPUTS) -newer $(PNR_POWER_UNIT_DIR)/done)" ]; then \
 	  echo "$(UNIT): up to date"; exit 0; fi; \
-	rm -rf $(PNR_POWER_UNIT_DIR)/done $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif; \
+	rm -rf $(PNR_POWER_UNIT_DIR)/done $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif $(PNR_POWER_UNIT_DIR)/*.log; \
 	mkdir -p $(PNR_POWER_UNIT_DIR); \
 	if [ -z "$(PNR_POWER_ROUTED)" ]; then echo "not routed" > $(PNR_POWER_UNIT_DIR)/source.txt; \
 	  echo "$(UNIT): not routed"; exit 0; fi; \
@@ -151,13 +151,16 @@ pnr-power-unit:
 	    --layout-log $(PNR_POWER_ROUTED)/logs/asap7/$(UNIT)/base/2_1_floorplan.log \
 	    --period $(POWER_PERIOD) || { echo "pnr-power: activity of $$name not mapped onto $(UNIT)"; exit 1; }; \
 	done; \
-	activity=$$(ls $(PNR_POWER_UNIT_DIR)/*.saif); reports=$$(echo "$$activity" | sed 's/\.saif$$//'); \
-	UNIT_LIBS="$(PNR_WC_LIBS)" UNIT_TOP=$(UNIT) UNIT_NETLIST=$(PNR_POWER_BASE)/6_final.v \
-	  UNIT_SDC=$(PNR_POWER_BASE)/6_final.sdc UNIT_SPEF=$(PNR_POWER_BASE)/6_final.spef \
-	  UNIT_PERIOD=$(POWER_PERIOD) UNIT_ACTIVITY="$$activity" UNIT_REPORT="$$reports" \
-	  nice -n 10 $(POWER_STA) -no_splash -exit syn/unit_power.tcl > $(PNR_POWER_UNIT_DIR)/sta.log 2>&1 || \
-	  { echo "pnr-power: the power report of $(UNIT) failed"; tail -n 20 $(PNR_POWER_UNIT_DIR)/sta.log; exit 1; }; \
-	if grep -q '^Error' $(PNR_POWER_UNIT_DIR)/sta.log; then \
-	  echo "pnr-power: errors in the power report of $(UNIT)"; grep '^Error' $(PNR_POWER_UNIT_DIR)/sta.log | head; exit 1; fi; \
+	sessions=; for name in $(POWER_NAMES); do \
+	  activity=$$(ls $(PNR_POWER_UNIT_DIR)/$$name.*.saif); reports=$$(echo "$$activity" | sed 's/\.saif$$//'); \
+	  UNIT_LIBS="$(PNR_WC_LIBS)" UNIT_TOP=$(UNIT) UNIT_NETLIST=$(PNR_POWER_BASE)/6_final.v \
+	    UNIT_SDC=$(PNR_POWER_BASE)/6_final.sdc UNIT_SPEF=$(PNR_POWER_BASE)/6_final.spef \
+	    UNIT_PERIOD=$(POWER_PERIOD) UNIT_ACTIVITY="$$activity" UNIT_REPORT="$$reports" \
+	    nice -n 10 $(POWER_STA) -no_splash -exit syn/unit_power.tcl > $(PNR_POWER_UNIT_DIR)/sta.$$name.log 2>&1 & \
+	  sessions="$$sessions $$!:$$name"; done; \
+	for session in $$sessions; do log=$(PNR_POWER_UNIT_DIR)/sta.$${session#*:}.log; \
+	  wait $${session%%:*} || { echo "pnr-power: the power report of $(UNIT) failed"; tail -n 20 $$log; exit 1; }; \
+	  if grep -q '^Error' $$log; then \
+	    echo "pnr-power: errors in the power report of $(UNIT)"; grep '^Error' $$log | head; exit 1; fi; done; \
 	echo "$(abspath $(PNR_POWER_ROUTED))" > $(PNR_POWER_UNIT_DIR)/done; \
 	echo "$(UNIT): $$(wc -l < $(PNR_POWER_UNIT_DIR)/instances.txt) instances from $(PNR_POWER_ROUTED)"
