@@ -84,6 +84,8 @@ pnr-power: pnr-power-sim
 
 pnr-power-sim: $(POWER_SIM)
 	@mkdir -p $(PNR_POWER_DIR)
+	@git log -1 --format=%h -- rtl > $(PNR_POWER_DIR)/rtl_commit
+	@git diff --quiet HEAD -- rtl || echo "with changes not committed" >> $(PNR_POWER_DIR)/rtl_commit
 	@for run in $(POWER_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; log=$(PNR_POWER_DIR)/$$name.log; \
 	  echo "simulating $$name seed $$seed"; rm -f $(PNR_POWER_DIR)/$$name.rtl.saif; \
@@ -135,6 +137,8 @@ pnr-power-unit:
 	  echo "$(UNIT): not routed"; exit 0; fi; \
 	echo "$(abspath $(PNR_POWER_BASE)) $(abspath $(PNR_POWER_ROUTED))/logs/asap7/$(UNIT)/base" \
 	  > $(PNR_POWER_UNIT_DIR)/source.txt; \
+	cat $(PNR_POWER_ROUTED)/synth/rtl_commit >> $(PNR_POWER_UNIT_DIR)/source.txt 2>/dev/null || \
+	  echo "unknown" >> $(PNR_POWER_UNIT_DIR)/source.txt; \
 	if [ ! -s $(PNR_POWER_ROUTED)/synth/registers.txt ]; then \
 	  $(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT) PNR_ROOT=$(PNR_POWER_DIR) > /dev/null || exit 1; \
 	  cmp -s $(PNR_POWER_UNIT_DIR)/synth/$(UNIT).v $(PNR_POWER_ROUTED)/synth/$(UNIT).v || \

@@ -592,6 +592,7 @@ def routed_table(args):
     missing_units = []
     layout = {}
     removed = {}
+    commits = {}
     for entry in args.units.split():
         unit, label = entry.split("=")
         folder = "%s/%s" % (args.dir, unit)
@@ -601,6 +602,7 @@ def routed_table(args):
             continue
         results, logs = source[0].split()
         layout[unit] = layout_figures(results, logs)
+        commits[unit] = source[1] if len(source) > 1 else "unknown"
         scopes = read_lines(folder + "/instances.txt")
         if not scopes:
             raise ValueError("no instances of " + unit)
@@ -620,17 +622,18 @@ def routed_table(args):
 
     # TABLE BY UNIT
     first, second = runs
-    print("%-22s %-26s %5s %10s %10s %10s %10s %7s" % ("unit", "part of", "inst", first + " mW",
-                                                       "clock mW", second + " mW", "clock mW", "ratio"))
+    print("activity from the RTL of %s" % " ".join(read_lines(args.dir + "/rtl_commit")))
+    print("%-22s %-26s %5s %10s %10s %10s %10s %7s %s" % ("unit", "part of", "inst", first + " mW", "clock mW",
+                                                          second + " mW", "clock mW", "ratio", "layout RTL"))
     totals = {run: [0.0] * 6 for run in runs}
     parts = defaultdict(lambda: {run: 0.0 for run in runs})
     for unit, label, count, power, _ in rows:
         clock = GROUPS.index("Clock")
         total = GROUPS.index("Total")
-        print("%-22s %-26s %5d %10.3f %10.3f %10.3f %10.3f %6.1f%%"
+        print("%-22s %-26s %5d %10.3f %10.3f %10.3f %10.3f %6.1f%% %s"
               % (unit, label, count, power[first][total] * 1e3, power[first][clock] * 1e3,
                  power[second][total] * 1e3, power[second][clock] * 1e3,
-                 100.0 * power[second][total] / power[first][total]))
+                 100.0 * power[second][total] / power[first][total], commits[unit]))
         for run in runs:
             parts[label][run] += power[run][total]
             totals[run] = [a + b for a, b in zip(totals[run], power[run])]
