@@ -134,6 +134,8 @@ clock gate and the realignment changes. The layout tables name the RTL of each r
 | Cover points of the test plan, counted from the coverage data | 38 of 38 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.459 mW (9.550 mW of it clock trees); 79.106 mW with the estimated top-level wiring and clock | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode | 55.648 mW, 81.3% of the run above (82.9% with the estimates) | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 904,159 cells | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 903,736 cells, 193,616 flops and latches, 834 clock gates, 226,168 um2 (36 macros); by unit below | | `make synth` |
@@ -166,51 +168,54 @@ Power of each unit from `make power` in the two runs above (synthesized netlist,
 
 ### Routed power by unit
 
-Power of the routed units from `make pnr-power`. Each unit's routed netlist is read with its
-parasitics at the slow corner, its own clock tree included, and its power is reported once for
-every instance of the unit in the top, with that instance's activity from each of the two runs
-above. Rows are summed over the instances. The lane is given as its five units and its own logic,
-each over the twelve lanes. The walker and packer are counted in the link framer, the builder
-lanes in the event builder and the staged words in the configuration units that hold them.
+Power of the routed units from `make pnr-power`, with the activity of the two runs above on the
+final RTL (`6c4276b`). Each unit's routed netlist is read with its parasitics at the slow corner,
+its own clock tree included, and its power is reported once for every instance of the unit in the
+top, with that instance's activity from each run. Rows are summed over the instances. The clock
+tree columns are OpenSTA's clock group of each unit: the buffers before a clock gate switch with
+the clock, and those behind a gate with the activity propagated from the gate output. The last
+column is the last RTL commit of the unit's layout run. The units laid out from `545056c` have
+the same RTL files in both commits. The lane's units were laid out for lane 0, and each lane's
+activity is mapped onto that layout (in the default build the lanes differ only in constants).
+The walker and packer are counted in the link framer and the builder lanes in the event builder.
 
-| Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree |
-|---|---|---|---|---|---|
-| phase lock | 1 | 0.015 | 0.002 | 0.015 | 0.002 |
-| trigger timing | 1 | 1.439 | 0.402 | 1.436 | 0.402 |
-| APB block | 1 | 0.032 | 0.008 | 0.032 | 0.008 |
-| global configuration | 1 | 0.032 | 0.008 | 0.032 | 0.008 |
-| self-test configuration | 1 | 0.115 | 0.018 | 0.115 | 0.018 |
-| commit control | 1 | 0.005 | 0.001 | 0.005 | 0.001 |
-| monitor | 1 | 0.037 | 0.024 | 0.037 | 0.024 |
-| input capture | 1 | 4.046 | 0.310 | 4.044 | 0.310 |
-| lane, own logic | 12 | 4.826 | 0.630 | 4.734 | 0.630 |
-| lane, channel bank | 12 | 4.054 | 0.765 | 4.054 | 0.765 |
-| lane, pole-zero filter | 12 | 15.173 | 2.620 | 15.170 | 2.620 |
-| lane, pedestal tracker | 12 | 10.724 | 1.479 | 10.831 | 1.491 |
-| lane, hit finder | 12 | 7.572 | 1.255 | 7.574 | 1.255 |
-| neighbour keep | 1 | 1.362 | 0.091 | 1.350 | 0.089 |
-| self-test | 1 | 0.024 | 0.006 | 0.024 | 0.006 |
-| latency buffer with macros | 1 | 14.470 | 0.398 | 3.418 | 0.114 |
-| link framer with walker and packer | 1 | 0.792 | 0.042 | 0.026 | 0.001 |
-| derandomizer with macros | 1 | 2.830 | 0.095 | 1.768 | 0.041 |
-| lane, history (lane 0 only, times 12) | 12 | 9.841 | | 9.583 | |
-| event builder (annotation check failed, not in the sum) | 1 | 0.609 | | 0.116 | |
-| sum of the instances that passed every check | | 67.549 | 8.155 | 54.667 | 7.784 |
+| Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
+|---|---|---|---|---|---|---|
+| phase lock | 1 | 0.012 | 0.002 | 0.012 | 0.002 | `545056c` |
+| trigger timing | 1 | 0.529 | 0.154 | 0.524 | 0.152 | `545056c` |
+| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | `545056c` |
+| configuration registers with their submodules | 1 | 0.225 | 0.078 | 0.224 | 0.078 | `545056c` |
+| input capture | 1 | 2.510 | 0.301 | 2.509 | 0.301 | `545056c` |
+| lane, own logic | 12 | 3.828 | 0.669 | 3.791 | 0.669 | `6c4276b` |
+| lane, channel bank | 12 | 3.596 | 0.703 | 3.596 | 0.703 | `6c4276b` |
+| lane, pole-zero filter | 12 | 14.116 | 2.613 | 14.113 | 2.613 | `545056c` |
+| lane, pedestal tracker | 12 | 9.557 | 1.589 | 9.648 | 1.601 | `6c4276b` |
+| lane, hit finder | 12 | 6.727 | 1.253 | 6.729 | 1.253 | `545056c` |
+| lane, history | 12 | 8.164 | 1.368 | 7.898 | 1.304 | `6c4276b` |
+| neighbour keep | 1 | 1.456 | 0.092 | 1.444 | 0.089 | `6c4276b` |
+| self-test | 1 | 0.022 | 0.006 | 0.022 | 0.006 | `545056c` |
+| latency buffer with macros | 1 | 13.676 | 0.441 | 3.344 | 0.137 | `545056c` |
+| event builder with its lanes | 1 | 0.540 | 0.134 | 0.067 | 0.003 | `545056c` |
+| derandomizer with macros | 1 | 2.714 | 0.098 | 1.678 | 0.051 | `545056c` |
+| link framer with walker and packer | 1 | 0.757 | 0.042 | 0.016 | 0.001 | `545056c` |
+| sum of the routed instances | | 68.459 | 9.550 | 55.648 | 8.970 | |
 
-Over the instances that passed every check the PEDESTAL-mode run draws 80.9% of the
-20%-occupancy run (`make pnr-power`). The lane history was reported for lane 0 alone, because its
-twelve instances took about a minute each and the run was stopped; its row is lane 0 times twelve
-and is not in the sum. The event builder's report stopped the table, because 8 of its 8,654
-written pins were not annotated. They are the flops `pileup_q[10]` and `saturated_q[10]` of builder lanes 8 to 11, which the
-register record keeps and the routed netlist no longer holds.
+Over the routed instances the PEDESTAL-mode run draws 81.3% of the 20%-occupancy run, against
+at most 45% (see the known issues). Every written pin of every instance was annotated. In the
+event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
+`saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next state,
+so the synthesized netlist has no path from it to an output, and the layout's floorplan step
+deleted them with their 8 gates (16 cells, as its log counts). They are named in the event
+builder's mapping reports and draw no power.
 
-The sum leaves out the top level's own cells (reset synchroniser), the configuration block's logic
-outside its four routed units, and the wiring and clock tree between units. From the routed units'
-own wires (0.157 fF/um, 460,497 um2 of dies) we estimate the top-level nets as one net per input
-bit of every instance, half the side of a square holding every die long (339 um), which gives
-7.96 mW at the run's 1,710 input toggles a cycle, and the clock between units as one such branch
-per instance (73), which gives 0.68 mW of wire, buffers not counted. With the lane history row
-and these estimates the run comes to about 86 mW, against at most 120 mW.
+The sum leaves out the top level's own cells (the reset synchroniser and the logic that synthesis
+keeps at the top) and the wiring and clock tree between units, which are estimates. From the
+routed units' own wires (0.157 fF/um, 547,525 um2 of dies) we take each input bit of every instance as
+one net half the side of a square holding every die long (370 um). That gives 9.807 mW of top-level
+wiring in the 20%-occupancy run (1,938 input toggles a cycle) and 9.054 mW in PEDESTAL mode (1,789 toggles).
+The clock between units, one such branch for each of the 83 instances, gives 0.840 mW of wire,
+buffers not counted. With these estimates the runs come to 79.106 mW and 65.542 mW (82.9%), against at
+most 120 mW for the 20%-occupancy run.
 
 ### Size by unit
 
@@ -350,7 +355,7 @@ corner, ideal clocks):
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power | `make pnr-power` reports 67.5 mW in the 20%-occupancy run and 54.7 mW in PEDESTAL mode over the routed instances that passed every check, 80.9% against at most 45%. The miss has the reason given for the synthesized figure (the lanes run in PEDESTAL mode by the run-mode table). The lane history was reported for lane 0 alone, and the event builder's report fails its check (8 of 8,654 pins not annotated), so the target exits 1 on this tree. The top-level wiring and clock between units are estimates. |
+| Routed power | `make pnr-power` reports 68.459 mW in the 20%-occupancy run and 55.648 mW in PEDESTAL mode over every instance of every routed unit on the final RTL, 81.3% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.106 and 65.542 mW (82.9%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
 | Routed units and the last RTL changes | The accept queue's clock gate, the realignment rules of the specification (capture, lane, pedestal tracker, latency buffer, trigger timing) and the cover points changed the RTL after most units were laid out. The trigger timing, the pedestal tracker and the lane's own logic were laid out again on the final RTL and closed (`make pnr`). The layout rows of the input capture and latency buffer, and every row of the routed power, come from the RTL before those changes; a second layout of the input capture was stopped to leave the machine to the CI run. The other units' RTL did not change, but for the builder's queue depth, now a parameter with the same default. |
 | Derandomizer hold after layout | The routed derandomizer misses hold at two write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps and `wd_in[15]` by 55.7 ps at WC, 89.0 ps at BC, total -145 ps at WC). Every other end meets hold, setup meets with 86.1 ps at WC, and the routed netlist is proved equal to the RTL (`make pnr UNIT=dky_derandomizer`). A second run with 30 ps of hold margin (`HOLD_SLACK_MARGIN`) missed by more, 98.5 ps at WC and 94.5 ps at BC on the same memory, so the settings and figures are those of the first run. The next step is a register or a delay cell on those write-data bits in the RTL or a look at the macro's clock pin latency in the floorplan. The unit also grows from 35,788 synthesized cells to 79,944 with hold buffers. |
 | Hold padding in the layout | The SDC's 50 ps clock uncertainty applies to hold as well as setup, and the top-level inputs have a minimum delay of 0 against a unit clock tree with its own latency, so the layout pads hold with buffers: 26,460 of the 51,070 cells of the routed input capture, 16,319 of the 51,048 of the event builder and 8,657 of the 37,674 of the self-test configuration (`make pnr`). The latency buffer, whose hold repair keeps 30 ps in hand, grows from 11,050 synthesized cells to 53,732. Their area and power include these buffers. A hold uncertainty of its own and minimum input delays that follow the clock tree latency were not tried. |
