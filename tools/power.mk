@@ -65,11 +65,9 @@ PNR_POWER_VOLTAGE = $(shell sed -n 's/^ *nom_voltage : \([0-9.]*\);/\1/p' \
   $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib | head -n 1)
 
 # Every unit of the sum with its instances (* for a lane), and the part of the design it is in;
-# the walker, packer, builder lanes and staged words are inside the units that hold them
+# the walker, packer, builder lanes and the configuration units are inside the units that hold them
 PNR_POWER_UNITS = dky_phase_lock=u_phase_lock=timing dky_trigger_timing=u_trigger_timing=timing \
-  dky_apb_regs=u_apb_regs=configuration dky_cfg_global=u_cfg_regs.u_global=configuration \
-  dky_cfg_selftest=u_cfg_regs.u_selftest=configuration \
-  dky_commit_ctrl=u_cfg_regs.u_commit_ctrl=configuration dky_monitor=u_cfg_regs.u_monitor=configuration \
+  dky_apb_regs=u_apb_regs=configuration dky_cfg_regs=u_cfg_regs=configuration \
   dky_input_capture=u_input_capture=input_capture dky_lane=g_lane[*].u_lane=lane \
   dky_channel_bank=g_lane[*].u_lane.u_channel_bank=lane \
   dky_pz_filter=g_lane[*].u_lane.u_pz_filter=lane \
@@ -86,6 +84,8 @@ pnr-power: pnr-power-sim
 
 pnr-power-sim: $(POWER_SIM)
 	@mkdir -p $(PNR_POWER_DIR)
+	@git log -1 --format=%h -- rtl > $(PNR_POWER_DIR)/rtl_commit
+	@git diff --quiet HEAD -- rtl || echo "with changes not committed" >> $(PNR_POWER_DIR)/rtl_commit
 	@for run in $(POWER_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; log=$(PNR_POWER_DIR)/$$name.log; \
 	  echo "simulating $$name seed $$seed"; rm -f $(PNR_POWER_DIR)/$$name.rtl.saif; \
@@ -94,7 +94,7 @@ pnr-power-sim: $(POWER_SIM)
 	    echo "pnr-power: $$name failed or wrote no activity ($$log)"; tail -n 5 $$log; exit 1; fi; \
 	done
 
-# Units are independent, so make -j runs several sessions at once
+# Each unit runs one session a run, side by side, so the units go one at a time without -j
 PNR_POWER_UNIT_NAMES = $(foreach entry,$(PNR_POWER_UNITS),$(firstword $(subst =, ,$(entry))))
 pnr-power-report: $(PNR_POWER_UNIT_NAMES:%=pnr-power-unit-%)
 	@$(PYTHON) tools/power_activity.py routed --dir $(PNR_POWER_DIR) --runs "$(POWER_NAMES)" \
@@ -120,14 +120,25 @@ PNR_POWER_ROUTED = $(firstword $(foreach root,$(PNR_POWER_FROM),$(if $(wildcard 
 PNR_POWER_BASE = $(PNR_POWER_ROUTED)/results/asap7/$(UNIT)/base
 PNR_POWER_RECORD = $(firstword $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) \
   $(PNR_POWER_UNIT_DIR)/synth/registers.txt)
+PNR_POWER_SYNTH = $(dir $(PNR_POWER_RECORD))$(UNIT).v
+# A unit is reported again when its layout, record, activity or scripts are newer than its last report
+PNR_POWER_INPUTS = $(PNR_POWER_BASE)/6_final.v $(PNR_POWER_BASE)/6_final.spef $(PNR_POWER_BASE)/6_final.sdc \
+  $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) $(POWER_NAMES:%=$(PNR_POWER_DIR)/%.rtl.saif) \
+  tools/power_activity.py syn/unit_power.tcl
 .PHONY: pnr-power-unit
 pnr-power-unit: SHELL = /bin/bash
 pnr-power-unit:
-	@rm -rf $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif && mkdir -p $(PNR_POWER_UNIT_DIR)
-	@if [ -z "$(PNR_POWER_ROUTED)" ]; then echo "not routed" > $(PNR_POWER_UNIT_DIR)/source.txt; \
+	@if [ -n "$(PNR_POWER_ROUTED)" ] && [ "$$(cat $(PNR_POWER_UNIT_DIR)/done 2>/dev/null)" = "$(abspath $(PNR_POWER_ROUTED))" ] && \
+	  [ -z "$$(find $(PNR_POWER_INPUTS) -newer $(PNR_POWER_UNIT_DIR)/done)" ]; then \
+	  echo "$(UNIT): up to date"; exit 0; fi; \
+	rm -rf $(PNR_POWER_UNIT_DIR)/done $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif $(PNR_POWER_UNIT_DIR)/*.log; \
+	mkdir -p $(PNR_POWER_UNIT_DIR); \
+	if [ -z "$(PNR_POWER_ROUTED)" ]; then echo "not routed" > $(PNR_POWER_UNIT_DIR)/source.txt; \
 	  echo "$(UNIT): not routed"; exit 0; fi; \
 	echo "$(abspath $(PNR_POWER_BASE)) $(abspath $(PNR_POWER_ROUTED))/logs/asap7/$(UNIT)/base" \
 	  > $(PNR_POWER_UNIT_DIR)/source.txt; \
+	cat $(PNR_POWER_ROUTED)/synth/rtl_commit >> $(PNR_POWER_UNIT_DIR)/source.txt 2>/dev/null || \
+	  echo "unknown" >> $(PNR_POWER_UNIT_DIR)/source.txt; \
 	if [ ! -s $(PNR_POWER_ROUTED)/synth/registers.txt ]; then \
 	  $(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT) PNR_ROOT=$(PNR_POWER_DIR) > /dev/null || exit 1; \
 	  cmp -s $(PNR_POWER_UNIT_DIR)/synth/$(UNIT).v $(PNR_POWER_ROUTED)/synth/$(UNIT).v || \
@@ -140,14 +151,20 @@ pnr-power-unit:
 	    --netlist $(PNR_POWER_BASE)/6_final.v --saif $(PNR_POWER_DIR)/$$name.rtl.saif --top $(UNIT) \
 	    --scopes $(PNR_POWER_UNIT_DIR)/instances.txt --out $(PNR_POWER_UNIT_DIR)/$$name \
 	    $(if $(wildcard $(PNR_POWER_ROUTED)/synth/boxes.json),--boxes $(PNR_POWER_ROUTED)/synth/boxes.json) \
+	    --synth-netlist $(PNR_POWER_SYNTH) --libs "$(PNR_WC_LIBS)" \
+	    --layout-log $(PNR_POWER_ROUTED)/logs/asap7/$(UNIT)/base/2_1_floorplan.log \
 	    --period $(POWER_PERIOD) || { echo "pnr-power: activity of $$name not mapped onto $(UNIT)"; exit 1; }; \
 	done; \
-	activity=$$(ls $(PNR_POWER_UNIT_DIR)/*.saif); reports=$$(echo "$$activity" | sed 's/\.saif$$//'); \
-	UNIT_LIBS="$(PNR_WC_LIBS)" UNIT_TOP=$(UNIT) UNIT_NETLIST=$(PNR_POWER_BASE)/6_final.v \
-	  UNIT_SDC=$(PNR_POWER_BASE)/6_final.sdc UNIT_SPEF=$(PNR_POWER_BASE)/6_final.spef \
-	  UNIT_PERIOD=$(POWER_PERIOD) UNIT_ACTIVITY="$$activity" UNIT_REPORT="$$reports" \
-	  nice -n 10 $(POWER_STA) -no_splash -exit syn/unit_power.tcl > $(PNR_POWER_UNIT_DIR)/sta.log 2>&1 || \
-	  { echo "pnr-power: the power report of $(UNIT) failed"; tail -n 20 $(PNR_POWER_UNIT_DIR)/sta.log; exit 1; }; \
-	if grep -q '^Error' $(PNR_POWER_UNIT_DIR)/sta.log; then \
-	  echo "pnr-power: errors in the power report of $(UNIT)"; grep '^Error' $(PNR_POWER_UNIT_DIR)/sta.log | head; exit 1; fi; \
+	sessions=; for name in $(POWER_NAMES); do \
+	  activity=$$(ls $(PNR_POWER_UNIT_DIR)/$$name.*.saif); reports=$$(echo "$$activity" | sed 's/\.saif$$//'); \
+	  UNIT_LIBS="$(PNR_WC_LIBS)" UNIT_TOP=$(UNIT) UNIT_NETLIST=$(PNR_POWER_BASE)/6_final.v \
+	    UNIT_SDC=$(PNR_POWER_BASE)/6_final.sdc UNIT_SPEF=$(PNR_POWER_BASE)/6_final.spef \
+	    UNIT_PERIOD=$(POWER_PERIOD) UNIT_ACTIVITY="$$activity" UNIT_REPORT="$$reports" \
+	    nice -n 10 $(POWER_STA) -no_splash -exit syn/unit_power.tcl > $(PNR_POWER_UNIT_DIR)/sta.$$name.log 2>&1 & \
+	  sessions="$$sessions $$!:$$name"; done; \
+	for session in $$sessions; do log=$(PNR_POWER_UNIT_DIR)/sta.$${session#*:}.log; \
+	  wait $${session%%:*} || { echo "pnr-power: the power report of $(UNIT) failed"; tail -n 20 $$log; exit 1; }; \
+	  if grep -q '^Error' $$log; then \
+	    echo "pnr-power: errors in the power report of $(UNIT)"; grep '^Error' $$log | head; exit 1; fi; done; \
+	echo "$(abspath $(PNR_POWER_ROUTED))" > $(PNR_POWER_UNIT_DIR)/done; \
 	echo "$(UNIT): $$(wc -l < $(PNR_POWER_UNIT_DIR)/instances.txt) instances from $(PNR_POWER_ROUTED)"
