@@ -131,11 +131,11 @@ changes. The layout tables name the RTL of each row.
 | Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
-| Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0; peak derandomizer fill 94 items of 256 | none truncated | `throughput` |
-| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items; the run's first frames, before its counters are cleared, are not counted and 21 of them were truncated | none truncated | `throughput_long` in `make long` |
-| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds) and 120 of 120 in `make long` (seeds 21 to 60 of each build); `make long` gave 126 passed and 0 failed with the listed `pedestal_k12` unit run failing as listed | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (165 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,688 of 2,698), 98.3% of branches (767 of 780), by unit and by reason in the test plan | 90% each | `make coverage` |
-| Cover points of the test plan, counted from the coverage data | 38 of 38 hit | every point hit or listed with its reason | `make coverage` |
+| Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of 136 frames; peak derandomizer fill 94 items of 256; of the 136 L1As of the measured part 136 accepted, 0 rejected with 16 outstanding, 0 for the minimum spacing of 1 and 0 for the run mode, from the model and checked against the counters | none truncated, none rejected with 16 outstanding | `throughput` |
+| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items; the run's first frames, before its counters are cleared, are not counted and 21 of them were truncated | none truncated | `throughput_long` in `make long`, on the RTL before the realignment changes; not run to its end on the final RTL |
+| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). `make long` (seeds 21 to 60 of each build) was started on the final RTL but had not finished when these figures were written; the 120 of 120 of its last complete run were on the RTL before the realignment changes | at least 20 seeds a build | `random_config` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (171 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,702 of 2,712), 98.2% of branches (776 of 790), by unit and by reason in the test plan | 90% each | `make coverage` |
+| Cover points of the test plan, counted from the coverage data | 39 of 39 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.459 mW (9.550 mW of it clock trees); 79.106 mW with the estimated top-level wiring and clock | at most 120 mW | `make pnr-power` |
@@ -144,8 +144,8 @@ changes. The layout tables name the RTL of each row.
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 907,702 cells, 193,903 flops and latches, 835 clock gates, 226,584 um2 (36 macros); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | -95.0 ps at 4 ends with ideal clocks, wires by fan-out and no repair: three bits of the trigger timing's BCID increment from `adc_strobe` (-95.0 to -20.3 ps) and a pedestal tracker subtract (-13.2 ps). The synthesis tool's estimate of the layout meets 2272 ps with 14 ps, and the routed trigger timing and pedestal tracker meet setup with 118.7 and 91.0 ps at WC | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. `make formal` alone took 91 s of processor time and 1 minute 54 s of wall time with `JOBS=2` on a machine shared with other builds; the longest task took 39 s of processor time | all | `make formal` |
-| Deliberate one-line faults (mutants) | 30 rows in the CI run: 26 killed and 4 proved equivalent, none waived, with every named test passing unmodified; 534 s in CI. 58 rows since m35 to m62 were added, in one run outside CI on a loaded machine: 49 killed, 5 proved, 2 waived, m37 survived, and m33 unjudged because unmodified `e2e_basic` hit the wall-clock limit; 3,360 s of processor time (mutant notes, "Rows m35 to m62") | all but two, each waived with a reason | `make mutants` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 74 s of processor time and 25 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
+| Deliberate one-line faults (mutants) | 58 rows, at least two in every unit: in the CI run 49 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified, and 2 not applied (m06, m29) because the event counter change of the trigger timing had moved their lines. With their line numbers mended, m06, m29 and m10 were run alone and killed. 2,992 s of processor time in the CI run | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
@@ -416,7 +416,7 @@ at WC.
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
-| Time of CI | `.ci/run` on a clean clone took 42.3 minutes of wall time on this 8-core machine, with `make long` running beside it at the lowest priority, and 15,517 s of processor time. On a 2-core machine that is about 129 minutes, over the 120-minute limit. The coverage builds (about 2,800 s of processor time from an empty folder) and the simulator's builds of the same four harnesses are the largest parts. The proofs now take 91 s of processor time in all (`make formal`), where the BCID task of the accept-queue proof alone had taken 1,195 s of its 1,800 s limit and on a loaded machine stopped at that limit undecided. |
+| Time of CI | `.ci/run` on a clean clone of the final RTL and tests took 51.0 minutes of wall time on this 8-core machine at a load average of about 23, and 15,572 s of processor time: the tests in the simulator 8,562 s, the coverage run 3,937 s, the mutants 2,992 s, the proofs 74 s. On a 2-core machine that is about 130 minutes, over the 120-minute limit. The proofs went from about 2,000 s to 74 s and the coverage run from about 4,800 s to 3,937 s (build without the concurrent assertions, compiler cache), but the realignment tests on the third build, the two new tests and 28 new mutant rows added about as much. The processor times were taken on a loaded machine, which inflates them by an amount that was not measured. The simulator's default-build runs (`ped_accuracy`, `e2e_backpressure`, `throughput`, the realignment tests) and the mutants' second run of each unmodified test are the next to shorten. |
 | Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands; the BCID increment has the same structure and is the next to change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
