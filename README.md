@@ -133,7 +133,7 @@ changes. The layout tables name the RTL of each row.
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of 136 frames; peak derandomizer fill 94 items of 256; of the 136 L1As of the measured part 136 accepted, 0 rejected with 16 outstanding, 0 for the minimum spacing of 1 and 0 for the run mode, from the model and checked against the counters | none truncated, none rejected with 16 outstanding | `throughput` |
 | The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items; the run's first frames, before its counters are cleared, are not counted and 21 of them were truncated | none truncated | `throughput_long` in `make long`, on the RTL before the realignment changes; not run to its end on the final RTL |
-| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). `make long` (seeds 21 to 60 of each build) was started on the final RTL but had not finished when these figures were written; the 120 of 120 of its last complete run were on the RTL before the realignment changes | at least 20 seeds a build | `random_config` |
+| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). `make long` on the final RTL was stopped after seeds 21 to 48 of the default build, all 28 passed, and the pedestal unit runs (the listed `pedestal_k12` failing as listed); seeds 49 to 60 of the default build, the minimum and partial builds' seeds and `throughput_long` were not run. Its last complete run, 120 of 120, was on the RTL before the realignment changes | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (171 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,702 of 2,712), 98.2% of branches (776 of 790), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 39 of 39 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
