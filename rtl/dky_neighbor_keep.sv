@@ -220,7 +220,7 @@ module dky_neighbor_keep
   // EDGE OUTPUTS
   // The selects are read in the last cycle of P(t+2), so the copy for crossing t
   // must be active by then. A cut at phase 0 of the commit's stage-2 period
-  // reads them a cycle before the copy, which the specification allows.
+  // reads them a cycle before the copy, so that crossing keeps the old selects.
   assign hit_p2_flat = hit_p2_full;
   assign edge_hits_p2 = PHYS_PAD'(hit_p2_flat[NUM_CHANNELS-1:0]);
 
