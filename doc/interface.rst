@@ -275,8 +275,8 @@ Lane arithmetic
 ---------------
 
 Every slot is processed once per crossing in the run modes PEDESTAL and RUN. The values below
-are integers; ``>>>`` is an arithmetic (floor) right shift, ``clamp(v, lo, hi)`` limits ``v``
-to the range.
+are integers. ``>>>`` is an arithmetic (floor) right shift, and ``clamp(v, lo, hi)`` limits
+``v`` to the range.
 
 Capture, saturation and pile-up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,7 +320,7 @@ Coefficients are per channel: ``a`` (zero) and ``b`` (pole) are unsigned U0.16 (
     x1 := x ;  y1 := y
 
 The clamp bounds the state, so after a full-scale pulse the recursion forgets it at the rate
-of the pole ``b``; no offset remains. When ``g * (1 - a) = 1 - b`` the DC gain is one and the
+of the pole ``b`` and no offset remains. When ``g * (1 - a) = 1 - b`` the DC gain is one and the
 baseline passes unchanged. Reset coefficients are ``a = 0``, ``b = 0``, ``g = 1.0`` (0x0400),
 which pass ``x`` through.
 
@@ -383,7 +383,7 @@ to 4 to 12 (or 4 during acquisition) and ``A`` including every update up to ``t 
 
 Carrying the remainder makes the average unbiased: a constant shift with a rounding constant
 would settle up to half a count off at large ``k``, because ``Y`` is quantised. ``A`` is
-clamped to 0 to 2^24 - 1 and ``N`` to 0 to 65535; the clamp acts only when ``k`` drops while
+clamped to 0 to 2^24 - 1 and ``N`` to 0 to 65535. The clamp acts only when ``k`` drops while
 ``R`` or ``RN`` still holds a larger remainder. Reset values are all zero.
 
 The noise in counts RMS is ``1.25 * N / 1024`` for Gaussian noise (mean absolute deviation
@@ -425,7 +425,7 @@ always comes with an unmask, which starts an acquisition.
 4. When 16 updates in a row are skipped because of the slot's own ``over`` bit, the next update
    whose sample is unmasked and unsaturated loads again as in step 2, and the count of step 3
    restarts. An update skipped for the slot's own ``over`` bit (with the sample unmasked and
-   unsaturated) counts toward the 16; any other update, applied or skipped for mask or
+   unsaturated) counts toward the 16. Any other update, applied or skipped for mask or
    saturation, starts the run count again.
 
 A slot is *acquiring* for crossing ``t`` when its latest acquisition start ``c <= t`` is not
@@ -516,10 +516,12 @@ Then, with ``D`` from the previous section:
   MIN_TOT or (over(q, t+1) and tot(q, t) + 1 >= MIN_TOT))``;
 - ``H(q, t) = hit(q, t)`` and the slot is not acquiring for ``t``.
 
-``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing; their reset
+``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing, and their reset
 values are zero. When crossing ``t + 1`` is not processed (its run mode is OFF), ``hit(q, t)``
-and ``peak(q, t)`` are 0, because the look-ahead sample does not exist. The hit counter of the channel (16 bits, saturating) counts one for every
-``peak(q, t)`` while the slot is not acquiring.
+and ``peak(q, t)`` are 0, because the look-ahead sample does not exist. The hit counter of the
+channel (16 bits, saturating) counts one for every ``peak(q, t)`` while the slot is not
+acquiring. For slot ``s`` of a lane, the count of ``peak(q, t)`` lands at the rising edge that
+ends the cycle ``s + 10`` cycles after the first cycle of ``P(t + 1)``.
 
 Neighbour keep
 --------------
@@ -549,7 +551,7 @@ Each channel has a list of ``NUM_NEIGHBORS`` map entries of 8 bits:
 physics and edge entries count, and for a shadow slot only shadow entries count. The list is
 read as a gather: a hit on ``p`` keeps ``q`` when ``p`` is in the list of ``q``. The property
 "every hit's mapped neighbours are kept" therefore holds for symmetric maps (``p`` in the list
-of ``q`` exactly when ``q`` is in the list of ``p``), which a tower geometry gives; for an
+of ``q`` exactly when ``q`` is in the list of ``p``), which a tower geometry gives. For an
 asymmetric map it holds in the gather direction only.
 
 Keep and gate
@@ -561,7 +563,7 @@ Keep and gate
 - ``gate(q, t) = S(q, t-2) OR ... OR S(q, t+2) OR over(q, t-2) OR ... OR over(q, t+2)``
   (items 1 and 2 of Gating).
 
-``keep(t)`` is stored with crossing ``t`` in the latency buffer at ``D_KEEP = 6``; ``gate(t)``
+``keep(t)`` is stored with crossing ``t`` in the latency buffer at ``D_KEEP = 6``, and ``gate(t)``
 reaches the pedestal update at ``D_GATE = 7``. Both delays are fixed.
 
 Shadow slots never set a physics ``S``, never drive an edge output and are never shipped, so
@@ -573,7 +575,7 @@ Latency buffer
 Per lane, crossing ``t`` is stored as three 64-bit words: word 0 holds the records of slots 0
 to 3, word 1 slots 4 to 7, word 2 slots 8 to 10 and the 11 keep bits, each protected by a
 (72,64) Hsiao SECDED code. The buffer holds ``BUFFER_CROSSINGS`` crossings. A single-bit error
-is corrected and counted in ``LB_CORRECTED``; a double error is passed as read, counted in
+is corrected and counted in ``LB_CORRECTED``. A double error is passed as read, counted in
 ``LB_UNCORRECTABLE``, sets the sticky ``LB_UNCORRECTABLE`` bit and ``alarm``, and sets the
 ECC-uncorrectable status of the frame.
 
@@ -584,7 +586,7 @@ active for that crossing when its run mode is RUN, or when at least one event is
 its capture cycle. An event counts there when it was accepted at an earlier crossing and the
 link had not taken its last word before the capture cycle, so a last word taken in the capture
 cycle itself still counts. A lane's *fill count* is the number of consecutive crossings it has
-written, up to the most recent; a crossing not written clears it, and so does reset.
+written, up to the most recent. A crossing not written clears it, and so does reset.
 
 A realigning strobe in ``P(n)`` clears the fill count at the end of the strobe cycle, and the
 count stays 0 while the lanes write crossings ``n - 5`` to ``n``, so it counts from crossing
@@ -606,16 +608,20 @@ later crossing takes ``BCID = BCID_prev + 1``, or 0 with the orbit incremented w
 Fast commands of crossing ``n`` are applied in this order:
 
 1. RESYNC: ``BCID(n) = BCID_PRESET``, ``orbit(n) = 0``, event counter cleared, spacing history
-   cleared. Accepted events in the queue keep the IDs they hold.
+   cleared. Accepted events in the queue keep the IDs they hold, and the dropped-before flag of
+   a rejection before the RESYNC still goes to the next accepted event.
 2. BCR (ignored when RESYNC is present): ``BCID(n) = BCID_PRESET`` and ``orbit(n) =
    orbit(n-1) + 1`` (one increment, even when the natural count wraps at the same crossing).
    When the BCID that ``n`` would have had is not ``BCID_PRESET``, ``BCR_MISALIGNED`` counts and
    the sticky ``BCR_MISALIGNED`` bit is set.
 3. ECR: event counter cleared.
 4. CAL: ``cal_inject`` is high for the 11 cycles of ``P(n + CAL.DELAY)``, and crossings
-   ``n + CAL.DELAY`` to ``n + CAL.DELAY + CAL.GATE - 1`` form a calibration gate window. A CAL
-   that arrives before the pulse of an earlier one has started replaces it: the earlier one
-   gives neither pulse nor window.
+   ``n + CAL.DELAY`` to ``n + CAL.DELAY + CAL.GATE - 1`` form a calibration gate window.
+   ``DELAY`` is the value in the capture cycle of ``n`` and ``GATE`` the value in the capture
+   cycle of ``n + DELAY``, each the setting active for the crossing before (see Staging and
+   commit). A CAL that arrives before the pulse of an earlier one has started replaces it, and
+   the earlier one gives neither pulse nor window. A pulse that starts inside the window of an
+   earlier one starts a new window, which replaces the rest of the earlier one.
 5. L1A, evaluated after the above with the settings active for crossing ``n``.
 
 Accepting an L1A
@@ -681,14 +687,19 @@ from the memory into the lane's prefetch queue, and ``F`` is 256 less the occupi
 prefetch queue holds 8 items. The prefetcher keeps it full, in event order, and the link framer
 takes its items from the queue.
 
-Lanes never stall and the builder never waits on the link, so
-truncation depends on link timing; the testbench accepts a truncated frame when its flag is set
-and every shipped channel matches the prediction. An uncorrectable derandomizer item is shipped
-as read, counts in ``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's
-ECC-uncorrectable status; a corrected one counts in ``DR_CORRECTED``. ``DR_HIGH_WATER`` holds
-the largest number of occupied items seen in any one lane since it was last cleared. A clear
-sets it to 0, and from 8 cycles after the clear on it holds at least the occupancy of the
-fullest lane at the clear.
+Lanes never stall and the builder never waits on the link, so truncation depends on link
+timing. A truncated frame is correct when its flag is set and every shipped channel matches
+the prediction. An uncorrectable derandomizer item is shipped as read, counts in
+``DR_UNCORRECTABLE``, sets the sticky bit and ``alarm``, and sets the frame's ECC-uncorrectable
+status. A corrected one counts in ``DR_CORRECTED``.
+
+``DR_HIGH_WATER`` holds the largest number of occupied items seen in any one lane since it was
+last cleared. It follows the occupancy through a pipeline of up to five cycles, so its value
+is free within these bounds. A ``COUNTER_CLEAR`` sets it to 0 at the edge that ends cycle
+``c``, the last cycle of its access (see Register map). From then on it is never more than the
+largest occupancy of any lane in the cycles from ``c - 4`` on, and from cycle ``c + 8`` on it
+is at least the largest occupancy of any lane from cycle ``c`` up to 8 cycles before the
+read.
 
 Frame format
 ------------
@@ -791,9 +802,10 @@ words of a frame can come with gaps (``link_valid`` low between words).
 Run modes
 ---------
 
-``RUN_MODE`` selects OFF (0), PEDESTAL (1) or RUN (2); 3 is refused with ``PSLVERR``. The mode
-of a crossing is the register value at its capture cycle, so a write that completes in cycle
-``w`` acts on the captures after ``w``.
+``RUN_MODE`` selects OFF (0), PEDESTAL (1) or RUN (2), and a write of 3 is refused with
+``PSLVERR``. The mode of a crossing is the register value in its capture cycle. A write that
+completes in cycle ``w`` changes the register at the edge before ``w``, so it acts on a capture
+in cycle ``w`` and on every later one.
 
 .. list-table::
    :header-rows: 1
@@ -856,13 +868,23 @@ Meeting requests
 
 - APB write and commit on one register: the write waits until the commit completes, so it goes
   into the next commit.
-- Commit and scrub on one triplicated register in the same cycle: the commit copy wins.
-- Builder write and prefetch read on one derandomizer memory: the builder write goes first, the
-  prefetch read waits.
-- L1A and RESYNC in one crossing: RESYNC first, then the L1A with event ID 0 and no spacing
-  check against earlier accepts.
-- Commit and realignment: the commit follows the BCIDs as they come; realignment does not move
-  ``B``.
+- Commit copy or ``RUN_MODE`` write and a scrub of the same triplicated register in the same
+  cycle: the load wins, all three copies take the new value, and ``TMR_CORRECTED`` does not
+  count. APB writes of staged registers go to the staged copy, which is not triplicated, so
+  they never meet a scrub.
+- Builder write and prefetch read on one derandomizer memory: the builder write goes first, and
+  the prefetch read waits.
+- Fast commands in one crossing: they act in the order given under Counters, so an L1A with
+  RESYNC or ECR takes event ID 0, and an L1A with RESYNC has no spacing check against earlier
+  accepts.
+- Commit and realignment: the commit follows the BCIDs as they come, and realignment does not
+  move ``B``. The edge selects are the one exception to the values active from ``B`` (see Edge
+  bits).
+- An APB write or ``COUNTER_CLEAR`` and a hardware update of the same counter, sticky bit or
+  hit counter: see Register map.
+- Link backpressure on a frame's last word: the event stays outstanding, for the limit of 16,
+  for ``OUTSTANDING`` and for the back end's activity, until the cycle in which the link takes
+  that word.
 
 Triplication and scrubbing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -875,8 +897,15 @@ Each rewrite counts in ``TMR_CORRECTED`` and sets the sticky ``TMR_CORRECTED`` b
 APB behaviour
 ~~~~~~~~~~~~~
 
-APB4 with 32-bit data. Byte lanes with ``apb_pstrb`` low keep their old value. ``apb_pslverr``
-is raised, with no effect, on:
+APB4 with 32-bit data. Byte lanes with ``apb_pstrb`` low keep their old value. A write to
+``COUNTER_CLEAR`` or ``CH_HIT_COUNT`` clears whatever its strobes, and a write to ``RUN_MODE``
+or ``COMMIT`` acts only with ``apb_pstrb[0]`` high.
+
+Let cycle ``c`` be the last cycle of an access phase, the cycle with ``apb_pready`` high. A read
+of a global register (below 0x1000) returns the value that the register holds in cycle
+``c - 1``, and a read of a per-channel or lane-resident register the value in cycle ``c - 2``.
+
+``apb_pslverr`` is raised, with no effect, on:
 
 - an address that maps no register (including the per-channel registers of channels that the
   build does not have, and ``CH_NEIGHBORS_1`` when ``NUM_NEIGHBORS = 4``);
@@ -907,9 +936,9 @@ Wait states (cycles with ``apb_pready`` low in the access phase), at most:
 Register map
 ~~~~~~~~~~~~
 
-Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. Stage: *imm* takes
-effect when written; a staged register's column gives which crossing the new value applies to
-(always ``B`` and later).
+Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the stage column
+*imm* takes effect when written, and *staged* applies from crossing ``B`` of the next commit
+(see Staging and commit).
 
 .. list-table::
    :header-rows: 1
@@ -1129,6 +1158,11 @@ phase. When a counted event changes a counter at that same edge (the self-test v
 included), the clear wins and the counter reads 0 afterwards. When an event sets a sticky bit
 at the edge of a ``STICKY`` write that clears the bit, the bit stays set.
 
+An event sets its sticky bit at the edge at which it changes its counter (table below), even
+when the counter is saturated or cleared at that edge. ``L1A_REJECTED`` goes with the three
+rejection counters, ``TRUNCATED`` with ``TRUNCATED_EVENTS`` and ``SELFTEST`` with a mismatch in
+``ST_MISMATCH_0..3``.
+
 Every counted event has an *event cycle*, and its counter changes at a fixed edge after it:
 
 .. list-table::
@@ -1240,8 +1274,7 @@ Reads of staged registers, global and per-channel, return the staged value.
      - ``CH_HIT_COUNT``
      - RW
      - imm
-     - ``[15:0]`` hit counter; any write clears it, and a clear wins over a count in the
-       same cycle
+     - ``[15:0]`` hit counter, cleared by any write
    * - 0x3000 + 0xC
      - ``CH_STATUS``
      - RO
@@ -1249,14 +1282,20 @@ Reads of staged registers, global and per-channel, return the staged value.
      - ``[0]`` acquiring, ``[1]`` masked (active copy)
 
 Lane-resident values are read from the slot storage directly, so a read needs neither a strobe
-nor a running lane: it completes within the channel wait-state bound in the first cycle after
+nor a running lane. It completes within the channel wait-state bound in the first cycle after
 reset and for a channel of a gated lane.
+
+A write to ``CH_HIT_COUNT`` clears the counter at the rising edge that ends cycle ``c - 2`` of
+its access. A count that lands at the same edge is lost to the clear, and a count that lands
+later counts from 0 (see Hit finder for the edge of a count).
 
 Shadow self-test
 ----------------
 
 The four shadow slots run through the same capture, filter, pedestal, hit and keep logic as
-physics slots. Outside a replay their sample is ``SHADOW_BASELINE``. During a replay each
+physics slots. Each is processed with its own channel registers (channel index ``128 + j``)
+and with the global settings, including keep-all, the calibration gate windows and
+decimation, so the expected words and the band must allow for them. Outside a replay their sample is ``SHADOW_BASELINE``. During a replay each
 shadow slot plays a stored pulse shape for 16 crossings, and its hit bits, keep bits and
 pedestal are compared with stored expected values. Shadow slots never reach a physics result
 (see Spatial OR), so the test is transparent to the physics data.
