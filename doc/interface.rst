@@ -1153,6 +1153,11 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
 Counters at 0x0100 to 0x0130 are 32 bits, saturate at 0xFFFFFFFF and are cleared by
 ``COUNTER_CLEAR``.
 
+``BCID``, ``ORBIT``, ``EVENT_COUNT`` and ``STATUS[2]`` change at the rising edge that ends a
+capture cycle. ``OUTSTANDING`` and ``STATUS[8:4]`` go up at the edge that ends the decision
+cycle of an accept and down at the edge that ends the cycle in which the link takes a frame's
+last word, and both in one cycle leave them unchanged.
+
 A write to ``COUNTER_CLEAR`` or ``STICKY`` takes effect at the rising edge that ends its access
 phase. When a counted event changes a counter at that same edge (the self-test verdict
 included), the clear wins and the counter reads 0 afterwards. When an event sets a sticky bit
