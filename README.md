@@ -59,19 +59,20 @@ The C register header is `sw/dky_regs.h`.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `dky_rtl.f` (synthesis list), `dky_sim.f` (with memory models and checkers), and the shipped builds `build_default.f`, `build_min.f` and `build_c100.f` |
+| `rtl/` | SystemVerilog RTL, `dky_rtl.f` (synthesis list), `dky_sim.f` (with memory models and checkers), the shipped builds `build_default.f`, `build_min.f` and `build_c100.f`, and `build_public.f`, the default build with its memories and triplicated copies open to the testbench for fault injection |
 | `rtl/wrappers/` | RAM, clock gate, reset synchroniser, TMR register, SECDED, CRC-32 step, FIFO |
 | `rtl/checkers/` | bound checker modules with concurrent assertions |
-| `dv/` | C++ harness, reference model, top-level tests, unit testbenches |
+| `dv/` | C++ harness (`harness/`), reference model (`model/`), top-level tests and their lists (`tests/`), unit testbenches (`unit/`), deliberate test faults (`mutants/`) and the netlist reset bench (`netlist/`) |
 | `doc/` | specification and design notes |
 | `sw/` | register header |
-| `syn/` | constraints and the layout flow configuration |
+| `syn/` | chip and unit constraints, the layout flow configuration with its per-unit settings (`units/`), and the timing, power and report scripts |
 | `formal/` | formal proof wrappers and their configurations |
 | `tools/` | tool commands, versions and which tool runs each step |
 
 ## Building and testing
 
-CI runs `.ci/run`, which installs what the targets use and runs
+CI runs `.ci/run`, which installs make, the C++ compiler, Python with scipy and ccache, and
+runs
 
 ```
 make lint elab test     # in the background, at a lower priority
@@ -80,8 +81,9 @@ make formal; make mutants
 ```
 
 so that the tests and the coverage run side by side, the proofs beside them, and the mutants
-once the proofs are done. The run fails when any of the four
-commands fails, and it prints each one's output with its wall and processor time.
+once the proofs are done. The run fails when any of the four commands fails, and it prints
+each one's output with its wall and processor time. The simulators, synthesis and proof tools
+are taken from the machine, with the versions listed in `tools/README.rst`.
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
 the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build
@@ -89,11 +91,14 @@ the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the 
 slots). `make elab` runs the synthesis tool's lint on the same builds and refuses latches
 outside the clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit
 testbenches under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator,
-with assertions on and a random initial state. It ends with a line `test: N passed, N failed`;
-the tests that fail for a listed reason are counted apart and named in
-`dv/tests/known_issues.list`. `make coverage` runs the same suite in plain Verilator, the
-second simulator, with line, branch and cover-point coverage, and fails below 90% of lines or
-branches or on a cover point of the test plan that no run hits. `make formal` runs the proofs
+with assertions on and a random initial state. There are six unit benches and 167 top-level
+runs of 54 tests (72 on the default build, 61 on the minimum build, 31 on the partial build and
+3 on the fault-injection build), 173 runs in all. The target ends with a line
+`test: N passed, N failed`. The runs that fail for a listed reason are counted apart and named
+in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain Verilator, the
+second simulator, with line, branch and cover-point coverage. It fails below 90% of lines or
+branches, and on a cover point that no run hits unless the test plan lists it with a reason
+(test plan, section "Cover points not hit"). `make formal` runs the proofs
 of `formal/`, and `make mutants` the deliberate test faults of `dv/mutants/mutants.tsv` with
 the equivalence proofs named there.
 
@@ -107,7 +112,9 @@ Outside CI:
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
 | `make netlist-test` | the synthesized netlist of `make synth` in the simulator: `e2e_basic` on seed 1 against the model, and the reset bench `dv/netlist/dky_netlist_reset_tb.sv` in four states from an unknown start (test plan, section "Netlist tests") |
 | `make pnr UNIT=NAME` | synthesis and layout of one unit to a routed design, its timing at the WC and BC corners, the equivalence check of the routed netlist against the unit's RTL, and its row of the layout table |
+| `make pnr-synth UNIT=NAME` | the synthesis step of `make pnr` alone, with the unit's size and slack before layout |
 | `make pnr-all` | `make pnr` for every unit of `PNR_UNITS`, then the whole table |
+| `make pnr-report` | the layout table from the reports of the units already laid out |
 | `make pnr-power` | power of every routed unit with the activity of each of its instances in the same two runs, by unit and in total |
 
 The tools behind each step are listed in `tools/README.rst`.
