@@ -7,8 +7,8 @@ the cases R1 to R6. Cases S1 to S4 came from working the self-test's first descr
 concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
 the later architecture changes added the cases A1 to A5. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
-in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``; the Status column says
-whether the covering test has run and passed in ``make test``.
+in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
+the result of the covering test in the last CI run (``make test``), or of the named target.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,7 @@ whether the covering test has run and passed in ``make test``.
      - high
      - Two flag bits per shipped channel in a flag section; keep-all mode as the measured
        reference.
-     - ``volume``
+     - ``retention_volume``
      - passes
    * - 11
      - About 120k flops clocked every cycle cost 55 to 110 mW, and PEDESTAL mode could not
@@ -101,8 +101,9 @@ whether the covering test has run and passed in ``make test``.
      - medium-high
      - Clock gates per slot bank and per configuration table copy, lane gating, back end gated
        outside RUN.
-     - ``make power``
-     - run; PEDESTAL mode at 74.2% of the run figure, so the 45% is still missed
+     - ``make power``, ``make pnr-power``
+     - run. PEDESTAL mode draws 74.2% of the run figure in the synthesized netlist and 81.3% over
+       the routed units, so the 45% target is missed (a known issue)
    * - 12
      - A scrub rewrite and a commit copy hit one register in the same cycle and the scrub
        restores the old value.
