@@ -31,7 +31,8 @@ Units
    * - ``dky_latency_buffer``
      - per-lane SECDED encode, 2048x72 memory, decode, fill counts
    * - ``dky_event_builder``
-     - read schedule, keep selection, truncation, derandomizer writes, descriptors
+     - event queue, read schedule and descriptors, with one ``dky_event_builder_lane`` per lane
+       (keep selection, truncation, derandomizer writes)
    * - ``dky_derandomizer``
      - per-lane 256-item memories, prefetch FIFOs, descriptor FIFO, high-water mark
    * - ``dky_link_framer``
@@ -492,7 +493,7 @@ the staged copy already is. The area at stake is small:
 
 The flop count and cell are those of ``make synth`` (``registers.txt`` and ``dky_top.v``), and the
 macro areas are those of the ASAP7 fakeram Liberty files. The saving would be 2,200 to 4,000 um2,
-1 to 2 percent of the 227,267 um2 that ``make synth`` reports for the design.
+1 to 2 percent of the 226,584 um2 that ``make synth`` reports for the design.
 
 Datapath and back-end clocks
 ----------------------------
