@@ -47,7 +47,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - Leaving RUN clock-gates the back end mid-frame, and on return stale buffer words are
        shipped under new IDs.
      - high
-     - The back end runs until nothing is outstanding; fill counts clear when a lane stops
+     - The back end runs until nothing is outstanding. Fill counts clear when a lane stops
        writing, so windows reaching into a pause ship as partial.
      - ``mode_pause``
      - passes
@@ -71,14 +71,14 @@ the result of the covering test in the last CI run (``make test``), or of the na
        phase that never comes.
      - high
      - Lane-resident values are read through a readback path that needs neither the phase nor
-       the lane clock; wait states bounded per register class.
+       the lane clock. Wait states are bounded per register class.
      - ``apb_first_cycle``
      - passes
    * - 8
      - A commit changing the map and a mask mixes old and new values within one crossing.
      - medium-high
-     - Each unit copies at the stage that crossing ``B`` reaches it; the mask travels with the
-       sample; staged writes wait until the last stage.
+     - Each unit copies at the stage that crossing ``B`` reaches it, the mask travels with the
+       sample, and staged writes wait until the last stage.
      - ``commit_running``
      - passes
    * - 9
@@ -91,7 +91,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - A per-channel info item makes a 30%-kept event 38.6% of the raw volume, above the 35%
        target.
      - high
-     - Two flag bits per shipped channel in a flag section; keep-all mode as the measured
+     - Two flag bits per shipped channel in a flag section, and keep-all mode as the measured
        reference.
      - ``retention_volume``
      - passes
@@ -116,16 +116,16 @@ the result of the covering test in the last CI run (``make test``), or of the na
        command, be ignored until reset. A stray first strobe does the same.
      - high
      - Three ignored strobes in a row at one phase realign the counter, clear the fill counts
-       and count; isolated strays are still ignored. The lanes drop the slots in flight at the
+       and count. Isolated strays are still ignored. The lanes drop the slots in flight at the
        cut rather than attribute them to the wrong crossing.
      - ``phase_realign``, ``stray_strobe``, ``realign_after_reset``
      - passes
    * - R2
-     - A lane gated after a pulse primes the filter with the pulse state; the first sample
+     - A lane gated after a pulse primes the filter with the pulse state. The first sample
        after ungating clamps to 0 and loads the accumulator with 0. The slot then stays over
        threshold, acquisition never ends and its hits stay suppressed.
      - high
-     - The first sample of an acquisition primes the filter (y = x); a slot whose fast updates
+     - The first sample of an acquisition primes the filter (y = x), and a slot whose fast updates
        are skipped 16 times in a row for its own over-threshold bit reloads.
      - ``acq_reset_unmask``, ``dv/unit/pedestal``
      - passes
@@ -171,7 +171,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - The accumulator of shadow slot 10 takes the update of ``t_15`` only in ``P(t_15 + 8)``,
        so a verdict formed in ``P(t_15 + 8)`` compares the pedestal of an older crossing.
      - medium
-     - The verdict is formed in the capture cycle of ``t_15 + 9``; opportunities are skipped
+     - The verdict is formed in the capture cycle of ``t_15 + 9``, and opportunities are skipped
        until then.
      - ``shadow``, ``selftest_smoke``
      - passes
@@ -180,7 +180,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
        mixes old and new settings in one verdict and raises a false ``alarm``.
      - medium
      - A commit whose crossing ``B`` falls from ``t_0 + 1`` to ``t_15 + 8`` suppresses the
-       replay's checks; every other value is the one active for its crossing.
+       replay's checks. Every other value is the one active for its crossing.
      - ``shadow_commit``
      - passes
    * - S4

@@ -2,8 +2,8 @@ Dunkery-ZS microarchitecture
 ============================
 
 These notes fix the unit boundaries and the cycle timing between units. What is seen at the
-ports and registers is in the Dunkery-ZS interface specification; the types named here are in
-``rtl/dky_pkg.sv``.
+ports and registers is in the Dunkery-ZS interface specification, and the types named here are
+in ``rtl/dky_pkg.sv``.
 
 Units
 -----
@@ -201,9 +201,10 @@ finder clears every slot's ``over`` and time-over-threshold state.
 
 Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
 lane and travel with it to the hit finder, because they apply to the previous crossing's hit
-bit. So does a bit that says whether the previous crossing was processed; without
-it the previous crossing has no look-ahead, and the hit counter does not count its peak. The capture unit forms the mask, saturation, pile-up and acquisition-start flags in the
-cycle it presents the slot, since stage-0 values change at the end of phase 0. The start on
+bit. So does a bit that says whether the previous crossing was processed. Without it the
+previous crossing has no look-ahead, and the hit counter does not count its peak. The capture
+unit forms the mask, saturation, pile-up and acquisition-start flags in the cycle it presents
+the slot, since stage-0 values change at the end of phase 0. The start on
 leaving OFF compares the mode with that of the slot's own last presented crossing, like the
 unmask start with the slot's last mask, so a start whose crossing a realignment cut reaches the
 slot with its next sample.
@@ -265,7 +266,7 @@ Buffer words
 
 A record is ``{x[13:0], sat, pu}``. Word 0 holds slots 0 to 3 with slot ``i`` at
 ``[16i+15:16i]``, word 1 slots 4 to 7 the same way, and word 2 slots 8 to 10 in ``[47:0]`` and
-the keep bits in ``[58:48]`` (bit 48 is slot 0); ``[63:59]`` are zero. Keep bit ``s`` is
+the keep bits in ``[58:48]`` (bit 48 is slot 0), and ``[63:59]`` are zero. Keep bit ``s`` is
 ``(nk_lane_keep[s] | keep_all) & ~mask(t)``, and unused slots are zero.
 
 History banks
@@ -326,7 +327,7 @@ Neighbour keep
 - ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
   ``s``, taken from the bank's active copy. The bank copies the map at phase 9 of ``P(B+3)``,
   two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are
-  already the new ones; staged writes wait for the commit, so the early copy is safe.
+  already the new ones. Staged writes wait for the commit, so the early copy is safe.
 - The entries are registered in the cycle before their phase, so in a realigning strobe cycle
   the bank registers those of slot 0, whose phase comes next. A realigning strobe that cuts
   ``P(B+3)`` before phase 9 leaves the map copy to stage 4, so the registers of slot 0 (in the
@@ -383,8 +384,8 @@ Readout
   ``eb_dr_commit[l]`` with the lane's item count for the event makes them visible to the
   prefetcher and moves the base. The builder pushes the descriptor after the last lane has
   committed.
-- ``dr_lf_item[l]`` shows the two oldest prefetched items of lane ``l``; ``lf_dr_pop_count[l]``
-  takes 0, 1 or 2 of them. Channel ``c`` lives in lane ``c mod NUM_LANES``, so the framer steps
+- ``dr_lf_item[l]`` shows the two oldest prefetched items of lane ``l``, and
+  ``lf_dr_pop_count[l]`` takes 0, 1 or 2 of them. Channel ``c`` lives in lane ``c mod NUM_LANES``, so the framer steps
   the lane index with the channel index.
 - ``lf_tt_frame_done`` pulses when the link takes a frame's last word.
 - The framer copies the descriptor and pops it when the frame starts.
@@ -614,8 +615,9 @@ Configuration bus
 
 ``cfg_lane_req`` is broadcast to every lane for one cycle. The lane whose index matches answers
 on ``lane_cfg_rsp`` exactly ``CFGBUS_LATENCY = 2`` cycles later, for writes as well as reads.
-Per-channel writes go into the staged copy; reads of staged fields return the staged copy;
+Per-channel writes go into the staged copy, and reads of staged fields return the staged copy.
 ``FIELD_PEDESTAL``, ``FIELD_NOISE``, ``FIELD_HIT_COUNT`` and ``FIELD_STATUS`` read the slot
-storage directly; a write to ``FIELD_HIT_COUNT`` clears the counter. ``dky_cfg_regs`` turns a
+storage directly, and a write to ``FIELD_HIT_COUNT`` clears the counter. The bank registers the
+request for one cycle, so a clear and a read act in the cycle after the request. ``dky_cfg_regs`` turns a
 channel index into lane and slot with a constant table built from the package's
 ``chan_to_gslot``.

@@ -29,9 +29,9 @@ triplicated with scrubbing.
 
 - 128 physics and 4 shadow channels of 14 bits, 12 lanes of 11 slots, one slot per cycle per
   lane, never stalled.
-- Pole-zero tail cancellation with 16-bit coefficients and clamped guard bits; pedestal
-  tracking with weight 2^-k (k = 4 to 12), a carried remainder and a noise estimate;
-  acquisition after reset, unmask and ungating.
+- Pole-zero tail cancellation with 16-bit coefficients and clamped guard bits.
+- Pedestal tracking with weight 2^-k (k = 4 to 12), a carried remainder and a noise estimate,
+  and acquisition after reset, unmask and ungating.
 - Thresholds in counts or noise units, local-peak and time-over-threshold qualification.
 - Neighbour keep through a programmable map of 4 or 8 entries per channel across lanes and
   across the two adjacent chips, with fixed keep and gate delays.
