@@ -858,10 +858,14 @@ BCID of ``B`` itself is formed at its capture cycle with the old values. For the
 CAL command at crossing ``B`` uses the old ``CAL`` settings.
 
 Until the commit completes (the end of ``P(B+7)``), a write to a staged register or to
-``COMMIT`` waits with ``apb_pready`` low. Reads never wait for a commit.
+``COMMIT`` waits with ``apb_pready`` low. Reads never wait for a commit. ``COMMIT[0]`` and
+``STATUS[1]`` are 1 from cycle ``w`` until the commit completes.
 
 While unlocked (before the first strobe after reset) there are no crossings, so a commit copies
-all written staged registers at once and completes within 4 cycles.
+all written staged registers at once. A commit is of this kind when no strobe came before
+cycle ``w``. It copies at the edge that ends cycle ``w`` and completes there. After a first
+strobe in cycle ``w - 1`` or earlier the commit waits for ``B`` as above, and crossing 0, whose
+period starts before ``w + 2``, is never its ``B``.
 
 Meeting requests
 ~~~~~~~~~~~~~~~~
