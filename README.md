@@ -91,9 +91,9 @@ the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the 
 slots). `make elab` runs the synthesis tool's lint on the same builds and refuses latches
 outside the clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit
 testbenches under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator,
-with assertions on and a random initial state. There are six unit benches and 167 top-level
-runs of 54 tests (72 on the default build, 61 on the minimum build, 31 on the partial build and
-3 on the fault-injection build), 173 runs in all. The target ends with a line
+with assertions on and a random initial state. There are six unit runs of five benches (the
+pedestal bench runs twice) and 167 top-level runs of 54 tests (72 on the default build, 61 on
+the minimum build, 31 on the partial build and 3 on the fault-injection build), 173 runs in all. The target ends with a line
 `test: N passed, N failed`. The runs that fail for a listed reason are counted apart and named
 in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain Verilator, the
 second simulator, with line, branch and cover-point coverage. It fails below 90% of lines or
