@@ -1302,12 +1302,13 @@ Shadow self-test
 ----------------
 
 The four shadow slots run through the same capture, filter, pedestal, hit and keep logic as
-physics slots. Each is processed with its own channel registers (channel index ``128 + j``)
-and with the global settings, including keep-all, the calibration gate windows and
-decimation, so the expected words and the band must allow for them. Outside a replay their sample is ``SHADOW_BASELINE``. During a replay each
-shadow slot plays a stored pulse shape for 16 crossings, and its hit bits, keep bits and
-pedestal are compared with stored expected values. Shadow slots never reach a physics result
-(see Spatial OR), so the test is transparent to the physics data.
+physics slots. Each is processed with its own channel registers (channel index ``128 + j``) and
+with the global settings, including keep-all, the calibration gate windows and decimation, so
+the expected words and the band must allow for them. Outside a replay their sample is
+``SHADOW_BASELINE``. During a replay each shadow slot plays a stored pulse shape for 16
+crossings, and its hit bits, keep bits and pedestal are compared with stored expected values.
+Shadow slots never reach a physics result (see Spatial OR), so the test is transparent to the
+physics data.
 
 Replay schedule
 ~~~~~~~~~~~~~~~

@@ -385,8 +385,8 @@ Readout
   prefetcher and moves the base. The builder pushes the descriptor after the last lane has
   committed.
 - ``dr_lf_item[l]`` shows the two oldest prefetched items of lane ``l``, and
-  ``lf_dr_pop_count[l]`` takes 0, 1 or 2 of them. Channel ``c`` lives in lane ``c mod NUM_LANES``, so the framer steps
-  the lane index with the channel index.
+  ``lf_dr_pop_count[l]`` takes 0, 1 or 2 of them. Channel ``c`` lives in lane ``c mod NUM_LANES``,
+  so the framer steps the lane index with the channel index.
 - ``lf_tt_frame_done`` pulses when the link takes a frame's last word.
 - The framer copies the descriptor and pops it when the frame starts.
 - ``DR_HIGH_WATER`` counts items committed and not yet fetched. ``DR_CORRECTED`` and
@@ -618,6 +618,6 @@ on ``lane_cfg_rsp`` exactly ``CFGBUS_LATENCY = 2`` cycles later, for writes as w
 Per-channel writes go into the staged copy, and reads of staged fields return the staged copy.
 ``FIELD_PEDESTAL``, ``FIELD_NOISE``, ``FIELD_HIT_COUNT`` and ``FIELD_STATUS`` read the slot
 storage directly, and a write to ``FIELD_HIT_COUNT`` clears the counter. The bank registers the
-request for one cycle, so a clear and a read act in the cycle after the request. ``dky_cfg_regs`` turns a
-channel index into lane and slot with a constant table built from the package's
-``chan_to_gslot``.
+request for one cycle, so a clear and a read act in the cycle after the request.
+``dky_cfg_regs`` turns a channel index into lane and slot with a constant table built from the
+package's ``chan_to_gslot``.

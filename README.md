@@ -85,22 +85,22 @@ once the proofs are done. The run fails when any of the four commands fails, and
 each one's output with its wall and processor time. The simulators, synthesis and proof tools
 are taken from the machine, with the versions listed in `tools/README.rst`.
 
-`make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build,
-the minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build
-(100 channels, 8 neighbours, 256 crossings, with unused slots between the physics and shadow
-slots). `make elab` runs the synthesis tool's lint on the same builds and refuses latches
-outside the clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit
-testbenches under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator,
-with assertions on and a random initial state. There are six unit runs of five benches (the
-pedestal bench runs twice) and 167 top-level runs of 54 tests (72 on the default build, 61 on
-the minimum build, 31 on the partial build and 3 on the fault-injection build), 173 runs in all. The target ends with a line
-`test: N passed, N failed`. The runs that fail for a listed reason are counted apart and named
-in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain Verilator, the
-second simulator, with line, branch and cover-point coverage. It fails below 90% of lines or
-branches, and on a cover point that no run hits unless the test plan lists it with a reason
-(test plan, section "Cover points not hit"). `make formal` runs the proofs
-of `formal/`, and `make mutants` the deliberate test faults of `dv/mutants/mutants.tsv` with
-the equivalence proofs named there.
+`make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build, the
+minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build (100
+channels, 8 neighbours, 256 crossings, with unused slots between the physics and shadow slots).
+`make elab` runs the synthesis tool's lint on the same builds and refuses latches outside the
+clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
+under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
+assertions on and a random initial state. There are six unit runs of five benches (the pedestal
+bench runs twice) and 167 top-level runs of 54 tests (72 on the default build, 61 on the minimum
+build, 31 on the partial build and 3 on the fault-injection build), 173 runs in all. The target
+ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
+apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
+Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
+of lines or branches, and on a cover point that no run hits unless the test plan lists it with a
+reason (test plan, section "Cover points not hit"). `make formal` runs the proofs of `formal/`,
+and `make mutants` the deliberate test faults of `dv/mutants/mutants.tsv` with the equivalence
+proofs named there.
 
 Outside CI:
 
