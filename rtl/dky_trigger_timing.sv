@@ -82,6 +82,10 @@ module dky_trigger_timing
   logic [BCID_W-1:0]   bcid_natural;
   logic [ORBIT_W-1:0]  orbit_natural;
   logic [BCID_W-1:0]   bcid_capture;
+  logic [BCID_W-1:0]   bcid_plus_next;
+  logic [BCID_W-1:0]   bcid_natural_next;
+  logic [BCID_W-1:0]   bcid_preset_next;
+  logic [BCID_W-1:0]   bcid_plus_capture;
   logic [ORBIT_W-1:0]  orbit_capture;
   logic [ORBIT_W-1:0]  orbit_natural_next;
   logic [ORBIT_W-1:0]  orbit_bcr_next;
@@ -107,8 +111,19 @@ module dky_trigger_timing
     end
   end
 
-  // The orbit increments are taken ahead of the command select, so the late
-  // strobe only drives a multiplexer into orbit_plus_q.
+  // The BCID and orbit increments are taken ahead of the command select, so the
+  // late strobe only drives a multiplexer into bcid_plus_q and orbit_plus_q.
+  assign bcid_plus_next = bcid_plus_q + 1'b1;
+  assign bcid_natural_next = bcid_wrap ? BCID_W'(1) : bcid_plus_next;
+  assign bcid_preset_next = cfg_tt_trig.bcid_preset + 1'b1;
+
+  always_comb begin
+    bcid_plus_capture = bcid_natural_next;
+    if (cmd_resync || cmd_bcr) begin
+      bcid_plus_capture = bcid_preset_next;
+    end
+  end
+
   assign orbit_natural_next = orbit_natural + 1'b1;
   assign orbit_bcr_next = orbit_plus_q + 1'b1;
 
@@ -138,7 +153,7 @@ module dky_trigger_timing
       bcid_plus_q <= '0;
       orbit_plus_q <= ORBIT_W'(1);
     end else if (pl_tt_capture) begin
-      bcid_plus_q <= bcid_capture + 1'b1;
+      bcid_plus_q <= bcid_plus_capture;
       orbit_plus_q <= orbit_plus_capture;
     end
   end
