@@ -252,6 +252,7 @@ module dky_lane
   typedef struct packed {
     logic                valid;
     logic [SLOT_W-1:0]   slot;
+    logic [SLOTS_PER_LANE-1:0] select;  // one-hot slot
     logic [Y_W-1:0]      y;
     logic                prime;
     logic                gate;
@@ -278,6 +279,7 @@ module dky_lane
     .pt_rd_acquiring      (pt_rd_acquiring),
     .pt_upd_valid         (upd_s0.valid),
     .pt_upd_slot          (upd_s0.slot),
+    .pt_upd_select        (upd_s0.select),
     .pt_upd_y             (upd_s0.y),
     .pt_upd_prime         (upd_s0.prime),
     .pt_upd_gate          (upd_s0.gate),
@@ -520,6 +522,9 @@ module dky_lane
   always_comb begin
     upd_next.valid = upd_work && upd_used_vector[hist_lane_upd_slot];
     upd_next.slot = hist_lane_upd_slot;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      upd_next.select[slot] = hist_lane_upd_slot == SLOT_W'(slot);
+    end
     upd_next.y = hist_lane_upd_y;
     upd_next.prime = hist_lane_upd_prime;
     upd_next.gate = upd_gate_bit || |(hist_lane_upd_over & upd_over_work);

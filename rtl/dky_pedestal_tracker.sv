@@ -17,6 +17,7 @@ module dky_pedestal_tracker
     // update of crossing t-7 for a slot, same cycle as a read of that slot
     input  logic                      pt_upd_valid,
     input  logic [        SLOT_W-1:0] pt_upd_slot,
+    input  logic [SLOTS_PER_LANE-1:0] pt_upd_select,  // one-hot pt_upd_slot
     input  logic [           Y_W-1:0] pt_upd_y,
     input  logic                      pt_upd_prime,
     input  logic                      pt_upd_gate,
@@ -120,6 +121,7 @@ module dky_pedestal_tracker
   logic        [  RUN_W-1:0] next_run_u0;
   logic        [    K_W-1:0] k_u0;
   logic        [  ACC_W-1:0] y_scaled_u0;
+  logic        [  ACC_W-1:0] acc_read_u0;
   logic signed [ERROR_W-1:0] error_u0;
 
   assign phase_u0 = acq_phase_q[pt_upd_slot];
@@ -207,7 +209,17 @@ module dky_pedestal_tracker
 
   assign apply_u0 = take_u0 && (action_u0 != ACTION_SKIP);
   assign y_scaled_u0 = {pt_upd_y, 2'b00};
-  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_q[pt_upd_slot]});
+
+  // The accumulator for e is picked with the one-hot copy of the slot, because
+  // the decode of the binary slot and its fan-out left the subtractor no slack.
+  always_comb begin
+    acc_read_u0 = '0;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      acc_read_u0 = acc_read_u0 | (acc_q[slot] & {ACC_W{pt_upd_select[slot]}});
+    end
+  end
+
+  assign error_u0 = $signed({1'b0, y_scaled_u0}) - $signed({1'b0, acc_read_u0});
 
   // PIPELINE CLOCK
   // Stages 1 to 4 are clocked only while an applied update is in flight

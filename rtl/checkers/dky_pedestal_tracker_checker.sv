@@ -11,6 +11,7 @@ module dky_pedestal_tracker_checker
     input logic        [        SLOT_W-1:0] pt_rd_slot,
     input logic                             pt_upd_valid,
     input logic        [        SLOT_W-1:0] pt_upd_slot,
+    input logic        [SLOTS_PER_LANE-1:0] pt_upd_select,
     input logic                             pt_upd_prime,
     input logic                             pt_upd_gate,
     input logic                             pt_upd_saturated,
@@ -59,6 +60,11 @@ module dky_pedestal_tracker_checker
   update_slot_in_range: assert property (
     @(posedge clk) disable iff (!rst_n)
     pt_upd_valid |-> int'(pt_upd_slot) < SLOTS_PER_LANE
+  );
+
+  update_select_is_slot: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_upd_valid |-> pt_upd_select == SLOTS_PER_LANE'(1) << pt_upd_slot
   );
 
   update_with_read_of_same_slot: assert property (

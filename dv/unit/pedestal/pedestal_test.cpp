@@ -239,6 +239,7 @@ class Bench {
           }
           dut_->pt_upd_valid = 1;
           dut_->pt_upd_slot = s;
+          dut_->pt_upd_select = 1u << s;
           dut_->pt_upd_y = scenario.y[s][u];
           dut_->pt_upd_prime = prime_[s][u];
           dut_->pt_upd_gate = gate;
