@@ -82,17 +82,20 @@ module dky_trigger_timing
   logic [BCID_W-1:0]   bcid_natural;
   logic [ORBIT_W-1:0]  orbit_natural;
   logic [BCID_W-1:0]   bcid_capture;
-  logic [BCID_W-1:0]   bcid_plus_next;
   logic [BCID_W-1:0]   bcid_natural_next;
   logic [BCID_W-1:0]   bcid_preset_next;
   logic [BCID_W-1:0]   bcid_plus_capture;
   logic [ORBIT_W-1:0]  orbit_capture;
-  logic [ORBIT_W-1:0]  orbit_natural_next;
-  logic [ORBIT_W-1:0]  orbit_bcr_next;
   logic [ORBIT_W-1:0]  orbit_plus_capture;
   logic [LB_XING_W-1:0] xing_addr_capture;
   logic                bcr_misaligned;
   logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  // The increments are kept as sums of their own. Otherwise synthesis folds the
+  // capture enable and the command select back into their carry chains.
+  (* keep *) logic [BCID_W-1:0]  bcid_plus_next;
+  (* keep *) logic [ORBIT_W-1:0] orbit_natural_next;
+  (* keep *) logic [ORBIT_W-1:0] orbit_bcr_next;
 
   assign bcid_wrap = !first_q && (bcid_plus_q >= cfg_tt_trig.orbit_len);
   assign bcid_natural = bcid_wrap ? '0 : bcid_plus_q;
