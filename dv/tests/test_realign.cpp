@@ -21,14 +21,18 @@ constexpr int PILEUP_STEP = 40;
 constexpr int PILEUP_WINDOW = 4;
 
 // LANE VALUES
-int compare_slots(Bench& bench, const std::string& when, std::vector<uint32_t>* hit_counts,
-                  std::vector<uint32_t>* statuses) {
-  const Params& params = bench.params;
-  bench.model.crossings.resize(size_t(bench.captured() + 1));
-  bench.model.run();
+std::vector<int> readback_channels(const Params& params) {
   std::vector<int> indices;
   for (int c = 0; c < params.channels; c++) indices.push_back(c);
   for (int j = 0; j < 4; j++) indices.push_back(128 + j);
+  return indices;
+}
+
+int compare_slots(Bench& bench, const std::string& when, const std::vector<int>& indices,
+                  std::vector<uint32_t>* hit_counts, std::vector<uint32_t>* statuses) {
+  const Params& params = bench.params;
+  bench.model.crossings.resize(size_t(bench.captured() + 1));
+  bench.model.run();
   int mismatches = 0;
   std::vector<int> by_slot(11, 0);
   if (hit_counts) hit_counts->clear();
@@ -123,7 +127,8 @@ void pedestal_sweep(Bench& bench, const std::vector<int>& phases) {
     bench.run_crossings(3);
     dky::set_mode(bench, MODE_OFF);
     bench.run_crossings(12);
-    const int mismatches = compare_slots(bench, "realignment at phase " + std::to_string(phase));
+    const int mismatches =
+        compare_slots(bench, "realignment at phase " + std::to_string(phase), readback_channels(bench.params));
     std::printf("realignment at phase %d: %d lane values differ from the model\n", phase, mismatches);
   }
   dky::check_against_model(bench);
@@ -139,9 +144,11 @@ void pedestal_sweep(Bench& bench, const std::vector<int>& phases) {
 // A spike on every channel at its first live crossing must count once in CH_HIT_COUNT, and
 // CH_STATUS must read 0 after it. Thresholds of 100 counts and no seeds keep over-threshold
 // bits out of the count of 64.
-// Takes the hit counters read before, and leaves those read after.
+// Takes the hit counters read before, and leaves those read after, in the order of
+// readback_channels.
 void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& hit_counts) {
   const Params& params = bench.params;
+  const std::vector<int> channels = readback_channels(params);
   const std::vector<uint32_t> before = hit_counts;
 
   int64_t start = 0, n = 0;
@@ -176,16 +183,16 @@ void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& h
 
   const std::string when = "cut at phase " + std::to_string(phase) + " with n = c + " + std::to_string(lead);
   std::vector<uint32_t> statuses;
-  const int mismatches = compare_slots(bench, when, &hit_counts, &statuses);
+  const int mismatches = compare_slots(bench, when, channels, &hit_counts, &statuses);
   int late = 0;
-  for (int index = 0; index < params.channels + 4; index++) {
-    const int channel = index < params.channels ? index : 128 + index - params.channels;
+  for (size_t index = 0; index < channels.size(); index++) {
+    const int channel = channels[index];
     const int slot = params.slot_of_index(channel);
     const std::string name = "channel " + std::to_string(channel) + " (slot " + std::to_string(slot / params.lanes()) +
                              " of lane " + std::to_string(slot % params.lanes()) + ")";
     bool missed = false;
     if (channel < params.channels) {
-      const uint32_t counted = hit_counts[size_t(channel)] - before[size_t(channel)];
+      const uint32_t counted = hit_counts[index] - before[index];
       if (counted != 1) {
         missed = true;
         if (late < 4)
@@ -193,7 +200,7 @@ void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& h
                       std::to_string(live(slot) - n) + ", expected 1");
       }
     }
-    if (statuses[size_t(index)] & 1) {
+    if (statuses[index] & 1) {
       missed = true;
       if (late < 4) bench.error(when + ": " + name + " still acquiring after crossing n + 75");
     }
