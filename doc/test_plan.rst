@@ -257,6 +257,20 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``phase_realign``, ``stray_strobe``, ``realign_after_reset``, ``counters``
      - written
      - L1A with RESYNC; BCR away from the preset; CAL replaced while pending; realignment
+   * - Edge selects at a commit met by a realigning strobe at phase 0 of ``P(B + 2)``
+     - ``realign_edge_commit``
+     - written
+     - a commit to selects of slot-0 channels and one back to the tower map's, each with the
+       cut; ``H(B)`` on the edge outputs with the selects of ``B - 1``, and the edge outputs of
+       ``B - 4`` to ``B + 7``, each period against the model; the hits of ``B`` chosen so that
+       the two sets of selects give different outputs
+   * - Prime eight crossings before the record of a realigning strobe at phase 0
+     - ``realign_prime_phase0``
+     - written
+     - acquisition from OFF at ``n - 9`` with its prime and loads made and slot 10 of
+       ``n - 1`` dropped; a spike at the first live crossing of each slot (``n + 65`` in slots
+       0 and 1, ``n + 66`` in the others) counted once in ``CH_HIT_COUNT``; ``CH_PEDESTAL``,
+       ``CH_NOISE``, ``CH_HIT_COUNT`` and ``CH_STATUS`` of every channel against the model
    * - Peak-only hits leave the pulse tails out of the pedestal
      - ``peak_only_gate``
      - written
@@ -692,7 +706,8 @@ The model takes these readings where the specification is silent:
   each phase 0 to 9 (and an ordinary strobe as the control), a spike on every channel at the
   first crossing where its hit bit must be live counts once in ``CH_HIT_COUNT``, and every slot
   then reads ``CH_STATUS[0] = 0``. Thresholds of 100 counts and no seeds keep the count of 64
-  fast updates free of over-threshold skips.
+  fast updates free of over-threshold skips. ``realign_prime_phase0`` runs the same check for
+  an acquisition that starts nine crossings before a cut at phase 0.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tests.h"
@@ -18,7 +19,7 @@ int compare_slots(Bench& bench, const std::string& when, const std::vector<int>&
 int64_t cut(Bench& bench, int phase);
 void with_edges_and_pileup(Bench& bench, RunSetup& setup);
 void pedestal_sweep(Bench& bench, const std::vector<int>& phases);
-void acquisition_cuts(Bench& bench);
+void acquisition_cuts(Bench& bench, const std::vector<std::pair<int, int>>& cases);
 
 }  // namespace realign
 

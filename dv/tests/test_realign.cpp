@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
 
 #include "Vdky_top.h"
 #include "review_cases.h"
@@ -141,6 +142,11 @@ void pedestal_sweep(Bench& bench, const std::vector<int>& phases) {
 // table of cut updates names are not made. H is live again from n + 68 in slots p + 2 to 5
 // for p <= 3, and from n + 67 in the other slots, whose load was cut or not. With n = c the
 // cut drops the prime of c, the sample of n + 1 primes and loads, and H is live from n + 73.
+// With n = c + 9 at phase 0 every load of c is made, and slot 10 of n - 1, the record that
+// arrives in the realigning cycle, follows the prime of c by eight crossings. The cut leaves
+// out the updates of n - 8 in slots 6 to 10 and of n - 7 in slots 0 to 5, and the dropped
+// crossings n - 1 in slots 2 to 10 and n give none, so H is live from n + 65 in slots 0 and 1
+// and from n + 66 in slots 2 to 10.
 // A spike on every channel at its first live crossing must count once in CH_HIT_COUNT, and
 // CH_STATUS must read 0 after it. Thresholds of 100 counts and no seeds keep over-threshold
 // bits out of the count of 64.
@@ -150,6 +156,7 @@ void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& h
   const Params& params = bench.params;
   const std::vector<int> channels = readback_channels(params);
   const std::vector<uint32_t> before = hit_counts;
+  if (lead == 9 && phase != 0) throw Failure("n = c + 9 is a case of phase 0 only");
 
   int64_t start = 0, n = 0;
   if (lead == 0) {
@@ -174,6 +181,7 @@ void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& h
   auto live = [&](int slot) -> int64_t {
     const int s = slot / params.lanes();
     if (lead == 0) return n + 73;
+    if (lead == 9) return n + (s <= 1 ? 65 : 66);
     return n + (phase <= 3 && s >= phase + 2 && s <= 5 ? 68 : 67);
   };
   for (int c = 0; c < params.channels; c++) spike(bench, c, live(params.slot_of_index(c)), 400);
@@ -212,9 +220,9 @@ void acquisition_cut(Bench& bench, int phase, int lead, std::vector<uint32_t>& h
               mismatches, late);
 }
 
-// Every phase with n = c + 7, phases 0 to 4 also with n = c + 8, and phase 0 with n = c.
-// Called after pedestal_sweep, with the lanes OFF.
-void acquisition_cuts(Bench& bench) {
+// The cases are pairs of phase and n - c. Called after pedestal_sweep or a first acquisition,
+// with the lanes OFF.
+void acquisition_cuts(Bench& bench, const std::vector<std::pair<int, int>>& cases) {
   const Params& params = bench.params;
   const int64_t realigns = review::read(bench, review::PHASE_REALIGNS);
   bench.adc.seed_probability = 0;
@@ -224,14 +232,40 @@ void acquisition_cuts(Bench& bench) {
   std::vector<uint32_t> hit_counts;
   for (int c = 0; c < params.channels; c++) hit_counts.push_back(review::read(bench, reg::lane_value(c, reg::CH_HIT_COUNT)));
   int cuts = 0;
-  for (int phase = 0; phase <= 10; phase++) {
-    acquisition_cut(bench, phase, 7, hit_counts);
-    if (phase < 5) acquisition_cut(bench, phase, 8, hit_counts);
-    cuts += phase < 10 ? 1 + (phase < 5) : 0;
+  for (const auto& [phase, lead] : cases) {
+    acquisition_cut(bench, phase, lead, hit_counts);
+    cuts += phase < 10;
   }
-  acquisition_cut(bench, 0, 0, hit_counts);
-  cuts++;
   review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(realigns + cuts), "PHASE_REALIGNS after the acquisition cuts");
+}
+
+// EDGE SELECTS AT A COMMIT
+// Writes COMMIT when the next orbit start is at least lead crossings away and returns the
+// crossing B of the commit (no BCR is sent, so BCID is the crossing modulo the orbit)
+int64_t commit_at_orbit(Bench& bench, int lead) {
+  const int orbit = bench.orbit_length;
+  while ((orbit - review::next_crossing(bench) % orbit) % orbit < lead + 2) bench.run_crossings(1);
+  bench.write(reg::COMMIT, 1);
+  int64_t b = bench.captured() + 1;
+  while (bench.capture_cycle(b) < bench.commit_cycle + 1 || b % orbit != 0) b++;
+  return b;
+}
+
+// Entry i names channel (i + shift) mod NUM_LANES, so every entry is a channel of slot 0
+uint32_t slot_zero_word(const Params& params, int shift, int word) {
+  uint32_t value = 0;
+  for (int i = 0; i < 4; i++) value |= (0x80u | uint32_t((4 * word + i + shift) % params.lanes())) << (8 * i);
+  return value;
+}
+
+uint8_t selected_bits(const Model& model, const Config& config, int64_t crossing, bool left) {
+  uint8_t bits = 0;
+  for (int i = 0; i < 8; i++) {
+    const int entry = left ? config.edge_left[i] : config.edge_right[i];
+    if ((entry & 0x80) && (entry & 0x7F) < model.params().channels)
+      bits |= uint8_t(model.hit[size_t(crossing)][size_t(entry & 0x7F)] << i);
+  }
+  return bits;
 }
 
 }  // namespace realign
@@ -242,8 +276,102 @@ DKY_TEST(realign_acquire) {
   bench.budget = 900000;
   bench.adc.seed_probability = 0.003;
   dky::realign::pedestal_sweep(bench, {0});
-  dky::realign::acquisition_cuts(bench);
+  std::vector<std::pair<int, int>> cases;
+  for (int phase = 0; phase <= 10; phase++) {
+    cases.push_back({phase, 7});
+    if (phase < 5) cases.push_back({phase, 8});
+  }
+  cases.push_back({0, 0});
+  dky::realign::acquisition_cuts(bench, cases);
   dky::check_against_model(bench);
+}
+
+// PRIME EIGHT CROSSINGS BEFORE THE RECORD OF A CUT AT PHASE 0
+// The lanes acquire once from OFF, so that the pedestal is near the baseline, and are OFF
+// again before the case n = c + 9 at phase 0 of the acquisition cuts.
+DKY_TEST(realign_prime_phase0) {
+  bench.budget = 60000;
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  dky::realign::with_edges_and_pileup(bench, setup);
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.write(dky::reg::PEDESTAL, 4);
+  bench.commit();
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  bench.run_crossings(95);
+  dky::set_mode(bench, dky::MODE_OFF);
+  bench.run_crossings(12);
+  dky::realign::acquisition_cuts(bench, {{0, 9}});
+  dky::check_against_model(bench);
+}
+
+// EDGE SELECTS AT A COMMIT MET BY A CUT AT PHASE 0
+// Edge selects naming channels of slot 0 are committed at B, and the strobe moves at phase 0
+// of P(B + 2). H(B) keeps only slot 0 and must go out with the selects of B - 1, the tower
+// map's. The channels named by either set spike at B - 4, B - 2, B, B + 3, B + 5 and B + 7,
+// so the edge outputs of those crossings tell the two sets apart. A second commit puts the
+// tower map's selects back under the same cut. The monitor takes the edge outputs in every
+// cycle and fails a change inside a period, and the scoreboard compares each period's value
+// with the model.
+DKY_TEST(realign_edge_commit) {
+  bench.budget = 60000;
+  const dky::Params& params = bench.params;
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  setup.pedestal_crossings = 100;
+  dky::realign::with_edges_and_pileup(bench, setup);
+  review::start(bench, setup);
+  bench.run_crossings(10);
+
+  const uint32_t addresses[4] = {dky::reg::EDGE_LEFT_0, dky::reg::EDGE_LEFT_0 + 4, dky::reg::EDGE_RIGHT_0, dky::reg::EDGE_RIGHT_0 + 4};
+  const uint32_t map_words[4] = {bench.map.edge_word(true, 0), bench.map.edge_word(true, 1),
+                                 bench.map.edge_word(false, 0), bench.map.edge_word(false, 1)};
+  const uint32_t slot_zero_words[4] = {dky::realign::slot_zero_word(params, 1, 0), dky::realign::slot_zero_word(params, 1, 1),
+                                       dky::realign::slot_zero_word(params, 2, 0), dky::realign::slot_zero_word(params, 2, 1)};
+  std::set<int> named;
+  for (const uint32_t* words : {map_words, slot_zero_words})
+    for (int i = 0; i < 4; i++)
+      for (int b = 0; b < 4; b++)
+        if (words[i] >> (8 * b) & 0x80) named.insert(int(words[i] >> (8 * b) & 0x7F));
+
+  std::vector<int64_t> commits;
+  for (int round = 0; round < 2; round++) {
+    const uint32_t* words = round == 0 ? slot_zero_words : map_words;
+    for (int i = 0; i < 4; i++) bench.write(addresses[i], words[i]);
+    const int64_t b = dky::realign::commit_at_orbit(bench, 12);
+    for (int64_t t : {b - 4, b - 2, b, b + 3, b + 5, b + 7})
+      for (int channel : named) dky::realign::spike(bench, channel, t, 300);
+    while (bench.captured() < b - 1) bench.step();
+    if (dky::realign::cut(bench, 0) != b + 3) throw dky::Failure("the cut missed P(B + 2)");
+    commits.push_back(b);
+    bench.run_crossings(20);
+  }
+  dky::set_mode(bench, dky::MODE_OFF);
+  bench.run_crossings(12);
+
+  dky::check_against_model(bench);
+  dky::check_lane_values(bench);
+  review::expect_register(bench, review::PHASE_REALIGNS, 2, "PHASE_REALIGNS");
+  review::expect_register(bench, review::STROBE_PHASE_ERRORS, 6, "STROBE_PHASE_ERRORS");
+  const dky::Model& model = bench.model;
+  for (int64_t b : commits) {
+    for (int64_t t = b - 4; t <= b + 7; t++)
+      if (!bench.edge_left_seen.count(t)) bench.error("no edge outputs seen for crossing " + std::to_string(t));
+    const dky::Config own = model.config_at(b), earlier = model.config_at(b - 1);
+    const uint8_t own_left = dky::realign::selected_bits(model, own, b, true);
+    const uint8_t own_right = dky::realign::selected_bits(model, own, b, false);
+    const uint8_t earlier_left = dky::realign::selected_bits(model, earlier, b, true);
+    const uint8_t earlier_right = dky::realign::selected_bits(model, earlier, b, false);
+    if (own_left == earlier_left && own_right == earlier_right)
+      bench.error("the hits of crossing " + std::to_string(b) + " do not tell its edge selects from those of the crossing before");
+    std::printf("commit at %lld met by a cut at phase 0 of P(B + 2): H(B) on the edge outputs %02X %02X, "
+                "with its own selects it would be %02X %02X\n",
+                (long long)b, bench.edge_left_seen[b], bench.edge_right_seen[b], own_left, own_right);
+  }
 }
 
 // L1A WITH A REALIGNING STROBE AT EVERY PHASE
