@@ -420,6 +420,6 @@ at WC.
 | Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands; the BCID increment has the same structure and is the next to change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
-| Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. The specification states this and the model follows it, but no test drives that case. |
-| Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`; at phase 0 it is slot 10 of n - 1, and no test realigns at phase 0 with an acquisition prime at n - 9, so that case was not run. |
+| Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
+| Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
 | Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter and wins over a count in the same cycle. The reference model does not model the clear and no test writes the register, so the clear is not tested. |
