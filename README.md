@@ -126,9 +126,10 @@ figures come from `make test` (the test named in the last column); the synthesis
 `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
 coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
 and the long runs from `make long` on the same RTL. The synthesis size and slack are from the
-final RTL. The power of the synthesized netlist (`make power`) and the netlist tests (`make
-netlist-test`) were made on the RTL before the accept queue's clock gate and the realignment
-changes. The layout tables name the RTL of each row.
+RTL before the last change of the trigger timing and pedestal tracker (`ea6c8a6`). The power of
+the synthesized netlist (`make power`) and the netlist tests (`make netlist-test`) were made on
+the RTL before the accept queue's clock gate and the realignment changes. The layout tables name
+the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
@@ -145,12 +146,12 @@ changes. The layout tables name the RTL of each row.
 | Cover points of the test plan, counted from the coverage data | 39 of 39 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.459 mW (9.550 mW of it clock trees); 79.106 mW with the estimated top-level wiring and clock | at most 120 mW | `make pnr-power` |
-| Routed power, PEDESTAL mode | 55.648 mW, 81.3% of the run above (82.9% with the estimates) | at most 45% of the run figure | `make pnr-power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on the final RTL (`ea6c8a6`), layouts of the layout tables (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 904,159 cells | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 907,702 cells, 193,903 flops and latches, 835 clock gates, 226,584 um2 (36 macros); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -95.0 ps at 4 ends with ideal clocks, wires by fan-out and no repair: three bits of the trigger timing's BCID increment from `adc_strobe` (-95.0 to -20.3 ps) and a pedestal tracker subtract (-13.2 ps). The synthesis tool's estimate of the layout meets 2272 ps with 14 ps, and the routed trigger timing and pedestal tracker meet setup with 118.7 and 91.0 ps at WC | 0 or more | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -95.0 ps at 4 ends with ideal clocks, wires by fan-out and no repair: three bits of the trigger timing's BCID increment from `adc_strobe` (-95.0 to -20.3 ps) and a pedestal tracker subtract (-13.2 ps). The synthesis tool's estimate of the layout meets 2272 ps with 14 ps. Both paths were changed after this run (`ea6c8a6`), and the trigger timing and pedestal tracker of that RTL meet setup with 14.5 and 77.1 ps in their own synthesis and with 352.5 and 69.7 ps at WC routed (`make pnr`) | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 74 s of processor time and 25 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 58 rows, at least two in every unit: in the CI run 49 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified, and 2 not applied (m06, m29) because the event counter change of the trigger timing had moved their lines. With their line numbers mended, m06, m29 and m10 were run alone and killed. 2,992 s of processor time in the CI run | all but two, each waived with a reason | `make mutants` |
 
@@ -179,54 +180,64 @@ Power of each unit from `make power` in the two runs above (synthesized netlist,
 
 ### Routed power by unit
 
-Power of the routed units from `make pnr-power`, with the activity of the two runs above on the
-final RTL (`6c4276b`). Each unit's routed netlist is read with its parasitics at the slow corner,
-its own clock tree included, and its power is reported once for every instance of the unit in the
-top, with that instance's activity from each run. Rows are summed over the instances. The clock
-tree columns are OpenSTA's clock group of each unit: the buffers before a clock gate switch with
-the clock, and those behind a gate with the activity propagated from the gate output. The last
-column is the last RTL commit of the unit's layout run. The units laid out from `545056c` have
-the same RTL files in both commits. The lane's units were laid out for lane 0, and each lane's
-activity is mapped onto that layout (in the default build the lanes differ only in constants).
-The walker and packer are counted in the link framer and the builder lanes in the event builder.
+Power of the routed units from `make pnr-power`, with the activity of the two runs above
+simulated on the final RTL (`ea6c8a6`) and the layouts of the two layout tables below. Each
+unit's routed netlist is read with its parasitics at the slow corner, its own clock tree
+included, and its power is reported once for every instance of the unit in the top, with that
+instance's activity from each run. Rows are summed over the instances. The clock tree columns
+are OpenSTA's clock group of each unit: the buffers before a clock gate switch with the clock,
+and those behind a gate with the activity propagated from the gate output. The last column is
+the last RTL commit of the unit's layout run. Every unit laid out before `ea6c8a6` has the same
+RTL files in its layout's commit as in `ea6c8a6`, but for a comment in the neighbour keep. The
+lane's units were laid out for lane 0, and each lane's activity is mapped onto that layout (in
+the default build the lanes differ only in constants). The walker and packer are counted in the
+link framer and the builder lanes in the event builder.
 
 | Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
 |---|---|---|---|---|---|---|
 | phase lock | 1 | 0.012 | 0.002 | 0.012 | 0.002 | `545056c` |
-| trigger timing | 1 | 0.529 | 0.154 | 0.524 | 0.152 | `545056c` |
+| trigger timing | 1 | 0.516 | 0.141 | 0.511 | 0.140 | `ea6c8a6` |
 | APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | `545056c` |
-| configuration registers with their submodules | 1 | 0.225 | 0.078 | 0.224 | 0.078 | `545056c` |
-| input capture | 1 | 2.510 | 0.301 | 2.509 | 0.301 | `545056c` |
-| lane, own logic | 12 | 3.828 | 0.669 | 3.791 | 0.669 | `6c4276b` |
+| configuration registers with their submodules | 1 | 0.236 | 0.089 | 0.236 | 0.089 | `6c4276b` |
+| input capture | 1 | 2.546 | 0.304 | 2.546 | 0.304 | `6c4276b` |
+| lane, own logic | 12 | 3.984 | 0.687 | 3.948 | 0.687 | `ea6c8a6` |
 | lane, channel bank | 12 | 3.596 | 0.703 | 3.596 | 0.703 | `6c4276b` |
 | lane, pole-zero filter | 12 | 14.116 | 2.613 | 14.113 | 2.613 | `545056c` |
-| lane, pedestal tracker | 12 | 9.557 | 1.589 | 9.648 | 1.601 | `6c4276b` |
+| lane, pedestal tracker | 12 | 9.323 | 1.576 | 9.416 | 1.588 | `ea6c8a6` |
 | lane, hit finder | 12 | 6.727 | 1.253 | 6.729 | 1.253 | `545056c` |
 | lane, history | 12 | 8.164 | 1.368 | 7.898 | 1.304 | `6c4276b` |
 | neighbour keep | 1 | 1.456 | 0.092 | 1.444 | 0.089 | `6c4276b` |
-| self-test | 1 | 0.022 | 0.006 | 0.022 | 0.006 | `545056c` |
-| latency buffer with macros | 1 | 13.676 | 0.441 | 3.344 | 0.137 | `545056c` |
+| self-test | 1 | 0.022 | 0.007 | 0.022 | 0.007 | `6c4276b` |
+| latency buffer with macros | 1 | 13.713 | 0.364 | 3.341 | 0.122 | `6c4276b` |
 | event builder with its lanes | 1 | 0.540 | 0.134 | 0.067 | 0.003 | `545056c` |
 | derandomizer with macros | 1 | 2.714 | 0.098 | 1.678 | 0.051 | `545056c` |
 | link framer with walker and packer | 1 | 0.757 | 0.042 | 0.016 | 0.001 | `545056c` |
-| sum of the routed instances | | 68.459 | 9.550 | 55.648 | 8.970 | |
+| sum of the routed instances | | 68.453 | 9.479 | 55.604 | 8.961 | |
 
-Over the routed instances the PEDESTAL-mode run draws 81.3% of the 20%-occupancy run, against
-at most 45% (see the known issues). Every written pin of every instance was annotated. In the
-event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
-`saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next state,
-so the synthesized netlist has no path from it to an output, and the layout's floorplan step
-deleted them with their 8 gates (16 cells, as its log counts). They are named in the event
+Over the routed instances the PEDESTAL-mode run draws 81.2% of the 20%-occupancy run, against at
+most 45% (see the known issues). Every written pin of every instance was annotated. In the event
+builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
+`saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next
+state, so the synthesized netlist has no path from it to an output, and the layout's floorplan
+step deleted them with their 8 gates (16 cells, as its log counts). They are named in the event
 builder's mapping reports and draw no power.
 
-The sum leaves out the top level's own cells (the reset synchroniser and the logic that synthesis
-keeps at the top) and the wiring and clock tree between units, which are estimates. From the
-routed units' own wires (0.157 fF/um, 547,525 um2 of dies) we take each input bit of every instance as
-one net half the side of a square holding every die long (370 um). That gives 9.807 mW of top-level
-wiring in the 20%-occupancy run (1,938 input toggles a cycle) and 9.054 mW in PEDESTAL mode (1,789 toggles).
-The clock between units, one such branch for each of the 83 instances, gives 0.840 mW of wire,
-buffers not counted. With these estimates the runs come to 79.106 mW and 65.542 mW (82.9%), against at
-most 120 mW for the 20%-occupancy run.
+The two earlier reports used the activity of the same runs simulated on `6c4276b`. With the
+first layouts of the trigger timing, self-test, input capture, latency buffer and configuration
+registers they gave 68.459 and 55.648 mW, and with those units' second layouts (the trigger
+timing's of `2ff9e11`) 68.526 and 55.674 mW (81.2%). From that report to this one, in the
+20%-occupancy run, the lanes' own logic went from 3.828 to 3.984 mW, their pedestal trackers
+from 9.557 to 9.323 mW and the trigger timing from 0.511 to 0.516 mW. The other units drew the
+same.
+
+The sum leaves out the top level's own cells (the reset synchroniser and the logic that
+synthesis keeps at the top) and the wiring and clock tree between units, which are estimates.
+From the routed units' own wires (0.158 fF/um, 547,741 um2 of dies) we take each input bit of
+every instance as one net half the side of a square holding every die long (370 um). That gives
+9.995 mW of top-level wiring in the 20%-occupancy run (1,962 input toggles a cycle) and 9.237 mW
+in PEDESTAL mode (1,813 toggles). The clock between units, one such branch for each of the 83
+instances, gives 0.846 mW of wire, buffers not counted. With these estimates the runs come to
+79.294 mW and 65.687 mW (82.8%), against at most 120 mW for the 20%-occupancy run.
 
 ### Size by unit
 
@@ -315,7 +326,7 @@ each unit.
 | `dky_cfg_global` | 7071 | 0 | 914 | 43.7 | 335.8 | 50.2 | 555.2 | 26.9 | 7 (0.1%) | 0 | 0 | 0 | 5 / 40 | 0.474 | pass | yes | 545056c |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 545056c |
 | `dky_cfg_regs` | 38386 | 0 | 5323 | 43.3 | 172.1 | 41.1 | 297.6 | 9.5 | 139 (0.4%) | 0 | 0 | 0 | 31 / 48 | 0.975 | pass | yes | 6c4276b |
-| `dky_trigger_timing` | 10276 | 0 | 1438 | 43.4 | 118.7 | 38.1 | 517.3 | 3.9 | 111 (1.1%) | 0 | 0 | 0 | 1 / 24 | 1.307 | pass | yes | 2ff9e11 |
+| `dky_trigger_timing` | 10155 | 0 | 1436 | 43.4 | 352.5 | 37.2 | 619.1 | 5.8 | 110 (1.1%) | 0 | 0 | 0 | 1 / 24 | 1.359 | pass | yes | ea6c8a6 |
 | `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 545056c |
 | `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 545056c |
 | `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 545056c |
@@ -352,7 +363,11 @@ each unit.
   the class of a flop output (0.15 of the period) instead of 0.6. Their rows are from the second
   run. The trigger timing was laid out a third time after its event counter was restructured
   (`2ff9e11`), because full synthesis had found a 47 ps miss from `adc_strobe` through the
-  counter's increment.
+  counter's increment. Full synthesis then found the same kind of miss in its BCID increment
+  and one in a pedestal tracker subtract, so after the BCID and orbit increments and the
+  tracker's accumulator read were changed (`ea6c8a6`) the trigger timing, the pedestal tracker
+  and the lane's own logic, which now registers the tracker's one-hot slot select, were laid
+  out again. Their rows are from that run.
 
 The lane's units were laid out one by one for lane 0. The lane's own logic was laid out with its
 five units cut out of its netlist as ports (`syn/units/dky_lane.boxes`), and its routed netlist
@@ -360,10 +375,10 @@ was proved equal to the RTL with the units pasted back.
 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_lane` (own logic) | 3088 | 0 | 351 | 60.2 | 44.6 | 12.9 | 119.2 | 8.5 | 218 (7.1%) | 0 | 0 | 0 | 1 / 22 | 0.254 | pass | yes | 6c4276b |
+| `dky_lane` (own logic) | 3163 | 0 | 360 | 60.3 | 43.4 | 15.3 | 119.1 | 9.5 | 222 (7.0%) | 0 | 0 | 0 | 1 / 22 | 0.255 | pass | yes | ea6c8a6 |
 | `dky_channel_bank` | 35680 | 0 | 5093 | 42.9 | 492.9 | 31.9 | 685.6 | 17.9 | 110 (0.3%) | 0 | 0 | 0 | 5 / 42 | 0.359 | pass | yes | 6c4276b |
 | `dky_pz_filter` | 7718 | 0 | 1109 | 42.5 | 748.6 | 34.5 | 807.5 | 17.7 | 9 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.837 | pass | yes | 545056c |
-| `dky_pedestal_tracker` | 6601 | 0 | 972 | 43.5 | 91.0 | 24.1 | 254.1 | 13.4 | 46 (0.7%) | 0 | 0 | 0 | 12 / 32 | 0.708 | pass | yes | 6c4276b |
+| `dky_pedestal_tracker` | 6610 | 0 | 973 | 43.5 | 69.7 | 25.8 | 248.9 | 13.0 | 37 (0.6%) | 0 | 0 | 0 | 12 / 34 | 0.645 | pass | yes | ea6c8a6 |
 | `dky_hit_finder` | 3654 | 0 | 508 | 43.2 | 114.9 | 40.9 | 273.0 | 16.0 | 7 (0.2%) | 0 | 0 | 0 | 0 / 0 | 0.403 | pass | yes | 545056c |
 | `dky_lane_history` | 16648 | 0 | 2526 | 42.9 | 142.6 | 20.9 | 377.9 | 17.9 | 130 (0.8%) | 0 | 0 | 0 | 34 / 25 | 0.822 | pass | yes | 6c4276b |
 
@@ -385,7 +400,7 @@ corner, ideal clocks):
 | `dky_cfg_global` | 5,923 | 1,072 | 844 | 144.9 |
 | `dky_cfg_selftest` | 25,040 | 4,482 | 3,520 | 159.6 |
 | `dky_cfg_regs` | 32,519 | 6,244 | 4,932 | -97.9 |
-| `dky_trigger_timing` | 8,594 | 2,362 | 1,328 | -253.5 |
+| `dky_trigger_timing` | 8,559 | 2,362 | 1,328 | 14.5 |
 | `dky_link_framer` | 6,256 | 970 | 897 | 57.6 |
 | `dky_event_builder_lane` | 2,294 | 554 | 328 | 214.5 |
 | `dky_event_builder` | 30,150 | 7,454 | 4,333 | 267.4 |
@@ -393,17 +408,18 @@ corner, ideal clocks):
 | `dky_neighbor_keep` | 17,427 | 1,373 | 2,288 | 141.2 |
 | `dky_latency_buffer` | 11,115 | 1,863 | 82,091 | 301.9 |
 | `dky_derandomizer` | 35,788 | 9,531 | 9,553 | 517.9 |
-| `dky_lane` | 1,373 | 305 | 223 | 464.1 |
+| `dky_lane` | 1,395 | 316 | 228 | 492.3 |
 | `dky_channel_bank` | 30,764 | 6,123 | 4,759 | 248.0 |
 | `dky_pz_filter` | 6,605 | 1,291 | 1,045 | 364.0 |
-| `dky_pedestal_tracker` | 5,487 | 1,221 | 897 | 80.1 |
+| `dky_pedestal_tracker` | 5,480 | 1,221 | 897 | 77.1 |
 | `dky_hit_finder` | 3,030 | 630 | 474 | 69.8 |
 | `dky_lane_history` | 14,047 | 3,691 | 2,358 | 79.0 |
 
-The synthesized netlists of the configuration registers and the trigger timing miss setup by
-97.9 and 253.5 ps with ideal clocks, wires estimated by fan-out and no repair, on paths from
-the strobe-cycle inputs of the 0.6 class. Their routed layouts meet it with 172.1 and 118.7 ps
-at WC.
+The synthesized netlist of the configuration registers misses setup by 97.9 ps with ideal
+clocks, wires estimated by fan-out and no repair, on paths from the strobe-cycle inputs of the
+0.6 class, and its routed layout meets it with 172.1 ps at WC. The trigger timing's missed by
+253.5 ps in the same way before its BCID and orbit increments were changed (`ea6c8a6`), and now
+meets it with 14.5 ps.
 
 ## Known issues
 
@@ -411,11 +427,11 @@ at WC.
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power | `make pnr-power` reports 68.459 mW in the 20%-occupancy run and 55.648 mW in PEDESTAL mode over every instance of every routed unit on the final RTL, 81.3% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.106 and 65.542 mW (82.9%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
-| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The channel bank, neighbour keep, pedestal tracker, lane history and the lane's own logic were laid out on 6c4276b. The rows of 545056c, the RTL before the last realignment changes, are of units none of whose files changed after it. The trigger timing was laid out again on the final RTL (2ff9e11), whose only change after 6c4276b is its event counter. The routed power was reported from the first layouts of this round, before the trigger timing, self-test, monitor, input capture, latency buffer and configuration registers were laid out again with their strobe-cycle inputs in the 0.6 class, so their power rows come from layouts of the same RTL (the trigger timing's of 6c4276b) under the earlier input class; the power of the second layouts was not reported. |
+| Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
+| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The trigger timing, pedestal tracker and the lane's own logic were laid out on the final RTL (`ea6c8a6`), after the BCID and orbit increments and the tracker's accumulator read were changed. The channel bank, neighbour keep, lane history, self-test, monitor, input capture, latency buffer and configuration registers were laid out on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The routed power uses these layouts with the activity of the final RTL. |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
-| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (44.6 ps of setup at WC, 8.5 ps of hold at BC). Hold at BC is between 8.5 and 17.9 ps in every lane unit (`make pnr`). |
+| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (43.4 ps of setup at WC, 9.5 ps of hold at BC). Hold at BC is between 9.5 and 17.9 ps in every lane unit (`make pnr`). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
 | Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. A load of an acquisition among the updates not made is taken by the slot's next made update with a clean sample, so a cut slot with clean samples is live again from crossing n + 67 (n + 68 in slots p + 2 to 5 for p up to 3). Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested on the three shipped builds with a pile-up window, edge selects and driven edge inputs by `phase_realign`, `realign_l1a` and `realign_acquire`. |
@@ -424,7 +440,7 @@ at WC.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
 | Time of CI | `.ci/run` on a clean clone of the final RTL and tests took 51.0 minutes of wall time on this 8-core machine at a load average of about 23, and 15,572 s of processor time: the tests in the simulator 8,562 s, the coverage run 3,937 s, the mutants 2,992 s, the proofs 74 s. On a 2-core machine that is about 130 minutes, over the 120-minute limit. The proofs went from about 2,000 s to 74 s and the coverage run from about 4,800 s to 3,937 s (build without the concurrent assertions, compiler cache), but the realignment tests on the third build, the two new tests and 28 new mutant rows added about as much. The processor times were taken on a loaded machine, which inflates them by an amount that was not measured. The simulator's default-build runs (`ped_accuracy`, `e2e_backpressure`, `throughput`, the realignment tests) and the mutants' second run of each unmodified test are the next to shorten. |
-| Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands; the BCID increment has the same structure and is the next to change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
+| Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands. After that run the BCID and orbit increments were changed in the same way and the pedestal tracker's accumulator read was given a one-hot slot select (`ea6c8a6`). Both units meet setup in their own synthesis and layout (layout tables). The `make synth` figures in the results are from before that change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
