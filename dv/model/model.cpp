@@ -26,6 +26,11 @@ int64_t Model::outstanding_at(uint64_t cycle) const {
   return started - std::min(started, done);
 }
 
+bool Model::back_end_active(int64_t crossing) const {
+  if (crossing < 0 || size_t(crossing) >= mode.size()) return false;
+  return mode[size_t(crossing)] == MODE_RUN || outstanding_at(crossings[size_t(crossing)].capture_cycle) > 0;
+}
+
 void Model::run() {
   timing_pass();
   selftest.schedule(*this);
@@ -268,6 +273,7 @@ void Model::lane_pass() {
   std::vector<SlotState> state(static_cast<size_t>(slots));
   pedestal.assign(size_t(slots), PedestalState());
   hit_count.assign(size_t(slots), 0);
+  counted_peaks.assign(size_t(slots), {});
   acquiring_now.assign(size_t(slots), false);
   accumulator_history.assign(size_t(slots), std::vector<int64_t>(count, 0));
 
@@ -498,7 +504,7 @@ void Model::lane_pass() {
         const bool found = (!config.peak_only || peak) && tot_ok;
         if (acquiring[t][size_t(q)]) continue;
         hit[t][size_t(q)] = found && !hit_cut[t][size_t(q)];
-        if (peak && hit_count[size_t(q)] < 0xFFFF) hit_count[size_t(q)]++;
+        if (peak) counted_peaks[size_t(q)].push_back(int64_t(t));
       }
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
@@ -546,11 +552,47 @@ void Model::lane_pass() {
 
   for (int q = 0; q < slots; q++) {
     const SlotState& slot = state[size_t(q)];
+    hit_count[size_t(q)] = hit_count_at(q, UINT64_MAX);
     acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
   }
   samples = std::move(sample);
   saturated = std::move(sat);
   pileups = std::move(pileup);
+}
+
+// HIT COUNTERS
+// The specification gives no edge for a count. We take the cycle in which the slot's hit bit
+// leaves the hit finder, phase s - 1 of P(t + 2) for slot s, which the realignment rules of
+// Phase lock imply. A write of CH_HIT_COUNT clears at the edge that ends its access phase, as
+// COUNTER_CLEAR does, and wins over a count at the same edge.
+uint64_t Model::count_cycle(int slot, int64_t crossing) const {
+  const size_t t = size_t(crossing);
+  const uint64_t capture = t + 2 < crossings.size() ? crossings[t + 2].capture_cycle : crossings[t + 1].capture_cycle + 11;
+  return capture + uint64_t(slot / params_.lanes());
+}
+
+uint32_t Model::hit_count_at(int slot, uint64_t cycle) const {
+  const int index = params_.index_of_slot(slot);
+  if (index < 0) return 0;
+  const uint32_t address = reg::lane_value(index, reg::CH_HIT_COUNT);
+  std::vector<uint64_t> clears;
+  for (const ApbWrite& write : writes)
+    if (write.cycle < cycle && (write.address & 0xFFFC) == address) clears.push_back(write.cycle);
+
+  uint32_t value = 0;
+  size_t next = 0;
+  for (int64_t t : counted_peaks[size_t(slot)]) {
+    const uint64_t at = count_cycle(slot, t);
+    if (at >= cycle) break;
+    bool lost = false;
+    for (; next < clears.size() && clears[next] <= at; next++) {
+      value = 0;
+      lost = clears[next] == at;
+    }
+    if (!lost && value < 0xFFFF) value++;
+  }
+  if (next < clears.size()) value = 0;
+  return value;
 }
 
 // EVENT BUILDING

@@ -184,13 +184,18 @@ class Model {
   uint32_t accepted = 0, rejected_mode = 0, rejected_full = 0, rejected_spacing = 0;
   uint32_t bcr_misaligned = 0, event_counter = 0;
 
-  // Slot values after every update, and the hit counters
+  // Slot values after every update, and the hit counters at the end of the record
   std::vector<PedestalState> pedestal;
   std::vector<uint32_t> hit_count;
+  std::vector<std::vector<int64_t>> counted_peaks;  // [slot] crossings whose peak counts
+  uint64_t count_cycle(int slot, int64_t crossing) const;
+  uint32_t hit_count_at(int slot, uint64_t cycle) const;  // as read in that cycle
   std::vector<bool> acquiring_now;
   std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
 
   Config config_at(int64_t crossing) const;
+  bool back_end_active(int64_t crossing) const;  // as decided in its capture cycle
+  int64_t outstanding_at(uint64_t cycle) const;
   std::vector<int64_t> commit_crossings() const;  // crossing B of every commit while locked
   const Params& params() const { return params_; }
 
@@ -202,7 +207,6 @@ class Model {
   void timing_pass();
   void lane_pass();
   void build_events();
-  int64_t outstanding_at(uint64_t cycle) const;
   std::vector<uint64_t> accept_cycle_;
 };
 
