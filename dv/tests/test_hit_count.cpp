@@ -138,6 +138,9 @@ class HitCounters {
                      std::to_string(want));
     }
     if (mismatches > 10) bench_.error(std::to_string(mismatches) + " counter reads differ from the model");
+    for (int index : indices())
+      if (model.counted_peaks[size_t(params.slot_of_index(index))].empty())
+        bench_.error("channel " + std::to_string(index) + " never counted a peak");
     std::printf("hit counters: %d reads and %d clears checked, %d differ, %d expected values set by a clear\n", reads,
                 clears, mismatches, depend);
     for (const auto& [when, round] : rounds)
@@ -175,8 +178,8 @@ void shadow_replays(Bench& bench) {
 }  // namespace
 
 // CLEARS WITH HITS FLOWING
-// Clears land in the quiet part of each spike period, so no count meets them: the edge of a
-// count is not given by the specification. Every channel is read before and after each round.
+// The specification gives no edge for a count, so every clear and read lands in the quiet part
+// of a spike period, away from every count. Every channel is read before and after each round.
 DKY_TEST(hit_count_clear) {
   bench.budget = 60000;
   const dky::Params& params = bench.params;
@@ -206,8 +209,9 @@ DKY_TEST(hit_count_clear) {
   for (size_t i = 0; i < first.size(); i++) counters.clear(first[i], patterns[i % 4], "first round");
   for (int j = 0; j < 4; j++) counters.clear(128 + j, patterns[j], "first round");
   for (int absent : {params.channels, 127}) {
-    if (params.slot_of_index(absent) < 0) counters.clear(absent, 0xFFFFFFFF, "absent channel");
-    if (params.slot_of_index(absent) < 0) counters.read(absent, "absent channel");
+    if (params.slot_of_index(absent) >= 0) continue;
+    counters.clear(absent, 0xFFFFFFFF, "absent channel");
+    counters.read(absent, "absent channel");
   }
   counters.wait_quiet();
   bench.write(reg::COUNTER_CLEAR, 1);
