@@ -322,6 +322,28 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - physics lists naming shadow channels and shadow lists naming physics channels and
        edge bits; frames, pedestals and shadow verdicts as the model predicts
+   * - Hit counter clear by a ``CH_HIT_COUNT`` write, with every channel hitting
+     - ``hit_count_clear``
+     - written
+     - a spike every 16 crossings on every physics channel and in every shadow replay; clears
+       of one channel in each lane at a different slot, of all four shadow channels and twice
+       in a row, with write data 0, all ones and others; absent channels refused with PSLVERR;
+       ``COUNTER_CLEAR`` leaving the hit counters; every counter read before and after each
+       round against the model. Every access keeps out of the capture cycles of ``t + 1`` to
+       ``t + 4`` of each counted peak of ``t``, because the specification gives no edge for a
+       count, so a clear that meets a count is not tested
+   * - Hit counter saturation at 0xFFFF
+     - ``hit_count_saturation``, in ``make long``
+     - written
+     - every physics channel at a peak every other crossing for 131,110 crossings, all read at
+       0xFFFF, then half of them cleared and counting again
+   * - ``STATUS`` bits and ``STICKY`` clears by bit and byte lane
+     - ``status_bits``
+     - written
+     - commit pending, back end active in OFF, PEDESTAL and RUN with and without events held by
+       a stalled link, outstanding count, each read away from the changes it follows;
+       ``STROBE_PHASE``, ``BCR_MISALIGNED`` and ``L1A_REJECTED`` cleared one at a time, with
+       writes of 0, of 1s outside the set bits and with the byte lane of a bit off
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written
@@ -688,6 +710,17 @@ The model takes these readings where the specification is silent:
   realignment tests run with ``PILEUP.WINDOW`` at 4, the edge selects of the tower map and
   random edge inputs. The harness takes one edge value per period, and with a realigning strobe
   at phase 0 it takes the strobe cycle as the whole cut period.
+- A peak of crossing ``t`` in slot ``s`` counts at the edge that ends cycle ``s`` after the
+  capture cycle of ``t + 2``, where the realignment rules of Phase lock place the slot's hit bit
+  leaving the hit finder. A ``CH_HIT_COUNT`` write clears at the edge that ends its access
+  phase, as ``COUNTER_CLEAR`` does, and a clear with a count at the same edge leaves 0. Any
+  write clears, whatever its data and byte strobes. ``hit_count_clear`` keeps its accesses
+  away from every count, so its expected values are the same for any count edge from
+  ``P(t + 1)`` to ``P(t + 3)``.
+- ``STATUS[1]`` is taken as high from the cycle after the ``COMMIT`` write to the end of
+  ``P(B + 7)``, and ``STATUS[2]`` as the back end decision of the latest captured crossing.
+  ``status_bits`` reads ``STATUS`` at least a crossing away from every change of these bits
+  and of the outstanding count, and fails a read that comes closer.
 - ``realign_acquire`` checks the bound of Updates around a realignment directly: after a cut at
   each phase 0 to 9 (and an ordinary strobe as the control), a spike on every channel at the
   first crossing where its hit bit must be live counts once in ``CH_HIT_COUNT``, and every slot
