@@ -102,7 +102,7 @@ Outside CI:
 | Target | What it runs |
 |---|---|
 | `make test-plain` | the suite on the binaries of `make coverage`, without the coverage summary |
-| `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build and the throughput run over more than 1,000 triggers |
+| `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build, the throughput run over more than 1,000 triggers and the hit counter saturation run |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
 | `make netlist-test` | the synthesized netlist of `make synth` in the simulator: `e2e_basic` on seed 1 against the model, and the reset bench `dv/netlist/dky_netlist_reset_tb.sv` in four states from an unknown start (test plan, section "Netlist tests") |
@@ -422,4 +422,4 @@ at WC.
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. The specification states this and the model follows it, but no test drives that case. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`; at phase 0 it is slot 10 of n - 1, and no test realigns at phase 0 with an acquisition prime at n - 9, so that case was not run. |
-| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter and wins over a count in the same cycle. The reference model does not model the clear and no test writes the register, so the clear is not tested. |
+| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter and wins over a count in the same cycle. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. The specification gives neither the edge at which a peak changes the counter nor the edge at which the write clears it, so that test keeps every access out of the capture cycles of `t + 1` to `t + 4` of each counted peak of `t`, and a clear that meets a count is not tested. The model's reading of both edges is in the test plan. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the minimum build it passed in both simulators, with all 32 physics counters at 0xFFFF, in 2,618 s of wall time in the simulator and 137 s in plain Verilator on a loaded machine. |
