@@ -107,9 +107,16 @@ DKY_TEST(status_bits) {
   // Commit requested early in an orbit, so that it stays pending for most of it
   while (bench.captured() % setup.orbit_length != 4) bench.step();
   bench.write(reg::WINDOW, 0x24);
+  bench.write(reg::channel(3, reg::CH_THRESHOLD), 0x00400019);
   bench.write(reg::COMMIT, 1);
   bench.steps(2 * MARGIN);
   read_status(bench, reads, "with a commit pending");
+
+  // Staged registers read their staged values without waiting for the commit
+  review::expect_register(bench, reg::COMMIT, 1, "COMMIT with a commit pending");
+  review::expect_register(bench, reg::WINDOW, 0x24, "WINDOW with a commit pending");
+  review::expect_register(bench, reg::channel(3, reg::CH_THRESHOLD), 0x00400019,
+                          "CH_THRESHOLD with a commit pending");
   bench.run_crossings(10);
   read_status(bench, reads, "with a commit pending, later");
   for (int i = 0; i < 200 && (review::read(bench, reg::COMMIT) & 1); i++) bench.run_crossings(1);
