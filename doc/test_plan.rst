@@ -341,7 +341,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``status_bits``
      - written
      - commit pending, back end active in OFF, PEDESTAL and RUN with and without events held by
-       a stalled link, outstanding count, each read away from the changes it follows;
+       a stalled link, outstanding count, each read away from the changes it follows; global
+       and channel staged registers read back with their staged values while a commit is pending;
        ``STROBE_PHASE``, ``BCR_MISALIGNED`` and ``L1A_REJECTED`` cleared one at a time, with
        writes of 0, of 1s outside the set bits and with the byte lane of a bit off
    * - Latency-buffer, derandomizer and configuration upsets
