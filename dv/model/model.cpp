@@ -26,6 +26,53 @@ int64_t Model::outstanding_at(uint64_t cycle) const {
   return started - std::min(started, done);
 }
 
+uint64_t Model::capture_of(int64_t crossing) const {
+  const int64_t count = int64_t(crossings.size());
+  if (count == 0) return 0;
+  if (crossing < count) return crossings[size_t(std::max<int64_t>(crossing, 0))].capture_cycle;
+  return crossings.back().capture_cycle + 11 * uint64_t(crossing - (count - 1));
+}
+
+// A commit completes at the end of P(B + 7), the capture cycle of B + 8
+uint64_t Model::commit_done(const Commit& commit) const {
+  return commit.crossing < 0 ? commit.written : capture_of(commit.crossing + 8);
+}
+
+// REGISTER READBACK
+uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
+  // The crossing registers change at the edge that ends a capture cycle
+  int64_t n = -1;
+  for (size_t i = 0; i < crossings.size() && crossings[i].capture_cycle < cycle; i++) n = int64_t(i);
+
+  // Outstanding goes up after the decision cycle, phase 1 of the accept's period, and down
+  // after the cycle in which the link takes the last word
+  int64_t up = 0, down = 0;
+  for (uint64_t accept : accept_cycle_) up += accept + 2 < cycle;
+  for (uint64_t done : frame_done) down += done < cycle;
+  const uint32_t outstanding = uint32_t(std::max<int64_t>(up - down, 0));
+
+  // Pending from the write until the commit completes, or to the end of the record when its
+  // crossing B has not come yet
+  bool pending = false;
+  for (const Commit& commit : commits) pending = pending || (commit.written <= cycle && cycle <= commit_done(commit));
+  if (commit_waiting_ && commit_waiting_cycle_ <= cycle) pending = true;
+
+  switch (address & 0xFFFC) {
+    case reg::BCID: return n < 0 ? 0 : bcid[size_t(n)];
+    case reg::ORBIT: return n < 0 ? 0 : orbit[size_t(n)];
+    case reg::EVENT_COUNT: return n < 0 ? 0 : event_count[size_t(n)];
+    case reg::OUTSTANDING: return outstanding;
+    case reg::COMMIT: return pending;
+    case reg::STATUS: {
+      const bool alarm = selftest.status_at(cycle).sticky;
+      return uint32_t(n >= 0) | uint32_t(pending) << 1 | uint32_t(n >= 0 && back_end[size_t(n)]) << 2 |
+             uint32_t(alarm) << 3 | outstanding << 4;
+    }
+    default: break;
+  }
+  return 0;
+}
+
 void Model::run() {
   timing_pass();
   selftest.schedule(*this);
@@ -50,6 +97,9 @@ void Model::timing_pass() {
   cal_inject.assign(count + 300, 0);
   cal_gate_.assign(count + 300, 0);
   events.clear();
+  commits.clear();
+  event_count.assign(count, 0);
+  back_end.assign(count, 0);
   accept_cycle_.clear();
   accepted = rejected_mode = rejected_full = rejected_spacing = 0;
 
@@ -58,10 +108,12 @@ void Model::timing_pass() {
   uint64_t commit_cycle = 0;
   std::map<uint32_t, uint32_t> commit_snapshot;
   size_t next_write = 0;
+  commit_waiting_ = false;
 
   bool cal_pending = false;
   int64_t cal_pulse = 0;
-  int cal_length = 0;
+  size_t cal_window_end = 0;
+  Config capture_zero;
   bool have_last_accept = false, dropped = false;
   int64_t last_accept = 0;
   std::vector<int64_t> fill(size_t(lanes), 0);
@@ -76,35 +128,45 @@ void Model::timing_pass() {
     if (gap >= 1 && gap < 11) realign_phase[n] = int(gap) - 1;
   }
 
+  // A commit is unlocked when no strobe came before its cycle: it copies at once
+  const uint64_t first_strobe = count > 0 ? crossings[0].capture_cycle : UINT64_MAX;
+  auto apply = [&](const ApbWrite& write) {
+    const RegInfo info = reg_info(params_, write.address);
+    uint32_t lanes_mask = 0;
+    for (int b = 0; b < 4; b++)
+      if (write.strobe >> b & 1) lanes_mask |= 0xFFu << (8 * b);
+    const uint32_t address = write.address & 0xFFFC;
+    if (address == reg::RUN_MODE) {
+      const uint32_t value = ((uint32_t(run_mode) & ~lanes_mask) | (write.data & lanes_mask)) & 3;
+      if (value != 3) run_mode = int(value);
+    } else if (address == reg::COMMIT) {
+      if ((write.strobe & 1) && (write.data & 1)) {
+        if (write.cycle <= first_strobe) {
+          active_.back().second = decode_config(params_, staged);
+          commits.push_back({write.cycle, -1});
+        } else {
+          commit_pending = true;
+          commit_cycle = write.cycle;
+          commit_snapshot = staged;
+        }
+      }
+    } else if (info.access == REG_RW && info.staged) {
+      const uint32_t old = staged.count(address) ? staged[address] : info.reset;
+      staged[address] = ((old & ~lanes_mask) | (write.data & lanes_mask)) & info.mask;
+    }
+  };
+
   for (size_t n = 0; n < count; n++) {
     const uint64_t capture = crossings[n].capture_cycle;
 
-    // Register writes seen by this capture
-    while (next_write < writes.size() && writes[next_write].cycle < capture) {
-      const ApbWrite& write = writes[next_write++];
-      const RegInfo info = reg_info(params_, write.address);
-      uint32_t lanes_mask = 0;
-      for (int b = 0; b < 4; b++)
-        if (write.strobe >> b & 1) lanes_mask |= 0xFFu << (8 * b);
-      const uint32_t address = write.address & 0xFFFC;
-      if (address == reg::RUN_MODE) {
-        const uint32_t value = ((uint32_t(run_mode) & ~lanes_mask) | (write.data & lanes_mask)) & 3;
-        if (value != 3) run_mode = int(value);
-      } else if (address == reg::COMMIT) {
-        if ((write.strobe & 1) && (write.data & 1)) {
-          if (n == 0) {
-            active_.back().second = decode_config(params_, staged);
-          } else {
-            commit_pending = true;
-            commit_cycle = write.cycle;
-            commit_snapshot = staged;
-          }
-        }
-      } else if (info.access == REG_RW && info.staged) {
-        const uint32_t old = staged.count(address) ? staged[address] : info.reset;
-        staged[address] = ((old & ~lanes_mask) | (write.data & lanes_mask)) & info.mask;
-      }
-    }
+    // Register writes seen by this capture. A RUN_MODE write that completes in the capture
+    // cycle itself changes the register at the edge before it, so it counts here too.
+    while (next_write < writes.size() && writes[next_write].cycle < capture) apply(writes[next_write++]);
+    while (next_write < writes.size() && writes[next_write].cycle == capture &&
+           (writes[next_write].address & 0xFFFC) == reg::RUN_MODE)
+      apply(writes[next_write++]);
+
+    if (n == 0) capture_zero = active_.back().second;
 
     // A realigning strobe ends P(n - 1) before its phase 10, so word 2 of n - 7 is never
     // written. The fill counts are cleared at the end of the strobe cycle and stay 0 while the
@@ -145,21 +207,25 @@ void Model::timing_pass() {
     // Commit at the next BCID 0
     if (commit_pending && bcid[n] == 0 && capture >= commit_cycle + 1) {
       active_.push_back({int64_t(n), decode_config(params_, commit_snapshot)});
+      commits.push_back({commit_cycle, int64_t(n)});
       commit_pending = false;
     }
     config_of_[n] = int(active_.size() - 1);
     const Config& config = active_.back().second;
     mode[n] = run_mode;
 
-    // Calibration
+    // Calibration, with the settings held in the capture cycle, those of the crossing before.
+    // A pulse inside an earlier window starts a window of its own in place of the rest.
+    const Config& held = n > 0 ? active_[size_t(config_of_[n - 1])].second : capture_zero;
     if (strobe && in.cal) {
       cal_pending = true;
-      cal_pulse = int64_t(n) + config.cal_delay;
-      cal_length = config.cal_gate;
+      cal_pulse = int64_t(n) + held.cal_delay;
     }
     if (cal_pending && cal_pulse == int64_t(n)) {
       cal_inject[n] = 1;
-      for (int i = 0; i < cal_length; i++) cal_gate_[n + size_t(i)] = 1;
+      for (size_t t = n; t < cal_window_end; t++) cal_gate_[t] = 0;
+      for (int i = 0; i < held.cal_gate; i++) cal_gate_[n + size_t(i)] = 1;
+      cal_window_end = n + size_t(held.cal_gate);
       cal_pending = false;
     }
 
@@ -218,11 +284,13 @@ void Model::timing_pass() {
       }
     }
 
+    event_count[n] = event_counter;
+
     // Buffer writes of crossing n - 6, decided in this capture cycle. A frame whose last word
     // leaves in the capture cycle itself still counts as outstanding.
+    back_end[n] = mode[n] == MODE_RUN || outstanding_at(capture) > 0;
     if (n >= 6) {
       const size_t t = n - 6;
-      const bool back_end = mode[n] == MODE_RUN || outstanding_at(capture) > 0;
       const Config& written = active_[size_t(config_of_[t])].second;
       for (int l = 0; l < lanes; l++) {
         bool lane_gated = true;
@@ -230,12 +298,17 @@ void Model::timing_pass() {
           const int slot = s * lanes + l;
           if (params_.index_of_slot(slot) >= 0 && !written.of_slot(params_, slot).mask) lane_gated = false;
         }
-        const bool writes_now = mode[t] != MODE_OFF && !lane_gated && back_end;
+        const bool writes_now = mode[t] != MODE_OFF && !lane_gated && back_end[n];
         wrote[t][size_t(l)] = writes_now;
         fill[size_t(l)] = writes_now && int64_t(t) >= fill_from ? fill[size_t(l)] + 1 : 0;
       }
     }
   }
+
+  // Writes after the last capture, for the commit state at the end of the record
+  while (next_write < writes.size()) apply(writes[next_write++]);
+  commit_waiting_ = commit_pending;
+  commit_waiting_cycle_ = commit_cycle;
 }
 
 // LANE ARITHMETIC, HIT FINDER AND NEIGHBOUR KEEP

@@ -180,6 +180,8 @@ class Model {
   std::vector<std::vector<uint8_t>> acquiring;  // [crossing][slot]
   std::vector<int> realign_phase;  // [crossing] phase of P(n - 1) at which a strobe realigned, else -1
   std::vector<std::vector<uint8_t>> dropped;  // [crossing][slot] cut by a realignment
+  std::vector<uint32_t> event_count;  // [crossing] event counter after its fast commands
+  std::vector<uint8_t> back_end;      // [crossing] back end active
   SelfTestModel selftest;
   uint32_t accepted = 0, rejected_mode = 0, rejected_full = 0, rejected_spacing = 0;
   uint32_t bcr_misaligned = 0, event_counter = 0;
@@ -192,6 +194,20 @@ class Model {
 
   Config config_at(int64_t crossing) const;
   std::vector<int64_t> commit_crossings() const;  // crossing B of every commit while locked
+
+  // Commits in write order. An unlocked commit has no crossing B and completes in its own cycle.
+  struct Commit {
+    uint64_t written = 0;
+    int64_t crossing = -1;
+  };
+  std::vector<Commit> commits;
+  uint64_t commit_done(const Commit& commit) const;  // last cycle with the commit pending
+
+  // Global registers whose changes the specification times: BCID, ORBIT, EVENT_COUNT,
+  // OUTSTANDING, COMMIT and STATUS. The value held in a cycle, and the value that a read whose
+  // access ends in cycle c returns.
+  uint32_t register_in(uint32_t address, uint64_t cycle) const;
+  uint32_t read_value(uint32_t address, uint64_t c) const { return register_in(address, c - 1); }
   const Params& params() const { return params_; }
 
  private:
@@ -203,6 +219,9 @@ class Model {
   void lane_pass();
   void build_events();
   int64_t outstanding_at(uint64_t cycle) const;
+  uint64_t capture_of(int64_t crossing) const;
+  bool commit_waiting_ = false;  // a commit whose crossing B had not come by the last crossing
+  uint64_t commit_waiting_cycle_ = 0;
   std::vector<uint64_t> accept_cycle_;
 };
 
