@@ -327,6 +327,43 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - single and double errors per memory; scrub rewrite, with one upset in each
        configuration table; commit in the scrub's cycle
+   * - ``RUN_MODE`` write around the capture cycle of a crossing with an L1A
+     - ``meeting_run_mode``
+     - written
+     - RUN and PEDESTAL written one cycle before, in and one cycle after the capture cycle;
+       the L1A accepted or rejected for the mode it met
+   * - Calibration settings taken around a commit, and a pulse inside an earlier window
+     - ``meeting_cal``
+     - written
+     - DELAY changed by a commit with CAL at ``B - 1``, ``B`` and ``B + 1``; GATE changed with
+       the pulse at ``B - 1``, ``B`` and ``B + 1``; a pulse inside a window of 12 that starts
+       a window of 2; pulses and pedestals against the model
+   * - RESYNC and ECR meeting L1As and rejections
+     - ``meeting_resync``
+     - written
+     - RESYNC alone after a spacing rejection; L1A with RESYNC one crossing after an accept;
+       L1A with RESYNC after a rejection; L1A with ECR; IDs and dropped-before flags
+   * - Byte strobes of ``RUN_MODE``, ``COMMIT``, ``COUNTER_CLEAR``, ``STICKY`` and staged
+       registers, and sticky bits set with their counters
+     - ``meeting_strobes``
+     - written
+     - ``RUN_MODE`` and ``COMMIT`` without byte 0; a write of 3; ``KEEP_ALL`` through byte 1;
+       ``COUNTER_CLEAR`` with no strobe; ``STICKY`` cleared byte by byte; ``COUNTER_CLEAR``
+       and ``STICKY`` ending one cycle before, on and one cycle after the edge at which a
+       spacing rejection counts
+   * - Read timing of the global registers around their change edges
+     - ``meeting_reads``
+     - written
+     - ``BCID`` at a capture, ``ORBIT`` at an orbit wrap, ``EVENT_COUNT`` at an L1A,
+       ``OUTSTANDING`` and ``STATUS`` around a decision cycle, around the cycle that takes a
+       last word and with both in one cycle, ``COMMIT`` and ``STATUS[1]`` at the end of a
+       commit, ``STATUS[2]`` at the first PEDESTAL capture, each against the model
+   * - Commit written around the first strobe after reset
+     - ``meeting_commit_lock``
+     - written
+     - first strobe one cycle after, in and one cycle before the cycle of the ``COMMIT``
+       write; BCIDs across the orbit change, ``COMMIT`` readback, wait states of the next
+       staged write, frame headers
 
 Line and branch coverage
 ------------------------
