@@ -54,11 +54,13 @@ $(BUILD_DIR)/unit/%.bin: FORCE
 
 $(RESULTS)/unit/%.result: $(BUILD_DIR)/unit/%.bin
 	@mkdir -p $(@D)
-	@if $(or $($*_RUN),$($*_BIN)) > $(@:.result=.log) 2>&1; then status=pass; else status=fail; fi; \
+	@TIMEFORMAT=%U+%S; \
+	if { time $(or $($*_RUN),$($*_BIN)) > $(@:.result=.log) 2>&1; } 2> $(@:.result=.time); \
+	then status=pass; else status=fail; fi; \
 	if sed -e 's/#.*//' $(KNOWN_LIST) 2>/dev/null | \
 	  awk '$$1 == "$*" && $$3 == "unit" {found = 1} END {exit !found}'; \
 	then status=known-$$status; fi; \
-	echo "$$status unit $*" > $@; \
+	echo "$$status unit $* $$($(run_cpu)) $(RUN_DIGEST)" > $@; \
 	echo "$$(tr a-z A-Z < $@ | cut -d' ' -f1) unit $* ($(@:.result=.log))"
 
 # TOP-LEVEL TESTS
@@ -78,35 +80,61 @@ $(BUILD_DIR)/sim_%/V$(TOP): FORCE
 
 $(RESULTS)/top/%.result: $(BUILD_DIR)/sim_$$(call run_field,1)/V$(TOP)
 	@mkdir -p $(@D)
-	@log=$(@:.result=.log); \
-	if $< +test=$(call run_field,2) +seed=$(call run_field,3) $(RUN_FLAGS) \
-	  $(if $(COVERAGE_RUN),+verilator+coverage+file+$(@:.result=.dat)) > $$log 2>&1 \
+	@log=$(@:.result=.log); TIMEFORMAT=%U+%S; \
+	if { time $< +test=$(call run_field,2) +seed=$(call run_field,3) $(RUN_FLAGS) \
+	  $(if $(COVERAGE_RUN),+verilator+coverage+file+$(@:.result=.dat)) > $$log 2>&1; } 2> $(@:.result=.time) \
 	  && grep -qw PASS $$log && ! grep -qw FAIL $$log; then status=pass; else status=fail; fi; \
 	if sed -e 's/#.*//' $(KNOWN_LIST) 2>/dev/null | \
 	  awk '$$1 == "$(call run_field,2)" && $$2 == "$(call run_field,3)" && $$3 == "$(call run_field,1)" {found = 1} END {exit !found}'; \
 	then status=known-$$status; fi; \
-	echo "$$status top $(call run_field,1) $(call run_field,2) $(call run_field,3)" > $@; \
+	echo "$$status top $(call run_field,1) $(call run_field,2) $(call run_field,3) $$($(run_cpu)) $(RUN_DIGEST)" > $@; \
 	echo "$$(tr a-z A-Z < $@ | cut -d' ' -f1) $(call run_field,2) seed $(call run_field,3) build $(call run_field,1) ($$log)"
 
+# PROCESSOR TIME AND SOURCES OF A RUN
+# A result line ends with the run's user and system seconds and the digest of the sources and
+# settings that make test ran it with, so that make mutants can take a passed run as its
+# unmodified run. A run made outside make test has no digest.
+run_cpu = awk -F+ 'END {printf "%.1f", $$1 + $$2}' $(@:.result=.time)
+RUN_DIGEST ?= -
+RUN_SETTINGS = $(strip $(SIM_VERILATE) $(WAIVERS) $(OPT_FLAGS) $(RUN_FLAGS))
+
+.PHONY: run-digest
+run-digest:
+	@files=$$(git ls-files -z --cached --others --exclude-standard 2>/dev/null | xargs -0r sha1sum); \
+	if [ -n "$$files" ]; then printf '%s\n%s\n' "$$files" '$(RUN_SETTINGS)' | sha1sum | cut -c1-16; \
+	else echo -; fi
+
 # SUMMARY
-# A run whose result is missing, because its build failed, counts as failed.
+# A run whose result is missing, because its build failed, counts as failed. The longest runs
+# start first, then the unit benches, so that no long run is left alone at the end.
+LONG_RUNS := ped_accuracy windows e2e_basic apb_regs latency_edges realign_acquire \
+  e2e_backpressure throughput bcid_wrap phase_realign retention_volume
 UNIT_RESULTS := $(UNITS:%=$(RESULTS)/unit/%.result)
 TOP_RESULTS := $(TOP_RUNS:%=$(RESULTS)/top/%.result)
 ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS)
+FIRST_RUNS := $(foreach name,$(LONG_RUNS),$(foreach run,$(TOP_RUNS),$(if $(filter $(name),$(word 2,$(subst /, ,$(run)))),$(run))))
+ORDERED_RESULTS := $(FIRST_RUNS:%=$(RESULTS)/top/%.result) $(UNIT_RESULTS) \
+  $(filter-out $(FIRST_RUNS:%=$(RESULTS)/top/%.result),$(TOP_RESULTS))
 
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ALL_RESULTS) || true
+	@digest=$$($(MAKE) --no-print-directory -s run-digest); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) RUN_DIGEST=$$digest $(ORDERED_RESULTS) || true
 	@passed=0; failed=0; known=0; fixed=""; \
 	for result in $(ALL_RESULTS); do \
 	  status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo missing); \
 	  case $$status in \
 	    pass) passed=$$((passed + 1));; \
 	    known-fail) known=$$((known + 1));; \
-	    known-pass) passed=$$((passed + 1)); fixed="$$fixed $$(cut -d' ' -f2- $$result)";; \
+	    known-pass) passed=$$((passed + 1)); fixed="$$fixed $$(awk '{NF -= 2; print}' $$result | cut -d' ' -f2-)";; \
 	    *) failed=$$((failed + 1)); echo "not passed: $$result";; \
 	  esac; \
 	done; \
+	cat $(ALL_RESULTS) 2>/dev/null | awk '{total += $$(NF - 1)} \
+	  END {printf "runs: %.0f s of processor time\n", total}'; \
+	echo "longest runs, processor seconds:"; \
+	cat $(ALL_RESULTS) 2>/dev/null | awk '{cpu = $$(NF - 1); NF -= 2; $$1 = ""; printf "%8.1f%s\n", cpu, $$0}' | \
+	  sort -rn | head -10; \
 	echo "test: $$passed passed, $$failed failed"; \
 	echo "known issues: $$known failed as listed"; \
 	if [ -n "$$fixed" ]; then echo "known issues that now pass, to be taken off the list:$$fixed"; fi; \

@@ -222,9 +222,11 @@ selected=("${judged[@]}")
 tests=$(printf '%s\n' "${selected[@]}" | awk -F '\t' '$8 !~ /^equivalent:/ {print $7}' | sort -u)
 
 # BASELINES
-# Each binary is built once, then the unmodified tests run in the same pool as
-# the mutants and are judged at the end
+# Each binary is built once, for the mutants' copies. A test that make test ran and passed on
+# the same sources, seed, build and settings is not run again. The other unmodified tests run
+# in the same pool as the mutants and are judged at the end.
 started=$(date +%s)
+digest=$(make -C "$root" --no-print-directory -s run-digest RUN_FLAGS="${MUTANT_BASE_RUN_FLAGS:-}")
 snapshot "$out/baseline"
 for test in $tests; do
   read -r binary result <<< "$(targets "$test")"
@@ -232,7 +234,19 @@ for test in $tests; do
     make -C "$out/baseline" --no-print-directory BUILD_DIR=build JOBS="$parallel" "$binary" >> "$out/baseline.log" 2>&1
 done
 echo "baseline binaries built in $(($(date +%s) - started)) s"
+test_results=${MUTANT_TEST_RESULTS:-$root/build/results}
+passed_in_test() {
+  local file=$test_results/${1#build/results/}
+  [ -n "$digest" ] && [ "$digest" != - ] && [ -f "$file" ] &&
+    awk -v digest="$digest" '$1 == "pass" && $NF == digest {found = 1} END {exit !found}' "$file"
+}
 for test in $tests; do
+  read -r binary result <<< "$(targets "$test")"
+  if [ -n "$result" ] && passed_in_test "$result"; then
+    echo "pass 0 0 passed in make test" > "$out/$test.status"
+    echo "0 0 0" > "$out/$test.time"
+    continue
+  fi
   throttle
   { time run_test "$out/baseline" "$test" baseline > "$out/$test.status"; } 2> "$out/$test.time" &
 done
