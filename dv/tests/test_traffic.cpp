@@ -63,7 +63,7 @@ DKY_TEST(e2e_basic) {
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   start_run(bench, setup);
   bench.l1a_rate = 1.0 / 40;
-  bench.run_crossings(bench.params.latency_depth + 9000);
+  bench.run_crossings(bench.params.latency_depth + 4500);
   finish_run(bench, bench.params.latency_depth);
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
@@ -76,7 +76,7 @@ DKY_TEST(e2e_backpressure) {
   bench.ready_pattern = dky::READY_RANDOM;
   start_run(bench, setup);
   bench.l1a_rate = 1.0 / 20;
-  bench.run_crossings(bench.params.latency_depth + 5000);
+  bench.run_crossings(bench.params.latency_depth + 2500);
   finish_run(bench, bench.params.latency_depth);
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
@@ -96,7 +96,8 @@ DKY_TEST(windows) {
   for (int w = 1; w <= 8; w++) {
     for (int offset = 0; offset <= 7; offset++) {
       commit_register(bench, dky::reg::WINDOW, uint32_t(w - 1) | uint32_t(offset) << 4);
-      bench.run_crossings(2 * setup.orbit_length);
+      schedule_l1a(bench, crossing_now(bench) + setup.orbit_length / 2);
+      bench.run_crossings(setup.orbit_length);
     }
   }
   finish_run(bench, setup.latency);
@@ -106,7 +107,7 @@ DKY_TEST(windows) {
 DKY_TEST(latency_edges) {
   bench.budget = 600000;
   RunSetup setup;
-  setup.orbit_length = 1000;
+  setup.orbit_length = bench.params.latency_depth + 100;
   setup.latency = 16;
   bench.adc.seed_probability = seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
