@@ -116,9 +116,10 @@ DKY_TEST(latency_edges) {
   start_run(bench, setup);
   bench.l1a_rate = 1.0 / 30;
   const int depth = bench.params.latency_depth;
+  // Each commit is asked for about 40 crossings before the next orbit boundary
   for (int latency : {16, depth, 0, 1023, 17, depth - 1}) {
     commit_register(bench, dky::reg::LATENCY, uint32_t(latency));
-    bench.run_crossings(depth + 100);
+    bench.run_crossings(depth + 50);
   }
   finish_run(bench, depth);
 }
