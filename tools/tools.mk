@@ -59,3 +59,17 @@ COVERAGE_FLAGS = --coverage-line --coverage-user --coverage-underscore --no-asse
 # against itself, with the synthesis libraries
 MUTANT_PROVE = tools/mutant_proof.sh
 MUTANT_PROOF_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS))
+
+# TOOLS ON THE MACHINE
+# The simulators, synthesis, the equivalence checker and the proof tools come with the machine
+# rather than from a package, so CI checks for each one before it starts.
+CI_TOOLS = $(VERILATOR) $(VERILATOR_COVERAGE) poppy $(SLANG) gatesyn eqcheck sby yosys \
+  yosys-abc yices-smt2 bitwuzla ccache g++ $(PYTHON)
+.PHONY: tools-check
+tools-check:
+	@missing=0; \
+	for tool in $(CI_TOOLS); do \
+	  if path=$$(command -v $$tool); then echo "found $$tool: $$path"; \
+	  else echo "missing $$tool"; missing=1; fi; \
+	done; \
+	exit $$missing
