@@ -561,23 +561,20 @@ void Model::lane_pass() {
 }
 
 // HIT COUNTERS
-// The specification gives no edge for a count. We take the cycle in which the slot's hit bit
-// leaves the hit finder, phase s - 1 of P(t + 2) for slot s, which the realignment rules of
-// Phase lock imply. A write of CH_HIT_COUNT clears at the edge that ends its access phase, as
-// COUNTER_CLEAR does, and wins over a count at the same edge.
 uint64_t Model::count_cycle(int slot, int64_t crossing) const {
-  const size_t t = size_t(crossing);
-  const uint64_t capture = t + 2 < crossings.size() ? crossings[t + 2].capture_cycle : crossings[t + 1].capture_cycle + 11;
-  return capture + uint64_t(slot / params_.lanes());
+  const uint64_t period = crossings[size_t(crossing) + 1].capture_cycle + 1;
+  return period + uint64_t(slot / params_.lanes()) + 10;
 }
 
+// A write clears at the end of cycle c - 2 of its access, and a count at that edge is lost
 uint32_t Model::hit_count_at(int slot, uint64_t cycle) const {
   const int index = params_.index_of_slot(slot);
   if (index < 0) return 0;
   const uint32_t address = reg::lane_value(index, reg::CH_HIT_COUNT);
   std::vector<uint64_t> clears;
   for (const ApbWrite& write : writes)
-    if (write.cycle < cycle && (write.address & 0xFFFC) == address) clears.push_back(write.cycle);
+    if ((write.address & 0xFFFC) == address && write.cycle >= 2 && write.cycle - 2 < cycle) clears.push_back(write.cycle - 2);
+  std::sort(clears.begin(), clears.end());
 
   uint32_t value = 0;
   size_t next = 0;
@@ -593,6 +590,45 @@ uint32_t Model::hit_count_at(int slot, uint64_t cycle) const {
   }
   if (next < clears.size()) value = 0;
   return value;
+}
+
+// STATUS AND READ SAMPLING
+uint64_t Model::sampled_cycle(uint32_t address, uint64_t last) {
+  return (address & 0xFFFC) < reg::CH_BASE ? last - 1 : last - 2;
+}
+
+// Up at the end of the decision cycle, phase 1 of P(T), down at the end of the cycle in which
+// the link takes the last word
+uint32_t Model::outstanding_register_at(uint64_t cycle) const {
+  if (cycle < 3) return 0;
+  const int64_t up = std::lower_bound(accept_cycle_.begin(), accept_cycle_.end(), cycle - 2) - accept_cycle_.begin();
+  const int64_t down = std::lower_bound(frame_done.begin(), frame_done.end(), cycle) - frame_done.begin();
+  return uint32_t(up - std::min(up, down));
+}
+
+// From cycle w to the end of P(B + 7), or cycle w alone for a commit while unlocked
+bool Model::commit_pending_at(uint64_t cycle) const {
+  const std::vector<int64_t> commits = commit_crossings();
+  size_t next = 0;
+  for (const ApbWrite& write : writes) {
+    if ((write.address & 0xFFFC) != reg::COMMIT || !(write.data & 1) || !(write.strobe & 1)) continue;
+    if (write.cycle > cycle) break;
+    if (crossings.empty() || write.cycle < crossings[0].capture_cycle) {
+      if (write.cycle == cycle) return true;
+      continue;
+    }
+    if (next >= commits.size()) return true;
+    const size_t end = size_t(commits[next++]) + 8;
+    if (end >= crossings.size() || cycle <= crossings[end].capture_cycle) return true;
+  }
+  return false;
+}
+
+uint32_t Model::status_at(uint64_t cycle) const {
+  int64_t n = -1;
+  while (size_t(n + 1) < crossings.size() && crossings[size_t(n + 1)].capture_cycle < cycle) n++;
+  return uint32_t(n >= 0) | uint32_t(commit_pending_at(cycle)) << 1 | uint32_t(back_end_active(n)) << 2 |
+         uint32_t(selftest.status_at(cycle).sticky) << 3 | outstanding_register_at(cycle) << 4;
 }
 
 // EVENT BUILDING

@@ -188,14 +188,21 @@ class Model {
   std::vector<PedestalState> pedestal;
   std::vector<uint32_t> hit_count;
   std::vector<std::vector<int64_t>> counted_peaks;  // [slot] crossings whose peak counts
-  uint64_t count_cycle(int slot, int64_t crossing) const;
-  uint32_t hit_count_at(int slot, uint64_t cycle) const;  // as read in that cycle
+  uint64_t count_cycle(int slot, int64_t crossing) const;  // the count lands at the end of it
+  uint32_t hit_count_at(int slot, uint64_t cycle) const;   // as held in that cycle
   std::vector<bool> acquiring_now;
   std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
 
   Config config_at(int64_t crossing) const;
   bool back_end_active(int64_t crossing) const;  // as decided in its capture cycle
   int64_t outstanding_at(uint64_t cycle) const;
+
+  // Register values as held in a cycle. A read that completes in cycle c returns the value
+  // held in sampled_cycle(address, c).
+  static uint64_t sampled_cycle(uint32_t address, uint64_t last);
+  uint32_t outstanding_register_at(uint64_t cycle) const;
+  bool commit_pending_at(uint64_t cycle) const;
+  uint32_t status_at(uint64_t cycle) const;  // alarm from the self-test alone
   std::vector<int64_t> commit_crossings() const;  // crossing B of every commit while locked
   const Params& params() const { return params_; }
 
