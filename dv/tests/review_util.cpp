@@ -83,6 +83,26 @@ void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right) {
   bench.model.crossings[size_t(crossing)].edge_right = right;
 }
 
+ApbResult access_in_cycle(Bench& bench, uint64_t last, uint32_t address, bool write, uint32_t data,
+                          uint32_t probe_data, int known_waits) {
+  auto access = [&](uint32_t value) { return write ? bench.write(address, value) : bench.read(address); };
+  int waits = known_waits;
+  const uint64_t ahead = waits < 0 ? PLACE_AHEAD : uint64_t(waits) + 1;
+  if (bench.cycle + ahead > last) throw Failure("too late to place the access of " + hex(address));
+  if (waits < 0) {
+    while (bench.cycle + PLACE_AHEAD < last) bench.step();
+    waits = access(probe_data).waits;
+    while (bench.cycle + 56 + uint64_t(waits) < last) bench.step();
+    waits = access(probe_data).waits;
+  }
+  while (bench.cycle + 1 + uint64_t(waits) < last) bench.step();
+  const ApbResult result = access(data);
+  if (bench.cycle - 1 != last)
+    bench.error("access of " + hex(address) + " completed in cycle " + std::to_string(bench.cycle - 1) +
+                ", not in cycle " + std::to_string(last) + " as placed");
+  return result;
+}
+
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08X", value);

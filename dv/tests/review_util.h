@@ -28,6 +28,13 @@ std::vector<int> lane_slots(const Params& params, int lane);  // channel indices
 double pedestal_counts(Bench& bench, int channel);
 void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right);
 
+// Completes an access in the given cycle and fails the test when it lands elsewhere. Without
+// known wait states, two probes of the same access placed 112 and 55 cycles ahead give them,
+// and a write probe writes probe_data.
+constexpr uint64_t PLACE_AHEAD = 112;
+ApbResult access_in_cycle(Bench& bench, uint64_t last, uint32_t address, bool write, uint32_t data = 0,
+                          uint32_t probe_data = 0, int known_waits = -1);
+
 // FRAMES
 // Compares frames with the model, leaving the status bits of injected faults to the caller
 int compare_data(Bench& bench, const std::vector<size_t>& skipped);
