@@ -22,8 +22,8 @@ constexpr int SPIKE = 150;
 constexpr int SHADOW_SAMPLE = 2;
 constexpr int START_BCID = SPIKE_PERIOD - SHADOW_SAMPLE;
 
-// The count of a spike at t falls somewhere in P(t + 1) to P(t + 3) by the crossing timeline and
-// the realignment rules, so every access keeps out of the capture cycles of t + 1 to t + 4
+// Round accesses keep out of the capture cycles of t + 1 to t + 4 of a spike at t, so that only
+// the edge cases meet a count
 constexpr uint64_t QUIET_FROM = 11 * 4 + 1;
 constexpr uint64_t QUIET_TO = 11 * (SPIKE_PERIOD + 1) - 1;
 constexpr uint64_t ACCESS_CYCLES = 10;  // setup, access and up to 6 wait states
@@ -35,6 +35,8 @@ struct Access {
   uint32_t data = 0;
   bool error = false;
   std::string when;
+  bool edge = false;       // placed on a count edge
+  int64_t crossing = -1;   // of that count
 };
 
 class HitCounters {
@@ -101,6 +103,37 @@ class HitCounters {
     for (int index : indices()) read(index, when);
   }
 
+  // A clear whose edge, or a read whose sampled cycle, lies delta cycles from the edge that
+  // ends the count of the next spike that leaves room for the probes. Both act at c - 2.
+  void on_edge(int index, bool write, int delta) {
+    const dky::Params& params = bench_.params;
+    const int slot = params.slot_of_index(index);
+    const int phase = slot / params.lanes();
+    int64_t t = bench_.captured() + 1;
+    uint64_t edge = 0;
+    for (;; t++) {
+      if (index >= 128 ? t % ORBIT != START_BCID + SHADOW_SAMPLE : t % SPIKE_PERIOD != 0) continue;
+      edge = bench_.capture_cycle(t + 1) + 11 + uint64_t(phase);
+      if (edge + 2 + uint64_t(delta) >= bench_.cycle + dky::review::PLACE_AHEAD + 4) break;
+    }
+    const std::string when = std::string(write ? "clear" : "read") + " at count edge " +
+                             (delta < 0 ? "- 1" : delta > 0 ? "+ 1" : "+ 0") + ", phase " + std::to_string(phase);
+    Access access;
+    const uint32_t address = reg::lane_value(index, reg::CH_HIT_COUNT);
+    const dky::ApbResult result = review::access_in_cycle(bench_, edge + 2 + uint64_t(delta), address, write);
+    access.last = bench_.cycle - 1;
+    access.first = access.last - 1 - uint64_t(result.waits);
+    access.index = index;
+    access.write = write;
+    access.data = result.data;
+    access.error = result.error;
+    access.when = when;
+    access.edge = true;
+    access.crossing = t;
+    accesses_.push_back(access);
+    if (write) read(index, when + ", read after");
+  }
+
   // Once the model has run: each access clear of every count, then each value
   void check() {
     const dky::Model& model = bench_.model;
@@ -115,7 +148,11 @@ class HitCounters {
         continue;
       }
       if (access.error) bench_.error(name + ": PSLVERR on CH_HIT_COUNT");
-      for (int64_t t : model.counted_peaks[size_t(slot)]) {
+      const std::vector<int64_t>& peaks = model.counted_peaks[size_t(slot)];
+      if (access.edge && std::find(peaks.begin(), peaks.end(), access.crossing) == peaks.end())
+        bench_.error(name + ": " + access.when + ": the model counts no peak of crossing " + std::to_string(access.crossing));
+      for (int64_t t : peaks) {
+        if (access.edge) break;
         const uint64_t from = model.crossings[size_t(t) + 1].capture_cycle;
         const uint64_t to = from + 33;
         if (access.last >= from && access.first <= to)
@@ -127,11 +164,17 @@ class HitCounters {
         continue;
       }
       reads++;
-      const uint32_t want = model.hit_count_at(slot, access.last);
-      rounds[access.when].first += access.data;
-      rounds[access.when].second += access.data == 0;
+      const uint64_t sampled = dky::Model::sampled_cycle(reg::lane_value(access.index, reg::CH_HIT_COUNT), access.last);
+      const uint32_t want = model.hit_count_at(slot, sampled);
+      if (access.edge || access.when.find("count edge") != std::string::npos) {
+        std::printf("hit counters %s: channel %d reads %u, expected %u\n", access.when.c_str(), access.index,
+                    access.data, want);
+      } else {
+        rounds[access.when].first += access.data;
+        rounds[access.when].second += access.data == 0;
+      }
       uint32_t uncleared = 0;
-      for (int64_t t : model.counted_peaks[size_t(slot)]) uncleared += model.count_cycle(slot, t) < access.last;
+      for (int64_t t : model.counted_peaks[size_t(slot)]) uncleared += model.count_cycle(slot, t) < sampled;
       depend += std::min(uncleared, 0xFFFFu) != want;
       if (access.data != want && ++mismatches <= 10)
         bench_.error(name + ": CH_HIT_COUNT reads " + std::to_string(access.data) + ", expected " +
@@ -178,8 +221,9 @@ void shadow_replays(Bench& bench) {
 }  // namespace
 
 // CLEARS WITH HITS FLOWING
-// The specification gives no edge for a count, so every clear and read lands in the quiet part
-// of a spike period, away from every count. Every channel is read before and after each round.
+// The rounds clear and read in the quiet part of a spike period, and every channel is read
+// before and after each round. The edge cases then land a clear one edge before, on and after
+// a count, and a read on either side of it, on slots at phases 0, 1, 7 and 10.
 DKY_TEST(hit_count_clear) {
   bench.budget = 60000;
   const dky::Params& params = bench.params;
@@ -226,6 +270,19 @@ DKY_TEST(hit_count_clear) {
   counters.sweep("after the second round");
   bench.run_crossings(SPIKE_PERIOD);
   counters.sweep("a spike period later");
+
+  // Count edges, phase 10 on the shadow slots
+  int lane = 0;
+  for (int phase : {0, 1, 7, 10}) {
+    for (const auto& [write, delta] : {std::pair{true, -1}, {true, 0}, {true, 1}, {false, 0}, {false, 1}}) {
+      const int index = phase == 10 ? 128 + lane % 4 : phase * params.lanes() + lane % params.lanes();
+      lane++;
+      if (params.slot_of_index(index) < 0)
+        throw dky::Failure("no channel " + std::to_string(index) + " for phase " + std::to_string(phase));
+      counters.on_edge(index, write, delta);
+    }
+  }
+  counters.sweep("after the edge cases");
 
   dky::drain_and_stop(bench, setup.latency);
   dky::check_against_model(bench);
@@ -293,7 +350,8 @@ DKY_TEST(hit_count_saturation) {
   int mismatches = 0, saturated = 0;
   for (const Access& access : reads) {
     const int slot = params.slot_of_index(access.index);
-    const uint32_t want = bench.model.hit_count_at(slot, access.last);
+    const uint64_t sampled = dky::Model::sampled_cycle(reg::lane_value(access.index, reg::CH_HIT_COUNT), access.last);
+    const uint32_t want = bench.model.hit_count_at(slot, sampled);
     saturated += access.when == "after the spikes" && access.index < 128 && access.data == 0xFFFF;
     if ((access.error || access.data != want) && ++mismatches <= 10)
       bench.error(access.when + ": channel " + std::to_string(access.index) + ": CH_HIT_COUNT reads " +
