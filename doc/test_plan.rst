@@ -343,9 +343,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        of one channel in each lane at a different slot, of all four shadow channels and twice
        in a row, with write data 0, all ones and others; absent channels refused with PSLVERR;
        ``COUNTER_CLEAR`` leaving the hit counters; every counter read before and after each
-       round against the model. Every access keeps out of the capture cycles of ``t + 1`` to
-       ``t + 4`` of each counted peak of ``t``, because the specification gives no edge for a
-       count, so a clear that meets a count is not tested
+       round against the model, with the rounds kept away from every count. Then, on slots at
+       phases 0, 1 and 7 and on the shadow slots at phase 10, a clear whose edge falls one edge
+       before, on and one edge after the edge of a count, and reads that sample the cycles
+       either side of it
    * - Hit counter saturation at 0xFFFF
      - ``hit_count_saturation``, in ``make long``
      - written
@@ -355,7 +356,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``status_bits``
      - written
      - commit pending, back end active in OFF, PEDESTAL and RUN with and without events held by
-       a stalled link, outstanding count, each read away from the changes it follows; global
+       a stalled link, outstanding count; reads that sample the cycle before, of and after the
+       end of a commit, the capture edges of the first crossings in RUN and in PEDESTAL, the
+       decision edge of an accept and the take of a last word (``OUTSTANDING`` and
+       ``STATUS[8:4]`` each), and an accept and a last word in one cycle; global
        and channel staged registers read back with their staged values while a commit is pending;
        ``STROBE_PHASE``, ``BCR_MISALIGNED`` and ``L1A_REJECTED`` cleared one at a time, with
        writes of 0, of 1s outside the set bits and with the byte lane of a bit off
@@ -725,23 +729,19 @@ The model takes these readings where the specification is silent:
   realignment tests run with ``PILEUP.WINDOW`` at 4, the edge selects of the tower map and
   random edge inputs. The harness takes one edge value per period, and with a realigning strobe
   at phase 0 it takes the strobe cycle as the whole cut period.
-- A peak of crossing ``t`` in slot ``s`` counts at the edge that ends cycle ``s`` after the
-  capture cycle of ``t + 2``, where the realignment rules of Phase lock place the slot's hit bit
-  leaving the hit finder. A ``CH_HIT_COUNT`` write clears at the edge that ends its access
-  phase, as ``COUNTER_CLEAR`` does, and a clear with a count at the same edge leaves 0. Any
-  write clears, whatever its data and byte strobes. ``hit_count_clear`` keeps its accesses
-  away from every count, so its expected values are the same for any count edge from
-  ``P(t + 1)`` to ``P(t + 3)``.
-- ``STATUS[1]`` is taken as high from the cycle after the ``COMMIT`` write to the end of
-  ``P(B + 7)``, and ``STATUS[2]`` as the back end decision of the latest captured crossing.
-  ``status_bits`` reads ``STATUS`` at least a crossing away from every change of these bits
-  and of the outstanding count, and fails a read that comes closer.
 - ``realign_acquire`` checks the bound of Updates around a realignment directly: after a cut at
   each phase 0 to 9 (and an ordinary strobe as the control), a spike on every channel at the
   first crossing where its hit bit must be live counts once in ``CH_HIT_COUNT``, and every slot
   then reads ``CH_STATUS[0] = 0``. Thresholds of 100 counts and no seeds keep the count of 64
   fast updates free of over-threshold skips. ``realign_prime_phase0`` runs the same check for
   an acquisition that starts nine crossings before a cut at phase 0.
+
+Tests that read on an edge place the access with the wait states of two probes of the same
+access ahead of it, or of one earlier read for ``STATUS`` and ``OUTSTANDING``. Such a test
+fails when an access lands elsewhere, or when the model has no change at an edge where a read
+was placed for one. The rising edge of ``STATUS[1]`` is not seen by a read, because the first
+read after the ``COMMIT`` write samples cycle ``w + 1``. The model's ``STATUS[3]`` follows the
+self-test sticky bit only, and ``status_bits`` injects no memory error.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
