@@ -429,4 +429,4 @@ at WC.
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
-| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter and wins over a count in the same cycle. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. The specification gives neither the edge at which a peak changes the counter nor the edge at which the write clears it, so that test keeps every access out of the capture cycles of `t + 1` to `t + 4` of each counted peak of `t`, and a clear that meets a count is not tested. The model's reading of both edges is in the test plan. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the minimum build it passed in both simulators, with all 32 physics counters at 0xFFFF, in 2,618 s of wall time in the simulator and 137 s in plain Verilator on a loaded machine. |
+| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. A clear on the edge of a count at a realigning strobe and a clear of a saturated counter on a count edge are not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the minimum build it passed in both simulators, with all 32 physics counters at 0xFFFF, in 2,618 s of wall time in the simulator and 137 s in plain Verilator on a loaded machine. After the clear and read edges of the specification went into the model it passed again in plain Verilator, and the simulator run was not repeated. |
