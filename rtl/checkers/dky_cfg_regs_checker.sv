@@ -34,7 +34,14 @@ module dky_cfg_regs_checker
   input logic [NUM_LANES-1:0]         lane_cfg_tmr_corrected,
   input logic                         global_corrected,
   input logic                         selftest_corrected,
-  input logic [DR_COUNT_W-1:0]        dr_cfg_high_water
+  input logic [DR_COUNT_W-1:0]        dr_cfg_high_water,
+  input logic                         accept,
+  input logic                         accept_bus,
+  input logic                         request_waits,
+  input logic                         dec_global,
+  input logic                         dec_channel,
+  input logic                         dec_channel_ok,
+  input logic                         dec_run_mode_refused
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -145,6 +152,76 @@ module dky_cfg_regs_checker
   assign cover_coef_write = cfg_lane_req.valid && cfg_lane_req.write
       && cfg_lane_req.field inside {FIELD_COEF_A, FIELD_COEF_B, FIELD_COEF_G};
 
+  // Register class of an access as it completes
+  logic [1:0] cover_class;
+
+  always_comb begin
+    cover_class = 2'd0;
+    if (dec_global) begin
+      cover_class = 2'd1;
+    end else if (apb_cfg_req.addr[15:12] inside {4'h1, 4'h2}) begin
+      cover_class = 2'd2;
+    end else if (apb_cfg_req.addr[15:12] == 4'h3) begin
+      cover_class = 2'd3;
+    end
+  end
+
+  // Cycles out of reset, up to three
+  logic [1:0] cover_cycles_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_cycles_out_q <= '0;
+    end else if (cover_cycles_out_q != '1) begin
+      cover_cycles_out_q <= cover_cycles_out_q + 1'b1;
+    end
+  end
+
+  // A clear one cycle before, in or one cycle after a self-test mismatch verdict
+  logic       cover_verdict;
+  logic       cover_verdict_q;
+  logic       cover_counter_clear_q;
+  logic       cover_selftest_clear;
+  logic       cover_selftest_clear_q;
+  logic [1:0] cover_counter_clear_at_verdict;
+  logic [1:0] cover_sticky_clear_at_verdict;
+
+  assign cover_verdict = st_cfg_events.mismatch != '0;
+  assign cover_selftest_clear = sticky_clear_q[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_verdict_q <= 1'b0;
+      cover_counter_clear_q <= 1'b0;
+      cover_selftest_clear_q <= 1'b0;
+    end else begin
+      cover_verdict_q <= cover_verdict;
+      cover_counter_clear_q <= counter_clear_q;
+      cover_selftest_clear_q <= cover_selftest_clear;
+    end
+  end
+
+  assign cover_counter_clear_at_verdict = (cover_counter_clear_q && cover_verdict) ? 2'd1
+      : (counter_clear_q && cover_verdict) ? 2'd2
+      : (counter_clear_q && cover_verdict_q) ? 2'd3 : 2'd0;
+  assign cover_sticky_clear_at_verdict = (cover_selftest_clear_q && cover_verdict) ? 2'd1
+      : (cover_selftest_clear && cover_verdict) ? 2'd2
+      : (cover_selftest_clear && cover_verdict_q) ? 2'd3 : 2'd0;
+
+  // Reset in mid-traffic: a pending commit before the reset, kept through it. The flag
+  // is set by the first cycle out of reset, so the random start state gives no hit.
+  logic cover_awake;
+  logic cover_commit_kept;
+
+  initial cover_awake = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover_awake <= 1'b1;
+      cover_commit_kept <= commit_pending;
+    end
+  end
+
   // The members that every covergroup is given are never used
   /* verilator lint_off UNUSEDSIGNAL */
   covergroup config_cover_cg @(posedge clk);
@@ -179,6 +256,49 @@ module dky_cfg_regs_checker
     replay_checked: coverpoint st_cfg_events.checked != '0 iff (rst_n) {bins hit = {1'b1};}
     replay_suppressed: coverpoint st_cfg_events.suppressed != '0 iff (rst_n) {bins hit = {1'b1};}
     replay_mismatched: coverpoint st_cfg_events.mismatch != '0 iff (rst_n) {bins hit = {1'b1};}
+    replay_mismatched_alone: coverpoint $onehot(st_cfg_events.mismatch) iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    access_completed: coverpoint cover_class iff (rst_n && cfg_apb_rsp.ready) {
+      bins global_register = {2'd1};
+      bins channel = {2'd2};
+      bins lane_resident = {2'd3};
+    }
+    staged_write_waits_for_commit: coverpoint apb_cfg_req.valid && request_waits iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    unmapped_access: coverpoint accept && !dec_global && !dec_channel iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    absent_channel_access: coverpoint accept && dec_channel && dec_channel_ok && !accept_bus
+        iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    neighbors_1_refused: coverpoint accept && apb_cfg_req.addr[15:12] == 4'h1
+        && apb_cfg_req.addr[4:2] == 3'd6 && !dec_channel_ok iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    run_mode_3_refused: coverpoint accept && dec_run_mode_refused iff (rst_n) {bins hit = {1'b1};}
+    request_at_reset_release: coverpoint apb_cfg_req.valid && cover_cycles_out_q <= 2'd1
+        iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    commit_pending_unlocked: coverpoint commit_pending && !pl_cfg_locked iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    counter_clear_at_verdict: coverpoint cover_counter_clear_at_verdict iff (rst_n) {
+      bins cycle_before = {2'd1};
+      bins same_cycle = {2'd2};
+      bins cycle_after = {2'd3};
+    }
+    selftest_clear_at_verdict: coverpoint cover_sticky_clear_at_verdict iff (rst_n) {
+      bins cycle_before = {2'd1};
+      bins same_cycle = {2'd2};
+      bins cycle_after = {2'd3};
+    }
+    reset_with_commit_pending: coverpoint cover_commit_kept iff (!rst_n && cover_awake) {
+      bins hit = {1'b1};
+    }
   endgroup
 
   config_cover_cg config_cover = new();

@@ -297,6 +297,16 @@ module dky_event_builder_checker
     truncated_with_lane_full: coverpoint eb_cfg_events.truncated && cover_full_q iff (rst_n) {
       bins hit = {1'b1};
     }
+    event_truncated: coverpoint eb_cfg_events.truncated iff (rst_n) {bins hit = {1'b1};}
+    event_partial: coverpoint eb_dr_desc.partial iff (rst_n && eb_dr_desc_push) {
+      bins hit = {1'b1};
+    }
+    event_keep_all: coverpoint eb_dr_desc.keep_all iff (rst_n && eb_dr_desc_push) {
+      bins hit = {1'b1};
+    }
+    event_without_channels: coverpoint eb_dr_desc.shipped_count == '0 iff (rst_n && eb_dr_desc_push) {
+      bins hit = {1'b1};
+    }
   endgroup
 
   builder_cover_cg builder_cover = new();

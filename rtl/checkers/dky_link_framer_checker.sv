@@ -287,6 +287,21 @@ module dky_link_framer_checker
   );
 
   // COVER POINTS
+  // Reset in mid-traffic: whether a frame was on the link before the reset, kept through
+  // it. The flag is set by the first cycle out of reset, so the random start state gives
+  // no hit.
+  logic cover_awake;
+  logic cover_frame_kept;
+
+  initial cover_awake = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover_awake <= 1'b1;
+      cover_frame_kept <= link_valid || !link_first_q;
+    end
+  end
+
   // The members that every covergroup is given are never used
   /* verilator lint_off UNUSEDSIGNAL */
   covergroup link_cover_cg @(posedge clk);
@@ -297,6 +312,11 @@ module dky_link_framer_checker
     stall_at_last_word: coverpoint link_valid && !link_ready && link_last iff (rst_n) {
       bins hit = {1'b1};
     }
+    frame_with_selftest_alarm: coverpoint link_valid && link_ready && link_first_q
+        && cfg_lf_selftest_alarm iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    reset_in_frame: coverpoint cover_frame_kept iff (!rst_n && cover_awake) {bins hit = {1'b1};}
   endgroup
 
   link_cover_cg link_cover = new();

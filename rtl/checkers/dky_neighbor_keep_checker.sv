@@ -327,6 +327,15 @@ module dky_neighbor_keep_checker
     hit_sent_right: coverpoint edge_right_out != '0 iff (rst_n) {bins hit = {1'b1};}
     hit_from_left: coverpoint remote_p4_q[EDGE_W-1:0] != '0 iff (rst_n) {bins hit = {1'b1};}
     hit_from_right: coverpoint remote_p4_q[2*EDGE_W-1:EDGE_W] != '0 iff (rst_n) {bins hit = {1'b1};}
+    pedestal_k: coverpoint cfg_nk_global.ped_k iff (rst_n && pl_nk_start) {
+      bins k4 = {4};
+      bins k8 = {8};
+      bins k12 = {12};
+    }
+    keep_all_mode: coverpoint cfg_nk_global.keep_all iff (rst_n && pl_nk_start) {bins hit = {1'b1};}
+    hit_with_peak_only: coverpoint lane_nk_hit != '0 && cfg_nk_global.peak_only iff (rst_n) {
+      bins hit = {1'b1};
+    }
   endgroup
 
   edge_cover_cg edge_cover = new();

@@ -37,7 +37,8 @@ module dky_pedestal_tracker_checker
     input logic signed [         ACC_W+1:0] sum_u2,
     input logic signed [         ACC_W+1:0] step_u3,
     input logic        [         ACC_W-1:0] acc_read_u3,
-    input logic signed [       NOISE_W+1:0] noise_sum_u4
+    input logic signed [       NOISE_W+1:0] noise_sum_u4,
+    input logic                             acquire_stuck_u0
 );
 
   // Cycles from an update to its written accumulator and noise
@@ -209,6 +210,16 @@ module dky_pedestal_tracker_checker
     cut_load_taken: coverpoint (cut_waiting & clean_take_slots) != '0 iff (rst_n) {
       bins hit = {1'b1};
     }
+    acquire_reload: coverpoint take_u0 && acquire_stuck_u0 iff (rst_n) {bins hit = {1'b1};}
+    // What keeps an update from being made, alone or with another cause
+    update_held: coverpoint {pt_upd_saturated, pt_upd_gate, pt_upd_skip, pt_upd_masked}
+        iff (rst_n && take_u0 && !pt_upd_prime) {
+      bins saturated = {4'b1000};
+      bins gate = {4'b0100};
+      bins calibration_or_decimation = {4'b0010};
+      bins masked = {4'b0001};
+      bins several = {4'b0011, 4'b0101, 4'b0110, 4'b0111, [4'b1001:4'b1111]};
+    }
   endgroup
 
   pedestal_cover_cg pedestal_cover = new();
@@ -216,4 +227,7 @@ module dky_pedestal_tracker_checker
 
 endmodule
 
-bind dky_pedestal_tracker dky_pedestal_tracker_checker u_checker (.*);
+bind dky_pedestal_tracker dky_pedestal_tracker_checker u_checker (
+  .*,
+  .acquire_stuck_u0 (phase_u0 == ACQ_FAST && next_phase_u0 == ACQ_RELOAD)
+);

@@ -37,7 +37,10 @@ module dky_trigger_timing_checker
   input logic [QUEUE_COUNT_W-1:0] queue_count,
   input logic                 cmd_l1a,
   input logic                 eval_valid_q,
-  input logic                 reject_now
+  input logic                 reject_now,
+  input logic                 cmd_resync,
+  input logic                 cmd_cal,
+  input logic                 cal_pending_q
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
@@ -358,6 +361,67 @@ module dky_trigger_timing_checker
 
   assign cover_mode_change = tt_all_xing.mode != cover_mode_q && tt_cfg_outstanding != '0;
 
+  // Mode of the crossing under decision and of the two before, and a mode reject in each
+  run_mode_e   cover_eval_mode_q;
+  run_mode_e   cover_eval_prev_mode_q;
+  run_mode_e   cover_eval_prev2_mode_q;
+  run_mode_e   cover_pause_mode;
+  logic [1:0]  cover_mode_reject_q;
+  logic        cover_xing_step_q;
+  logic [1:0]  cover_l1a_at_wrap;
+  logic [3:0]  cover_gap_at_eight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_eval_mode_q <= MODE_OFF;
+      cover_eval_prev_mode_q <= MODE_OFF;
+      cover_eval_prev2_mode_q <= MODE_OFF;
+      cover_mode_reject_q <= '0;
+      cover_xing_step_q <= 1'b0;
+    end else begin
+      cover_xing_step_q <= pl_tt_start;
+      if (pl_tt_start) begin
+        cover_eval_mode_q <= tt_all_xing.mode;
+        cover_eval_prev_mode_q <= cover_eval_mode_q;
+        cover_eval_prev2_mode_q <= cover_eval_prev_mode_q;
+        cover_mode_reject_q <= {cover_mode_reject_q[0], 1'b0};
+      end else if (tt_cfg_events.reject_mode) begin
+        cover_mode_reject_q[0] <= 1'b1;
+      end
+    end
+  end
+
+  assign cover_pause_mode = (cover_eval_prev_mode_q != MODE_RUN) ? cover_eval_prev_mode_q
+      : cover_eval_prev2_mode_q;
+
+  always_comb begin
+    cover_l1a_at_wrap = 2'd0;
+    if (eval_bcid_q == cfg_tt_trig.orbit_len - 1'b1) begin
+      cover_l1a_at_wrap = 2'd1;
+    end else if (eval_bcid_q == '0) begin
+      cover_l1a_at_wrap = 2'd2;
+    end else if (eval_bcid_q == BCID_W'(1)) begin
+      cover_l1a_at_wrap = 2'd3;
+    end
+  end
+
+  assign cover_gap_at_eight = (entry2_valid_q && cover_pushed_q[0] && entry_push.window_m1 == '1
+      && cover_window_q[0] == '1 && cover_gap_one <= 8) ? 4'(cover_gap_one) : 4'd0;
+
+  // Reset in mid-traffic: the count before the reset, kept through it. The flag is
+  // set by the first cycle out of reset, so the random start state gives no hit.
+  logic                     cover_awake;
+  logic [OUTSTANDING_W-1:0] cover_outstanding_kept;
+
+  initial cover_awake = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover_awake <= 1'b1;
+      cover_outstanding_kept <= tt_cfg_outstanding;
+    end
+  end
+
   // The members that every covergroup is given are never used
   /* verilator lint_off UNUSEDSIGNAL */
   covergroup trigger_cover_cg @(posedge clk);
@@ -381,6 +445,71 @@ module dky_trigger_timing_checker
       bins pedestal_to_run = {{MODE_PEDESTAL, MODE_RUN}};
       bins run_to_off = {{MODE_RUN, MODE_OFF}};
       bins run_to_pedestal = {{MODE_RUN, MODE_PEDESTAL}};
+    }
+    // Window W and offset register of an accept, W - 1 in the upper three bits
+    window_offset: coverpoint {cfg_tt_trig.window_m1, cfg_tt_trig.offset_mag} iff (rst_n && accept_now) {
+      bins w1_offset[] = {[6'o00:6'o07]};
+      bins w2_offset[] = {[6'o10:6'o17]};
+      bins w3_offset[] = {[6'o20:6'o27]};
+      bins w4_offset[] = {[6'o30:6'o37]};
+      bins w5_offset[] = {[6'o40:6'o47]};
+      bins w6_offset[] = {[6'o50:6'o57]};
+      bins w7_offset[] = {[6'o60:6'o67]};
+      bins w8_offset[] = {[6'o70:6'o77]};
+    }
+    latency_at_accept: coverpoint cfg_tt_trig.latency iff (rst_n && accept_now) {
+      bins zero_clamped = {0};
+      bins sixteen = {16};
+      bins seventeen = {17};
+      bins depth_less_one = {LATENCY_DEPTH - 1};
+      bins depth = {LATENCY_DEPTH};
+      bins largest_clamped = {1023};
+    }
+    accept_pair_at_window_eight: coverpoint cover_gap_at_eight iff (rst_n) {
+      bins distance_1 = {1};
+      bins distance_2 = {2};
+      bins distance_3 = {3};
+      bins distance_4 = {4};
+      bins distance_5 = {5};
+      bins distance_6 = {6};
+      bins distance_7 = {7};
+      bins distance_8 = {8};
+    }
+    l1a_rejected_for_spacing: coverpoint tt_cfg_events.reject_spacing iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    l1a_rejected_for_mode: coverpoint tt_cfg_events.reject_mode iff (rst_n) {bins hit = {1'b1};}
+    accept_dropped_before: coverpoint entry2_valid_q && entry_push.dropped_before iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    accept_l1a_at_wrap: coverpoint cover_l1a_at_wrap iff (rst_n && accept_now) {
+      bins orbit_last = {2'd1};
+      bins orbit_first = {2'd2};
+      bins orbit_second = {2'd3};
+    }
+    accept_at_longest_orbit_wrap: coverpoint entry2_valid_q && bcid_borrow
+        && cfg_tt_trig.orbit_len == '1 iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    // An accept in the first or second RUN crossing after a pause
+    accept_soon_after_pause: coverpoint cover_pause_mode iff (rst_n && accept_now) {
+      bins after_pedestal = {MODE_PEDESTAL};
+      bins after_off = {MODE_OFF};
+    }
+    // A mode reject in the last crossing of a pause, seen as the next crossing runs
+    pause_ends_after_mode_reject: coverpoint cover_eval_prev_mode_q iff (rst_n
+        && cover_xing_step_q && cover_mode_reject_q[1] && cover_eval_mode_q == MODE_RUN) {
+      bins pedestal = {MODE_PEDESTAL};
+      bins off = {MODE_OFF};
+    }
+    l1a_with_resync: coverpoint cmd_l1a && cmd_resync iff (rst_n) {bins hit = {1'b1};}
+    bcr_away_from_preset: coverpoint tt_cfg_events.bcr_misaligned iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    cal_while_pending: coverpoint cmd_cal && cal_pending_q iff (rst_n) {bins hit = {1'b1};}
+    reset_with_events_outstanding: coverpoint cover_outstanding_kept != '0
+        iff (!rst_n && cover_awake) {
+      bins hit = {1'b1};
     }
   endgroup
 
