@@ -140,73 +140,129 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``reset_smoke``
      - written
      - every mapped address read; access held in reset; access in the first cycle after reset
+
+       Point ``request_at_reset_release``. The reads of every address are a sweep of the map,
+       checked against the model, so the test counts them. An access held in reset never
+       reaches the registers. Only the APB block sees it, and its checker holds no covergroup,
+       so the test counts it too.
    * - Reset in mid-traffic, and an access, strobe and L1A in the first cycle after it
      - ``reset_traffic``
      - written
      - reset during a frame on the link, with events queued, with a commit pending
+
+       Points ``reset_in_frame``, ``reset_with_events_outstanding`` and
+       ``reset_with_commit_pending``.
    * - APB access: RW, RO, WO, W1C, PSTRB, PSLVERR
      - ``apb_regs``
      - written
      - every RW register with four patterns and each byte lane; every unmapped word of the
        map; absent channels; ``CH_NEIGHBORS_1`` in the minimum build; ``RUN_MODE`` 3
+
+       Points ``unmapped_access``, ``absent_channel_access``, ``neighbors_1_refused`` and
+       ``run_mode_3_refused``. The test counts the four patterns on each byte lane, a sweep of
+       values that it reads back against the model.
    * - APB wait-state bounds per register class
      - every test
      - written
      - global, channel, lane-resident, staged write while a commit is pending
+
+       Points ``access_completed`` (bins ``global_register``, ``channel`` and
+       ``lane_resident``) and ``staged_write_waits_for_commit``.
    * - Lane-resident readback with no strobe and from a gated lane
      - ``apb_first_cycle``
      - written
      - first cycle after reset; all channels of a lane masked
+
+       Point ``request_at_reset_release``. The read from a lane with every channel masked is
+       counted by the test, because the lane's gate is seen only inside the lane, whose checker
+       holds no covergroup.
    * - Framing and CRC, the worked example
      - ``model_selftest``
      - written
      - example frame and CRC 0xEA087530; empty frame; corrupted word
+
+       Counted by the test, which runs the model alone. The design's empty events are
+       ``event_without_channels``.
    * - Filter and pedestal fixed point, 1 count on 99.9% of samples
      - ``model_selftest``
      - written
      - pulse train through the short set; pedestal at k = 8
+
+       Counted by the test, which runs the model alone.
    * - End to end at 1 MHz triggers, 20% occupancy, ready 8 in 11
      - ``e2e_basic``
      - written
      - every frame equal to the model; counters; pedestal, noise and hit counter readback
+
+       Counted by the test. These are checks of results against the model, not design states.
    * - End to end with random backpressure on the link
      - ``e2e_backpressure``
      - written
      - ready on with a fixed probability each cycle; every frame equal to the model
+
+       Points ``stall_inside_frame`` and ``stall_at_last_word``. The ready pattern is stimulus,
+       and the frames are checked by the scoreboard.
    * - Readout windows W = 1 to 8 with every offset
      - ``windows``
      - written
      - 64 (W, OFFSET) pairs, offsets above W - 1 clamped; each committed while running
+
+       Point ``window_offset``, one bin for each pair of the ``WINDOW`` register in an accept
+       (``w1_offset[0]`` to ``w8_offset[7]``, the index being the written offset). The commits
+       are ``commit_stage_at_orbit_boundary``.
    * - Latency 16 and LATENCY_DEPTH
      - ``latency_edges``
      - written
      - LATENCY 16, 17, depth - 1, depth, and 0 and 1023 clamped
+
+       Point ``latency_at_accept`` (bins ``zero_clamped``, ``sixteen``, ``seventeen``,
+       ``depth_less_one``, ``depth`` and ``largest_clamped``), the written latency of an
+       accept.
    * - Triggers with overlapping windows
      - ``overlap``
      - written
      - pairs 1 to 8 crossings apart at W = 8; a burst of 20 past the queue depth;
        minimum spacing 3 with rejections
+
+       Points ``accept_pair_at_window_eight`` (bins ``distance_1`` to ``distance_8``),
+       ``l1a_with_sixteen_outstanding``, ``accept_dropped_before`` and
+       ``l1a_rejected_for_spacing``.
    * - Accept at crossing-counter wrap, t0 in the previous orbit
      - ``bcid_wrap``
      - written
      - BCID 99, 0, 1 and 38 to 41 of a 100-crossing orbit with BCR at wrap; 4093 to 4096 and
        4134, 4135 with ORBIT_LEN 4095
+
+       Points ``accept_l1a_at_wrap`` (bins ``orbit_last``, ``orbit_first`` and
+       ``orbit_second``, the BCID of the L1A) and ``accept_at_orbit_wrap`` and
+       ``accept_at_longest_orbit_wrap`` (the triggered crossing in the orbit before). BCIDs 38
+       to 41 and crossings 4134 and 4135 are the test's way to reach the last two.
    * - Every accepted trigger yields one frame, in order, with matching IDs
      - scoreboard
      - written
      - checked in every traffic test
+
+       Counted by the scoreboard, which checks every frame rather than a state.
    * - Kept set holds every hit and its mapped neighbours within t0 - 1 to t0 + 1
      - scoreboard
      - written
      - checked on every frame that is not truncated, in the lanes it covers
+
+       Counted by the scoreboard, which checks every frame rather than a state.
    * - Pedestal never updates on a gated sample
      - scoreboard
      - written
      - final pedestal and noise readback equal to the model, which skips gated updates
+
+       Counted by the readback against the model. The gated updates are ``update_held``.
    * - Edge outputs per crossing, edge inputs at strobe offsets -4, 0, +4
      - ``edge_offset``
      - written
      - hit on an edge channel whose neighbour lies on the adjacent chip; kept set and gate
+
+       Points ``hit_sent_left``, ``hit_sent_right``, ``hit_from_left`` and ``hit_from_right``.
+       The strobe offsets are the adjacent chips' stimulus, which the design sees only as edge
+       bits, so the test counts them.
    * - Saturated sample inside a gated pedestal interval
      - ``pedestal`` unit test, ``saturated_gate``
      - written
@@ -214,30 +270,53 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        level, saturation inside the gate window of a neighbour in another lane, in another row
        and on the adjacent chip, its flag in the frame, the pedestal held, an unmask on
        saturated samples, and CH_STATUS, CH_PEDESTAL and CH_NOISE read back against the model
+
+       Points ``saturated_in_gate`` and ``update_held`` (bins ``saturated``, ``gate``,
+       ``calibration_or_decimation``, ``masked`` and ``several``, of updates not made). The
+       tracker has one skip input for the calibration gate and decimation, so the unit test
+       counts them apart. Where the gating neighbour lies, the flag, the held pedestal, the
+       unmask and the readback are counted by the test, because the tracker sees only its own
+       gate bit.
    * - Acquisition from a large baseline, unmask while running
      - ``acq_reset_unmask``
      - written
      - no neighbour frozen or kept while acquiring; reload after 16 over-threshold skips
+
+       Point ``acquire_reload``. The neighbours while acquiring are checked by the test against
+       the model.
    * - Coefficient, map, mask and threshold commit while running
      - ``commit_running``
      - written
      - commit at crossing B applied to every stage; staged write waiting for the commit
+
+       Points ``commit_stage_at_orbit_boundary``, ``coefficient_write_while_running`` and
+       ``staged_write_waits_for_commit``.
    * - Run mode RUN, PEDESTAL, RUN with events in flight
      - ``mode_pause``
      - written
      - L1A right after the return; windows reaching into the unwritten crossings of a pause;
        every change between OFF, PEDESTAL and RUN with two events held by a stalled link
+
+       Points ``accept_soon_after_pause`` (bins ``after_pedestal`` and ``after_off``),
+       ``event_partial`` and ``mode_change_with_events_outstanding``, which counts a change
+       with one or more events outstanding.
    * - Fill count after a pause with nothing outstanding
      - ``pause_refill``
      - written
      - PEDESTAL and OFF pauses, alone and with a rejected L1A in their last crossing; the last
        partial and the first covered L1A after the return; a short pause between a window and
        ``T - 7``
+
+       Points ``l1a_rejected_for_mode``, ``pause_ends_after_mode_reject`` (bins ``pedestal``
+       and ``off``) and ``event_partial``. The short pause before ``T - 7`` is timed against a
+       window by the test, and no checker holds both.
    * - Mask the last channel of a lane while running, then unmask
      - ``lane_gating``
      - written
      - no stale buffer words shipped, and the partial flag on triggers scripted between the
        unmask and full coverage and after it. The test fails when it finds no partial frame.
+
+       Point ``event_partial``. The stale words are checked by the scoreboard.
    * - Truncation under backpressure, peak derandomizer fill
      - ``throughput``
      - written
@@ -245,30 +324,51 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        L1As by outcome from the model against the counters, none rejected with 16 outstanding;
        stalled link; ``throughput_long`` repeats the target run over at least 1,000 L1As in
        ``make long``
+
+       Points ``event_truncated``, ``truncated_with_lane_full``, ``l1a_rejected_for_mode``,
+       ``l1a_rejected_for_spacing``, ``l1a_with_sixteen_outstanding``, ``stall_inside_frame``
+       and ``stall_at_last_word``. The targets are measured by the test.
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
      - ``ped_accuracy``
      - written
      - k = 4, 8 and 12 with drift, with and without 20% occupancy
+
+       Point ``pedestal_k`` (bins ``k4``, ``k8`` and ``k12``). Drift and occupancy are
+       stimulus.
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written
      - 20% occupancy against keep-all mode and raw samples
+
+       Points ``keep_all_mode`` and ``event_keep_all``. The raw samples are the test's own
+       reference.
    * - BCR, ECR, RESYNC, CAL and misplaced strobes
      - ``phase_realign``, ``stray_strobe``, ``realign_after_reset``, ``counters``
      - written
      - L1A with RESYNC; BCR away from the preset; CAL replaced while pending; realignment
+
+       Points ``l1a_with_resync``, ``bcr_away_from_preset``, ``cal_while_pending`` and
+       ``cut_load_taken``. The realignment itself and each strobe phase are counted by the
+       tests, because only the phase lock's checker sees them and it holds no covergroup.
    * - Peak-only hits leave the pulse tails out of the pedestal
      - ``peak_only_gate``
      - written
      - large pulses with peak-only on; pedestal bias over many pulses
+
+       Point ``hit_with_peak_only``. The bias is measured by the test.
    * - Commit before the first strobe
      - ``commit_unlocked``
      - written
      - staged writes, commit and another staged write with no strobe, then strobes
+
+       Points ``commit_pending_unlocked`` and ``staged_write_waits_for_commit``.
    * - 16 outstanding accepts and a 17th; 16 back-to-back accepts with the link stalled
      - ``sixteen_outstanding``
      - written
      - REJECTED_FULL, dropped-before, truncation, every frame well formed
+
+       Points ``l1a_with_sixteen_outstanding``, ``accept_with_fifteen_outstanding``,
+       ``accept_dropped_before``, ``event_truncated`` and ``truncated_with_lane_full``.
    * - Reset values, counters, dropped-before, channel commits, resets with hits, stray strobes
      - ``reg_reset_values``, ``counters``, ``dropped_before``, ``commit_channel``,
        ``reset_hits``, ``reset_hit_options``, ``reset_hits_traffic``, ``stray_strobe``,
@@ -276,6 +376,11 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - every register's reset value; every counter after known events; mask and threshold
        acting from crossing B; hits right after a reset; one stray strobe at each phase
+
+       Point ``commit_stage_at_orbit_boundary``. The reset values and counters are sweeps that
+       the tests read back against the model. The first hits after a reset and the stray strobe
+       at each phase are counted by the tests, because they are seen by the hit finder and
+       phase lock checkers, which hold no covergroup.
    * - Random configurations and traffic
      - ``random_config``
      - written
@@ -288,28 +393,43 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        BCR, RESYNC and CAL while running; every frame, counter, sticky bit and lane-resident
        value against the model. Seeds 1 to 20 of each build in CI, the partial build
        included, and 21 to 60 in ``make long``
+
+       Counted by the test, seed by seed. The settings that a checker sees are also counted by
+       the points of the other rows.
    * - Shadow self-test: replays checked against expected results from the model
      - ``shadow``
      - written
      - no mismatch; planted difference in two expected words; threshold fault on one shadow
        and gain fault on another, each counted on that shadow alone; SELFTEST cleared while
        a fault stays; COUNTER_CLEAR; alarm and frame status bit 4 cycle by cycle
+
+       Points ``replay_checked``, ``replay_mismatched``, ``replay_mismatched_alone`` and
+       ``frame_with_selftest_alarm``. The clears are the points of the next row.
    * - Counter clear and sticky write on the edge of a self-test verdict
      - ``counter_clear_edge``
      - written
      - COUNTER_CLEAR and a STICKY write of SELFTEST completed one cycle before, on and one
        cycle after the verdict edge of a replay with a planted difference, with ST_COUNT,
        ST_MISMATCH_0..3, SELFTEST and alarm read against the model
+
+       Points ``counter_clear_at_verdict`` and ``selftest_clear_at_verdict`` (bins
+       ``cycle_before``, ``same_cycle`` and ``cycle_after``, the clear's cycle against a
+       mismatch verdict).
    * - Self-test transparency
      - ``shadow_transparency``
      - written
      - one stimulus at 20% occupancy and 1 MHz triggers with the self-test on and off; equal
        frames and physics pedestal, noise and hit-counter readback
+
+       Counted by the test, which compares two runs.
    * - Self-test in PEDESTAL mode, replay schedule across an orbit wrap
      - ``shadow_pedestal``, ``shadow_orbit_wrap``
      - written
      - shadow pedestals in the band with decimation; START_BCID at ORBIT_LEN - 1 with BCR at
        the wrap; a 20-crossing orbit, where every other opportunity falls in a replay; PERIOD 1
+
+       The replay schedule and the shadow pedestal band are states of the self-test unit, whose
+       checker holds no covergroup, so the tests count them.
    * - Commits and events that meet a replay
      - ``shadow_commit``, ``shadow_acquire_off``, ``shadow_resync``, ``shadow_realign``
      - written
@@ -317,16 +437,29 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        replay; first replay while acquiring; mode OFF in mid-replay and the acquisition after
        it; one shadow masked, then acquiring; RESYNC, BCR and PEDESTAL to RUN in mid-replay;
        realignment in mid-replay
+
+       Point ``replay_suppressed``. The replay schedule and the shadow pedestal band are states
+       of the self-test unit, whose checker holds no covergroup, so the tests count them.
    * - Shadow channels isolated from physics
      - ``shadow_isolation``
      - written
      - physics lists naming shadow channels and shadow lists naming physics channels and
        edge bits; frames, pedestals and shadow verdicts as the model predicts
+
+       Counted by the test. The map entries are settings of the channel banks, whose checker
+       holds no covergroup.
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written
      - single and double errors per memory; scrub rewrite, with one upset in each
        configuration table; commit in the scrub's cycle
+
+       Points ``buffer_single_error``, ``buffer_double_error``, ``derandomizer_single_error``,
+       ``derandomizer_double_error``, ``tmr_correction_global``, ``tmr_correction_selftest`` and
+       ``tmr_correction_channel``. The commit in the scrub's cycle is counted by the test, which
+       finds that cycle for a slot group itself. The scrub visit and the commit load meet inside
+       the channel bank, whose checker holds no covergroup, and no correction is counted in that
+       cycle.
 
 Line and branch coverage
 ------------------------
@@ -571,9 +704,21 @@ instance to the simulator's load, not one per point. Each point is a bin, named 
 the counts over instances, builds and runs. The simulator of ``make test`` builds the
 covergroups but writes no counts.
 
-The last column of the feature table names what each test drives and checks. Only the
-points below are counted from the coverage data. The rest of that column is not yet written
-as cover points.
+The last column of the feature table names what each test drives and checks, and below that
+the points that count it. An entry that no checker sees as a design state, such as a sweep of
+the register map, a setting of the stimulus or a comparison with the model, is counted by its
+test, and the column says why. Only the points below are counted from the coverage data.
+
+A sweep of settings is counted where the design holds it, as the register values of an accept
+(``window_offset``, ``latency_at_accept``). The reset points keep the state of the cycle before
+the reset through the reset, and count only after the first cycle out of reset, so that the
+random start state gives no hit.
+
+The six covergroups hold 167 points, 128 of them added with the rest of the feature table.
+The simulator ran ``e2e_basic`` seed 1 of the default build in 521.8 s of user time with the
+added points and in 534.3 s without them, side by side at a load average of about 30. That is
+within the spread of repeats. The build with the points was made before two later edits, which
+widened one point and took out another.
 
 .. list-table::
    :header-rows: 1
@@ -655,13 +800,192 @@ as cover points.
      - configuration registers
      - a self-test verdict of each kind on any shadow channel
      - ``shadow``, ``shadow_commit``, ``counter_clear_edge``
+   * - ``window_offset.wW_offset[O]``
+     - trigger timing
+     - an accept with ``WINDOW`` written as W - 1 = 0 to 7 and OFFSET O = 0 to 7, 64 bins,
+       offsets above W - 1 included
+     - ``windows``, ``random_config``
+   * - ``latency_at_accept.BIN``
+     - trigger timing
+     - an accept with ``LATENCY`` written as 0 (``zero_clamped``), 16, 17, the depth less one,
+       the depth, or 1023 (``largest_clamped``)
+     - ``latency_edges``
+   * - ``accept_pair_at_window_eight.distance_N``
+     - trigger timing
+     - an accept whose window starts N = 1 to 8 crossings after that of the accept before it,
+       both with W = 8
+     - ``overlap``
+   * - ``l1a_rejected_for_spacing``
+     - trigger timing
+     - an L1A rejected for the minimum spacing
+     - ``overlap``, ``throughput``
+   * - ``l1a_rejected_for_mode``
+     - trigger timing
+     - an L1A rejected because its crossing is not in RUN
+     - ``pause_refill``, ``mode_pause``, ``throughput``
+   * - ``accept_dropped_before``
+     - trigger timing
+     - an accept that carries the dropped-before flag
+     - ``sixteen_outstanding``, ``overlap``, ``dropped_before``
+   * - ``accept_l1a_at_wrap.BIN``
+     - trigger timing
+     - an accept of an L1A at BCID ``ORBIT_LEN`` - 1 (``orbit_last``), 0 (``orbit_first``) or 1
+       (``orbit_second``)
+     - ``bcid_wrap``
+   * - ``accept_at_longest_orbit_wrap``
+     - trigger timing
+     - ``accept_at_orbit_wrap`` with ``ORBIT_LEN`` at 4095
+     - ``bcid_wrap``
+   * - ``accept_soon_after_pause.BIN``
+     - trigger timing
+     - an accept in the first or second RUN crossing after a crossing in PEDESTAL
+       (``after_pedestal``) or OFF (``after_off``)
+     - ``mode_pause``, ``pause_refill``
+   * - ``pause_ends_after_mode_reject.BIN``
+     - trigger timing
+     - a RUN crossing after a PEDESTAL (``pedestal``) or OFF (``off``) crossing in which an L1A
+       was rejected
+     - ``pause_refill``
+   * - ``l1a_with_resync``
+     - trigger timing
+     - an L1A and a RESYNC in the same capture cycle
+     - ``random_config``
+   * - ``bcr_away_from_preset``
+     - trigger timing
+     - a BCR at a crossing whose BCID is not ``BCID_PRESET``
+     - ``counters``, ``random_config``
+   * - ``cal_while_pending``
+     - trigger timing
+     - a CAL while the pulse period of the one before has not started
+     - ``random_config``
+   * - ``reset_with_events_outstanding``
+     - trigger timing
+     - a reset with events outstanding in the cycle before it
+     - ``reset_traffic``
+   * - ``event_truncated``
+     - event builder
+     - a truncated event
+     - ``sixteen_outstanding``, ``throughput``
+   * - ``event_partial``
+     - event builder
+     - an event with the partial flag
+     - ``lane_gating``, ``mode_pause``, ``pause_refill``
+   * - ``event_keep_all``
+     - event builder
+     - an event in keep-all mode
+     - ``retention_volume``
+   * - ``event_without_channels``
+     - event builder
+     - an event in which no channel is kept
+     - ``e2e_basic``
+   * - ``frame_with_selftest_alarm``
+     - link framer
+     - the first word of a frame taken while the self-test alarm is set
+     - ``shadow``
+   * - ``reset_in_frame``
+     - link framer
+     - a reset while a frame is offered or partly sent on the link
+     - ``reset_traffic``
+   * - ``pedestal_k.BIN``
+     - neighbor-keep
+     - a crossing with ``PED_CTRL`` k of 4, 8 or 12 (``k4``, ``k8``, ``k12``)
+     - ``ped_accuracy``, ``pedestal_commit``
+   * - ``keep_all_mode``
+     - neighbor-keep
+     - a crossing in keep-all mode
+     - ``retention_volume``
+   * - ``hit_with_peak_only``
+     - neighbor-keep
+     - a hit with peak-only hit finding on
+     - ``peak_only_gate``
+   * - ``cut_load_taken``
+     - pedestal tracker
+     - a load cut by a realignment taken by the slot's next clean update
+     - ``realign_acquire``
+   * - ``acquire_reload``
+     - pedestal tracker
+     - an acquiring slot that turns to a reload after 16 over-threshold skips in a row
+     - ``acq_reset_unmask``
+   * - ``update_held.BIN``
+     - pedestal tracker
+     - an update not made for saturation, a gate, the calibration gate or decimation, or a mask
+       alone, or for two or more of them (``several``)
+     - ``saturated_gate``, ``random_config``
+   * - ``replay_mismatched_alone``
+     - configuration registers
+     - a self-test mismatch verdict on exactly one shadow channel
+     - ``shadow``
+   * - ``access_completed.BIN``
+     - configuration registers
+     - an access that completes to a global register, a channel register or a lane-resident
+       value
+     - every test
+   * - ``staged_write_waits_for_commit``
+     - configuration registers
+     - a staged write held while a commit is pending
+     - ``commit_running``, ``commit_unlocked``
+   * - ``unmapped_access``
+     - configuration registers
+     - an access to a word outside the map
+     - ``apb_regs``
+   * - ``absent_channel_access``
+     - configuration registers
+     - an access to a channel that the build does not have
+     - ``apb_regs``
+   * - ``neighbors_1_refused``
+     - configuration registers
+     - an access to ``CH_NEIGHBORS_1`` refused, which only the minimum build does
+     - ``apb_regs``
+   * - ``run_mode_3_refused``
+     - configuration registers
+     - a write of 3 to ``RUN_MODE`` refused
+     - ``apb_regs``
+   * - ``request_at_reset_release``
+     - configuration registers
+     - an access whose setup phase falls in the first cycle after reset
+     - ``reset_smoke``, ``apb_first_cycle``
+   * - ``commit_pending_unlocked``
+     - configuration registers
+     - a commit pending while the phase is not locked
+     - ``commit_unlocked``
+   * - ``counter_clear_at_verdict.BIN``
+     - configuration registers
+     - a ``COUNTER_CLEAR`` taking effect one cycle before (``cycle_before``), in
+       (``same_cycle``) or one cycle after (``cycle_after``) a mismatch verdict
+     - ``counter_clear_edge``
+   * - ``selftest_clear_at_verdict.BIN``
+     - configuration registers
+     - the same for a ``STICKY`` write that clears ``SELFTEST``
+     - ``counter_clear_edge``
+   * - ``reset_with_commit_pending``
+     - configuration registers
+     - a reset with a commit pending in the cycle before it
+     - ``reset_traffic``
 
 Cover points not hit
 --------------------
 
 ``make coverage`` fails on a cover point that no run hits unless it is listed here, in a table
-row that gives the point as ``name`` and its reason in the next cell. No point is listed,
-because every point was hit in the last run.
+row that gives the point as ``name`` and its reason in the next cell. The two points below were
+not hit by the runs made for the added points: every top-level run of the minimum build in
+the test list (``random_config`` on seeds 1 to 20 included), and ``windows``,
+``latency_edges``, ``overlap``, ``bcid_wrap`` and ``e2e_basic`` of the default build. Every other added point was hit by at least one of those runs. The runs of the partial
+and public builds were not made for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``cal_while_pending``
+     - No directed test sets a CAL delay, which resets to 0, so each of their CALs fires in its
+       own crossing. Only ``random_config`` writes a delay (0 to 20 crossings) and sends CALs
+       10 to 40 crossings apart, and none of the runs above put a CAL inside the delay of the
+       one before.
+   * - ``accept_soon_after_pause.after_off``
+     - ``mode_pause`` sends its L1A right after a return from PEDESTAL. After an OFF pause the
+       tests send their first L1A later than the second RUN crossing, and no ``random_config``
+       run above accepted one that early.
 
 Model readings
 --------------
