@@ -208,8 +208,8 @@ module dky_cfg_regs_checker
       : (cover_selftest_clear && cover_verdict) ? 2'd2
       : (cover_selftest_clear && cover_verdict_q) ? 2'd3 : 2'd0;
 
-  // Reset in mid-traffic: a pending commit before the reset, kept through it. The flag
-  // is set by the first cycle out of reset, so the random start state gives no hit.
+  // Pending commit before a reset, kept through it. The flag is set in the first cycle
+  // out of reset, so the random start state gives no hit.
   logic cover_awake;
   logic cover_commit_kept;
 

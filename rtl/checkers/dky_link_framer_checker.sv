@@ -287,9 +287,8 @@ module dky_link_framer_checker
   );
 
   // COVER POINTS
-  // Reset in mid-traffic: whether a frame was on the link before the reset, kept through
-  // it. The flag is set by the first cycle out of reset, so the random start state gives
-  // no hit.
+  // Frame on the link before a reset, kept through it. The flag is set in the first
+  // cycle out of reset, so the random start state gives no hit.
   logic cover_awake;
   logic cover_frame_kept;
 

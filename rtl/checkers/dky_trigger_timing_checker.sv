@@ -408,8 +408,8 @@ module dky_trigger_timing_checker
   assign cover_gap_at_eight = (entry2_valid_q && cover_pushed_q[0] && entry_push.window_m1 == '1
       && cover_window_q[0] == '1 && cover_gap_one <= 8) ? 4'(cover_gap_one) : 4'd0;
 
-  // Reset in mid-traffic: the count before the reset, kept through it. The flag is
-  // set by the first cycle out of reset, so the random start state gives no hit.
+  // Outstanding count before a reset, kept through it. The flag is set in the first
+  // cycle out of reset, so the random start state gives no hit.
   logic                     cover_awake;
   logic [OUTSTANDING_W-1:0] cover_outstanding_kept;
 
