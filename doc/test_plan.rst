@@ -718,7 +718,9 @@ The six covergroups hold 167 points, 128 of them added with the rest of the feat
 The simulator ran ``e2e_basic`` seed 1 of the default build in 521.8 s of user time with the
 added points and in 534.3 s without them, side by side at a load average of about 30. That is
 within the spread of repeats. The build with the points was made before two later edits, which
-widened one point and took out another.
+widened one point and took out another. In the coverage build of the minimum build, side by
+side, ``e2e_basic`` seed 1 took 9.8 s of user time with the added points and 10.0 s without
+them, and the generated C++ grew from 35.84 to 35.96 MB.
 
 .. list-table::
    :header-rows: 1
