@@ -715,12 +715,16 @@ the reset through the reset, and count only after the first cycle out of reset, 
 random start state gives no hit.
 
 The six covergroups hold 167 points, 128 of them added with the rest of the feature table.
-The simulator ran ``e2e_basic`` seed 1 of the default build in 521.8 s of user time with the
-added points and in 534.3 s without them, side by side at a load average of about 30. That is
-within the spread of repeats. The build with the points was made before two later edits, which
-widened one point and took out another. In the coverage build of the minimum build, side by
-side, ``e2e_basic`` seed 1 took 9.8 s of user time with the added points and 10.0 s without
-them, and the generated C++ grew from 35.84 to 35.96 MB.
+``e2e_basic`` seed 1 of the default build ran in the simulator twice, each time with and
+without the added points side by side:
+
+- at a load average of about 30, 521.8 s of user time with the points and 534.3 s without,
+  on a build made before two later edits, which widened one point and took out another
+- at a load average of about 12, 394.5 s with the final points and 375.4 s without
+
+Both differences are within the spread of repeats. In the coverage build of the minimum build,
+side by side, ``e2e_basic`` seed 1 took 9.8 s of user time with the added points and 10.0 s
+without them, and the generated C++ grew from 35.84 to 35.96 MB.
 
 .. list-table::
    :header-rows: 1
