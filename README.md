@@ -422,7 +422,7 @@ at WC.
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
-| Cover points | Only the 38 cover points of the test plan's list are counted. The other entries of the test plan's cover-point column are not yet written as cover points. |
+| Cover points | The test plan's cover-point column is written as 166 cover points in the bound checkers. Two are listed as not hit, with their reasons (test plan, "Cover points not hit"): a CAL replaced while its pulse is pending (`cal_while_pending`), because no directed test writes a CAL delay and sends a second CAL before the first one's pulse, and an L1A within two crossings of leaving OFF (`accept_soon_after_pause.after_off`). An L1A with RESYNC in one crossing (`l1a_with_resync`) and an update skipped for saturation alone (`update_held.saturated`) were hit only by one random seed each of the minimum build, not by a directed test. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. |
 | Time of CI | `.ci/run` on a clean clone of the final RTL and tests took 51.0 minutes of wall time on this 8-core machine at a load average of about 23, and 15,572 s of processor time: the tests in the simulator 8,562 s, the coverage run 3,937 s, the mutants 2,992 s, the proofs 74 s. On a 2-core machine that is about 130 minutes, over the 120-minute limit. The proofs went from about 2,000 s to 74 s and the coverage run from about 4,800 s to 3,937 s (build without the concurrent assertions, compiler cache), but the realignment tests on the third build, the two new tests and 28 new mutant rows added about as much. The processor times were taken on a loaded machine, which inflates them by an amount that was not measured. The simulator's default-build runs (`ped_accuracy`, `e2e_backpressure`, `throughput`, the realignment tests) and the mutants' second run of each unmodified test are the next to shorten. |
 | Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands; the BCID increment has the same structure and is the next to change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
@@ -430,3 +430,6 @@ at WC.
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
 | Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. A clear on the edge of a count at a realigning strobe and a clear of a saturated counter on a count edge are not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the minimum build it passed in both simulators, with all 32 physics counters at 0xFFFF, in 2,618 s of wall time in the simulator and 137 s in plain Verilator on a loaded machine. After the clear and read edges of the specification went into the model it passed again in plain Verilator, and the simulator run was not repeated. |
+| Model readings not driven by a test | The interface specification now states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `status_bits` and `hit_count_clear` tests drive those rules at their boundary cycles on the minimum build. Left undriven: the bounds of `DR_HIGH_WATER` after a clear, which the model does not follow over time (`high_water_clear` checks a standing occupancy); the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`; a commit or `RUN_MODE` write in the cycle of a scrub of the same copy; an unlocked commit whose write ends in the first strobe cycle; a CAL that arrives in the capture cycle of an earlier CAL's pulse crossing; the rise of `STATUS[1]` in the cycle of the `COMMIT` write, which no read can sample; the lock edge of `STATUS[0]`; and the alarm bit `STATUS[3]` other than from the self-test. |
+| Commit lead in older tests | `commit_ahead` in the review tests, and the same formula in the corner and fault tests, measures its lead from `captured() + 2`. When that crossing is one past an orbit start, `B` is `captured() + 1`, so a commit can land one crossing nearer than its stated lead (`acq_reset_unmask` then places its pulse at `B - 3`, a crossing already past). The tests still pass against the model, which takes the commit where it lands, but the case each aims at can shift by a crossing. The meeting tests measure from `captured() + 1` and fail when the lead is not met. |
+| Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
