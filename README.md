@@ -181,17 +181,18 @@ Power of each unit from `make power` in the two runs above (synthesized netlist,
 ### Routed power by unit
 
 Power of the routed units from `make pnr-power`, with the activity of the two runs above
-simulated on the final RTL (`ea6c8a6`) and the layouts of the two layout tables below. Each
-unit's routed netlist is read with its parasitics at the slow corner, its own clock tree
-included, and its power is reported once for every instance of the unit in the top, with that
-instance's activity from each run. Rows are summed over the instances. The clock tree columns
-are OpenSTA's clock group of each unit: the buffers before a clock gate switch with the clock,
-and those behind a gate with the activity propagated from the gate output. The last column is
-the last RTL commit of the unit's layout run. Every unit laid out before `ea6c8a6` has the same
-RTL files in its layout's commit as in `ea6c8a6`, but for a comment in the neighbour keep. The
-lane's units were laid out for lane 0, and each lane's activity is mapped onto that layout (in
-the default build the lanes differ only in constants). The walker and packer are counted in the
-link framer and the builder lanes in the event builder.
+simulated on the final RTL (`ea6c8a6`) and the layouts of the two layout tables below. Later
+commits to `rtl/` change only the bound checkers, which drive no design net. Each unit's routed
+netlist is read with its parasitics at the slow corner, its own clock tree included, and its
+power is reported once for every instance of the unit in the top, with that instance's activity
+from each run. Rows are summed over the instances. The clock tree columns are OpenSTA's clock
+group of each unit: the buffers before a clock gate switch with the clock, and those behind a
+gate with the activity propagated from the gate output. The last column is the last RTL commit
+of the unit's layout run. Every unit laid out before `ea6c8a6` has the same RTL files in its
+layout's commit as in `ea6c8a6`, but for a comment in the neighbour keep. The lane's units were
+laid out for lane 0, and each lane's activity is mapped onto that layout (in the default build
+the lanes differ only in constants). The walker and packer are counted in the link framer and
+the builder lanes in the event builder.
 
 | Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
 |---|---|---|---|---|---|---|
