@@ -26,11 +26,6 @@ int64_t Model::outstanding_at(uint64_t cycle) const {
   return started - std::min(started, done);
 }
 
-bool Model::back_end_active(int64_t crossing) const {
-  if (crossing < 0 || size_t(crossing) >= mode.size()) return false;
-  return mode[size_t(crossing)] == MODE_RUN || outstanding_at(crossings[size_t(crossing)].capture_cycle) > 0;
-}
-
 uint64_t Model::capture_of(int64_t crossing) const {
   const int64_t count = int64_t(crossings.size());
   if (count == 0) return 0;
@@ -44,6 +39,11 @@ uint64_t Model::commit_done(const Commit& commit) const {
 }
 
 // REGISTER READBACK
+// A global read samples the cycle before the access ends, a per-channel one the cycle before that
+uint64_t Model::sampled_cycle(uint32_t address, uint64_t last) {
+  return (address & 0xFFFC) < reg::CH_BASE ? last - 1 : last - 2;
+}
+
 uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
   // The crossing registers change at the edge that ends a capture cycle
   int64_t n = -1;
@@ -69,7 +69,7 @@ uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
     case reg::OUTSTANDING: return outstanding;
     case reg::COMMIT: return pending;
     case reg::STATUS: {
-      const bool alarm = selftest.status_at(cycle).sticky;
+      const bool alarm = selftest.status_at(cycle).sticky;  // self-test only, no ECC error is modelled
       return uint32_t(n >= 0) | uint32_t(pending) << 1 | uint32_t(n >= 0 && back_end[size_t(n)]) << 2 |
              uint32_t(alarm) << 3 | outstanding << 4;
     }
@@ -663,45 +663,6 @@ uint32_t Model::hit_count_at(int slot, uint64_t cycle) const {
   }
   if (next < clears.size()) value = 0;
   return value;
-}
-
-// STATUS AND READ SAMPLING
-uint64_t Model::sampled_cycle(uint32_t address, uint64_t last) {
-  return (address & 0xFFFC) < reg::CH_BASE ? last - 1 : last - 2;
-}
-
-// Up at the end of the decision cycle, phase 1 of P(T), down at the end of the cycle in which
-// the link takes the last word
-uint32_t Model::outstanding_register_at(uint64_t cycle) const {
-  if (cycle < 3) return 0;
-  const int64_t up = std::lower_bound(accept_cycle_.begin(), accept_cycle_.end(), cycle - 2) - accept_cycle_.begin();
-  const int64_t down = std::lower_bound(frame_done.begin(), frame_done.end(), cycle) - frame_done.begin();
-  return uint32_t(up - std::min(up, down));
-}
-
-// From cycle w to the end of P(B + 7), or cycle w alone for a commit while unlocked
-bool Model::commit_pending_at(uint64_t cycle) const {
-  const std::vector<int64_t> commits = commit_crossings();
-  size_t next = 0;
-  for (const ApbWrite& write : writes) {
-    if ((write.address & 0xFFFC) != reg::COMMIT || !(write.data & 1) || !(write.strobe & 1)) continue;
-    if (write.cycle > cycle) break;
-    if (crossings.empty() || write.cycle < crossings[0].capture_cycle) {
-      if (write.cycle == cycle) return true;
-      continue;
-    }
-    if (next >= commits.size()) return true;
-    const size_t end = size_t(commits[next++]) + 8;
-    if (end >= crossings.size() || cycle <= crossings[end].capture_cycle) return true;
-  }
-  return false;
-}
-
-uint32_t Model::status_at(uint64_t cycle) const {
-  int64_t n = -1;
-  while (size_t(n + 1) < crossings.size() && crossings[size_t(n + 1)].capture_cycle < cycle) n++;
-  return uint32_t(n >= 0) | uint32_t(commit_pending_at(cycle)) << 1 | uint32_t(back_end_active(n)) << 2 |
-         uint32_t(selftest.status_at(cycle).sticky) << 3 | outstanding_register_at(cycle) << 4;
 }
 
 // EVENT BUILDING

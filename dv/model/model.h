@@ -196,15 +196,8 @@ class Model {
   std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
 
   Config config_at(int64_t crossing) const;
-  bool back_end_active(int64_t crossing) const;  // as decided in its capture cycle
   int64_t outstanding_at(uint64_t cycle) const;
 
-  // Register values as held in a cycle. A read that completes in cycle c returns the value
-  // held in sampled_cycle(address, c).
-  static uint64_t sampled_cycle(uint32_t address, uint64_t last);
-  uint32_t outstanding_register_at(uint64_t cycle) const;
-  bool commit_pending_at(uint64_t cycle) const;
-  uint32_t status_at(uint64_t cycle) const;  // alarm from the self-test alone
   std::vector<int64_t> commit_crossings() const;  // crossing B of every commit while locked
 
   // Commits in write order. An unlocked commit has no crossing B and completes in its own cycle.
@@ -218,8 +211,9 @@ class Model {
   // Global registers whose changes the specification times: BCID, ORBIT, EVENT_COUNT,
   // OUTSTANDING, COMMIT and STATUS. The value held in a cycle, and the value that a read whose
   // access ends in cycle c returns.
+  static uint64_t sampled_cycle(uint32_t address, uint64_t last);
   uint32_t register_in(uint32_t address, uint64_t cycle) const;
-  uint32_t read_value(uint32_t address, uint64_t c) const { return register_in(address, c - 1); }
+  uint32_t read_value(uint32_t address, uint64_t c) const { return register_in(address, sampled_cycle(address, c)); }
   const Params& params() const { return params_; }
 
  private:

@@ -40,16 +40,13 @@ void read_on_edge(Bench& bench, std::vector<StatusRead>& reads, uint32_t address
 
 void check_status(Bench& bench, const std::vector<StatusRead>& reads) {
   const dky::Model& model = bench.model;
-  auto value = [&](uint32_t address, uint64_t cycle) {
-    return address == reg::STATUS ? model.status_at(cycle) : model.outstanding_register_at(cycle);
-  };
   int edges = 0;
   for (const StatusRead& read : reads) {
-    const uint32_t want = value(read.address, dky::Model::sampled_cycle(read.address, read.cycle));
+    const uint32_t want = model.read_value(read.address, read.cycle);
     if (read.data != want) bench.error(read.when + " reads " + review::hex(read.data) + ", expected " + review::hex(want));
     if (read.edge == 0) continue;
     edges++;
-    const uint32_t before = value(read.address, read.edge), after = value(read.address, read.edge + 1);
+    const uint32_t before = model.register_in(read.address, read.edge), after = model.register_in(read.address, read.edge + 1);
     if ((((before ^ after) & read.field) != 0) != read.change)
       bench.error(read.when + ": the model goes from " + review::hex(before) + " to " + review::hex(after) +
                   " at that edge, against the placement");
