@@ -25,6 +25,24 @@ triplicated with scrubbing.
                         verdict)
 ```
 
+## Release 1.0
+
+Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
+
+- the RTL of every unit, in the default, minimum and partial builds, with its wrappers, bound
+  checkers and the C register header;
+- the interface specification, the microarchitecture notes, the design review and the test
+  plan;
+- the C++ reference model and testbench, with 6 unit runs and 182 top-level runs in the
+  simulator and in plain Verilator, 166 cover points, 11 formal proof tasks and 58 deliberate
+  test faults, all run by `.ci/run`;
+- the synthesis of the whole default build, the layout of every unit type at the default size
+  with hold constraints that follow each unit's clock tree, the equivalence of every routed
+  netlist with its RTL, and the routed power of every instance;
+- the measured results below, each with the target that measured it, and the known issues,
+  among them the two targets the release misses (pedestal accuracy at k = 12 under the fast
+  drift, and the PEDESTAL-mode power share).
+
 ## Features
 
 - 128 physics and 4 shadow channels of 14 bits, 12 lanes of 11 slots, one slot per cycle per
@@ -71,8 +89,8 @@ The C register header is `sw/dky_regs.h`.
 
 ## Building and testing
 
-CI runs `.ci/run`, which installs make, the C++ compiler, Python with scipy and ccache, and
-runs
+CI runs `.ci/run`, which installs make, the C++ compiler, Python with scipy and ccache, checks
+that every tool it calls is on the machine (`make tools-check`), and runs
 
 ```
 make lint elab test     # in the background, at a lower priority
@@ -92,8 +110,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are six unit runs of five benches (the pedestal
-bench runs twice) and 167 top-level runs of 54 tests (72 on the default build, 61 on the minimum
-build, 31 on the partial build and 3 on the fault-injection build), 173 runs in all. The target
+bench runs twice) and 182 top-level runs of 64 tests (74 on the default build, 71 on the minimum
+build, 34 on the partial build and 3 on the fault-injection build), 188 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
