@@ -147,10 +147,10 @@ changes. The layout tables name the RTL of each row.
 | Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.459 mW (9.550 mW of it clock trees); 79.106 mW with the estimated top-level wiring and clock | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.648 mW, 81.3% of the run above (82.9% with the estimates) | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 904,159 cells | passes one top-level test | `make netlist-test` |
-| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 907,702 cells, 193,903 flops and latches, 835 clock gates, 226,584 um2 (36 macros); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -95.0 ps at 4 ends with ideal clocks, wires by fan-out and no repair: three bits of the trigger timing's BCID increment from `adc_strobe` (-95.0 to -20.3 ps) and a pedestal tracker subtract (-13.2 ps). The synthesis tool's estimate of the layout meets 2272 ps with 14 ps, and the routed trigger timing and pedestal tracker meet setup with 118.7 and 91.0 ps at WC | 0 or more | `make synth` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 908,706 cells of `503aa72` | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of `503aa72` | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
+| Cells, registers, area | 908,706 cells, 194,035 flops and latches, 835 clock gates, 226,625 um2 (36 macros) on `503aa72`; by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | 81.1 ps on `503aa72`, no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 16 cells from `adc_strobe` to bit 29 of lane 10's neighbour map in the channel bank (`bank_nk_map`), the next from `adc_strobe` to lane 5's (83.4 ps), then a pedestal tracker noise register (109.6 ps). The synthesis tool's estimate of the layout meets 2272 ps with 11 ps | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 74 s of processor time and 25 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 58 rows, at least two in every unit: in the CI run 49 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified, and 2 not applied (m06, m29) because the event counter change of the trigger timing had moved their lines. With their line numbers mended, m06, m29 and m10 were run alone and killed. 2,992 s of processor time in the CI run | all but two, each waived with a reason | `make mutants` |
 
@@ -230,37 +230,37 @@ most 120 mW for the 20%-occupancy run.
 
 ### Size by unit
 
-Flops, cells and area of each unit from `make synth` (`units.txt`), summed over its copies;
+Flops, cells and area of each unit from `make synth` on `503aa72` (`units.txt`), summed over its copies;
 the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 12,629 | 975 |
-| `u_apb_regs` | 1 | 52 | 109 | 26 |
-| `u_cfg_regs` | 1 | 97 | 8,205 | 831 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 30 | 5 |
-| `u_cfg_regs.u_global` | 1 | 1,072 | 4,402 | 704 |
-| `u_cfg_regs.u_monitor` | 1 | 549 | 2,916 | 430 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,502 | 2,852 |
-| `u_derandomizer` | 1 | 9,537 | 25,324 | 8,596 |
-| `u_event_builder` | 1 | 7,466 | 30,384 | 4,439 |
-| `u_input_capture` | 1 | 5,010 | 18,457 | 3,179 |
-| `u_lane` | 12 | 3,519 | 55,354 | 6,506 |
-| `u_lane.u_channel_bank` | 12 | 73,453 | 361,062 | 56,069 |
-| `u_lane.u_hit_finder` | 12 | 7,536 | 34,291 | 5,478 |
-| `u_lane.u_lane_history` | 12 | 44,268 | 147,641 | 25,724 |
-| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,823 | 10,299 |
-| `u_lane.u_pz_filter` | 12 | 15,396 | 79,027 | 12,920 |
-| `u_latency_buffer` | 1 | 1,863 | 11,010 | 82,101 |
-| `u_link_framer` | 1 | 566 | 6,269 | 935 |
-| `u_link_framer.u_packer` | 1 | 218 | 3,084 | 444 |
-| `u_link_framer.u_walker` | 1 | 186 | 2,005 | 242 |
-| `u_neighbor_keep` | 1 | 1,373 | 16,908 | 2,331 |
-| `u_phase_lock` | 1 | 12 | 35 | 7 |
+| `top` | 1 | 0 | 13,736 | 1,022 |
+| `u_apb_regs` | 1 | 52 | 110 | 26 |
+| `u_cfg_regs` | 1 | 97 | 7,994 | 820 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 27 | 5 |
+| `u_cfg_regs.u_global` | 1 | 1,072 | 4,334 | 699 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 2,887 | 429 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,617 | 2,856 |
+| `u_derandomizer` | 1 | 9,537 | 24,499 | 8,559 |
+| `u_event_builder` | 1 | 7,466 | 30,355 | 4,438 |
+| `u_input_capture` | 1 | 5,010 | 18,530 | 3,185 |
+| `u_lane` | 12 | 3,651 | 55,363 | 6,553 |
+| `u_lane.u_channel_bank` | 12 | 73,453 | 361,225 | 56,081 |
+| `u_lane.u_hit_finder` | 12 | 7,536 | 35,133 | 5,514 |
+| `u_lane.u_lane_history` | 12 | 44,268 | 147,594 | 25,716 |
+| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,669 | 10,294 |
+| `u_lane.u_pz_filter` | 12 | 15,396 | 79,117 | 12,925 |
+| `u_latency_buffer` | 1 | 1,863 | 11,067 | 82,103 |
+| `u_link_framer` | 1 | 566 | 6,333 | 925 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,098 | 444 |
+| `u_link_framer.u_walker` | 1 | 186 | 1,987 | 241 |
+| `u_neighbor_keep` | 1 | 1,373 | 16,773 | 2,294 |
+| `u_phase_lock` | 1 | 12 | 36 | 7 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_self_test` | 1 | 224 | 1,759 | 276 |
-| `u_trigger_timing` | 1 | 2,363 | 7,473 | 1,212 |
-| total | | 193,903 | 907,702 | 226,584 |
+| `u_self_test` | 1 | 224 | 1,763 | 276 |
+| `u_trigger_timing` | 1 | 2,363 | 7,456 | 1,212 |
+| total | | 194,035 | 908,706 | 226,625 |
 
 ### Layout by unit
 
@@ -417,7 +417,7 @@ at WC.
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
 | Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (44.6 ps of setup at WC, 8.5 ps of hold at BC). Hold at BC is between 8.5 and 17.9 ps in every lane unit (`make pnr`). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
-| Drive limits in the synthesis report | The synthesis report lists 4,722 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 16 nets of the latency buffer of up to 512 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
+| Drive limits in the synthesis report | The synthesis report of `503aa72` lists 4,632 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 15 nets of the latency buffer of up to 535 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. A load of an acquisition among the updates not made is taken by the slot's next made update with a clean sample, so a cut slot with clean samples is live again from crossing n + 67 (n + 68 in slots p + 2 to 5 for p up to 3). Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested on the three shipped builds with a pile-up window, edge selects and driven edge inputs by `phase_realign`, `realign_l1a` and `realign_acquire`. |
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
