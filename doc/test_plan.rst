@@ -538,6 +538,43 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - first strobe one cycle after, in and one cycle before the cycle of the ``COMMIT``
        write; BCIDs across the orbit change, ``COMMIT`` readback, wait states of the next
        staged write, frame headers
+   * - CAL while the pulse of the CAL before is pending
+     - ``cover_cal_pending``
+     - written
+     - with DELAY 5, a second CAL one crossing after the first, in the last crossing before
+       the pulse crossing, in the pulse crossing and one crossing later, and three CALs in a
+       row; with DELAY 1, a second CAL in the pulse crossing and one crossing later; pulses
+       and pedestals against the model, GATE 3
+
+       Point ``cal_while_pending``.
+   * - Accept in the first and second RUN crossing after OFF
+     - ``cover_after_off``
+     - written
+     - after 20 OFF crossings, an L1A in the first RUN crossing, in the second, and a row from
+       the last OFF crossing to the third RUN crossing; after one OFF crossing with an event
+       held by a stalled link, L1As in the first, second, seventh and eighth RUN crossings;
+       writing, covered, partial and dropped-before flags against the rules
+
+       Points ``accept_soon_after_pause`` (bin ``after_off``) and
+       ``pause_ends_after_mode_reject`` (bin ``off``).
+   * - L1A and RESYNC in one capture cycle
+     - ``cover_l1a_resync``
+     - written
+     - a crossing after an accept, inside ``MIN_SPACING`` 4; after a spacing rejection; with
+       BCR and ECR; with ``BCID_PRESET`` at the latency and one below; in PEDESTAL; with 16
+       events outstanding; IDs, dropped-before flags, BCID and orbit of ``t0`` and the
+       accepts after each rejection
+
+       Point ``l1a_with_resync``.
+   * - Pedestal update skipped for saturation alone
+     - ``cover_saturated_alone``
+     - written
+     - samples at ``SAT_LEVEL`` and one count below; saturated samples two and three crossings
+       from a hit on the channel and on a mapped neighbour, and one crossing before, at the
+       start, at the end and one crossing after a calibration window; saturated flags in
+       keep-all frames, pedestals and noise against the model
+
+       Points ``update_held`` (bins ``saturated`` and ``several``).
 
 Line and branch coverage
 ------------------------
@@ -924,7 +961,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - trigger timing
      - an accept in the first or second RUN crossing after a crossing in PEDESTAL
        (``after_pedestal``) or OFF (``after_off``)
-     - ``mode_pause``, ``pause_refill``
+     - ``mode_pause``, ``pause_refill``, ``cover_after_off``
    * - ``pause_ends_after_mode_reject.BIN``
      - trigger timing
      - a RUN crossing after a PEDESTAL (``pedestal``) or OFF (``off``) crossing in which an L1A
@@ -933,7 +970,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
    * - ``l1a_with_resync``
      - trigger timing
      - an L1A and a RESYNC in the same capture cycle
-     - ``random_config``
+     - ``cover_l1a_resync``, ``random_config``
    * - ``bcr_away_from_preset``
      - trigger timing
      - a BCR at a crossing whose BCID is not ``BCID_PRESET``
@@ -941,7 +978,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
    * - ``cal_while_pending``
      - trigger timing
      - a CAL while the pulse period of the one before has not started
-     - ``random_config``
+     - ``cover_cal_pending``, ``random_config``
    * - ``reset_with_events_outstanding``
      - trigger timing
      - a reset with events outstanding in the cycle before it
@@ -994,7 +1031,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - pedestal tracker
      - an update not made for saturation, a gate, the calibration gate or decimation, or a mask
        alone, or for two or more of them (``several``)
-     - ``saturated_gate``, ``random_config``
+     - ``saturated_gate``, ``cover_saturated_alone``, ``random_config``
    * - ``replay_mismatched_alone``
      - configuration registers
      - a self-test mismatch verdict on exactly one shadow channel
@@ -1050,26 +1087,18 @@ Cover points not hit
 --------------------
 
 ``make coverage`` fails on a cover point that no run hits unless it is listed here, in a table
-row that gives the point as ``name`` and its reason in the next cell. The two points below were
-not hit by the runs made for the added points: every top-level run of the minimum build in
-the test list (``random_config`` on seeds 1 to 20 included), and ``windows``,
-``latency_edges``, ``overlap``, ``bcid_wrap`` and ``e2e_basic`` of the default build. Every other added point was hit by at least one of those runs. The runs of the partial
-and public builds were not made for them.
+row that gives the point as ``name`` and its reason in the next cell. No point is listed now.
+The last two that were, ``cal_while_pending`` and ``accept_soon_after_pause.after_off``, are
+hit by ``cover_cal_pending`` and ``cover_after_off`` in plain Verilator on the minimum build,
+counted from the coverage data of those two runs. ``make coverage`` over the whole test list
+has not been run since they were added.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Reason
-   * - ``cal_while_pending``
-     - No directed test sets a CAL delay, which resets to 0, so each of their CALs fires in its
-       own crossing. Only ``random_config`` writes a delay (0 to 20 crossings) and sends CALs
-       10 to 40 crossings apart, and none of the runs above put a CAL inside the delay of the
-       one before.
-   * - ``accept_soon_after_pause.after_off``
-     - ``mode_pause`` sends its L1A right after a return from PEDESTAL. After an OFF pause the
-       tests send their first L1A later than the second RUN crossing, and no ``random_config``
-       run above accepted one that early.
+The bins of ``update_held`` do not count held updates one for one. ``cover_saturated_alone``
+holds seven updates skipped for saturation alone and eight skipped for saturation with another
+cause, and its run counts 12 in ``saturated`` and 8 in ``several``. Run in parts, the lone
+sample at ``SAT_LEVEL`` gives 4 counts in ``saturated``, the calibration part 8 in each bin, and
+the parts around a hit on the channel and on a neighbour none in either. The held updates
+themselves are checked against the model through the pedestal and noise readback.
 
 Model readings
 --------------
