@@ -179,13 +179,14 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   complete before it. Slots ``0`` to ``p - 1`` of crossing ``n`` and slots ``p + 2`` to 10 of
   crossing ``n - 1`` are dropped, and slots ``p`` to 10 of crossing ``n`` are never processed.
   These slots are treated as masked for their crossing: they give no hit bit and no keep bit,
-  and their pedestal and noise do not update. This does not count as a mask for the acquisition
-  rules, so the next crossing starts no acquisition. Their filter state stays as it was, and an
-  acquisition prime that they carried is taken by the slot's next sample. An acquisition that
-  starts at ``n`` (see Acquisition) also starts in slots ``p`` to 10, which never see crossing
-  ``n``, and their first sample, that of ``n + 1``, primes the filter when it is unmasked and
-  not saturated. The hit bits
-  ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10. Slots
+  and their pedestal and noise do not update. In the steps of Acquisition the update of such a
+  slot counts as skipped for a mask, so it is no fast update, does not load and starts the run
+  of step 4 again. It does not count as a mask for the start of an acquisition, so the next
+  crossing starts none. Their filter state stays as it was, and an acquisition prime that they
+  carried is taken by the slot's next sample. An acquisition that starts at ``n`` (see
+  Acquisition) also starts in slots ``p`` to 10, which never see crossing ``n``, and their first
+  sample, that of ``n + 1``, primes the filter when it is unmasked and not saturated. The hit
+  bits ``H(n - 1)`` are 0 in every slot, and so is ``H(n - 2)`` in slots ``p + 1`` to 10. Slots
   ``p + 2`` to 10 lost their look-ahead sample, so their ``peak(n - 2)`` is 0 as well. Slot
   ``p + 1`` kept it: its ``peak(n - 2)`` is formed and the hit counter counts it as usual, but
   its hit bit leaves the hit finder in the strobe cycle and is lost. The time over threshold of
@@ -620,8 +621,10 @@ Fast commands of crossing ``n`` are applied in this order:
    ``DELAY`` is the value in the capture cycle of ``n`` and ``GATE`` the value in the capture
    cycle of ``n + DELAY``, each the setting active for the crossing before (see Staging and
    commit). A CAL that arrives before the pulse of an earlier one has started replaces it, and
-   the earlier one gives neither pulse nor window. A pulse that starts inside the window of an
-   earlier one starts a new window, which replaces the rest of the earlier one.
+   the earlier one gives neither pulse nor window. This includes a CAL in the capture cycle of
+   the crossing whose period holds the earlier pulse, because that pulse would start in the
+   next cycle. A pulse that starts inside the window of an earlier one starts a new window,
+   which replaces the rest of the earlier one.
 5. L1A, evaluated after the above with the settings active for crossing ``n``.
 
 Accepting an L1A
@@ -978,7 +981,7 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
      - RO
      -
      - ``[0]`` locked, ``[1]`` commit pending, ``[2]`` back end active, ``[3]`` alarm,
-       ``[8:4]`` outstanding events
+       ``[8:4]`` outstanding events (all 0)
    * - 0x0014
      - ``STICKY``
      - W1C
@@ -1067,98 +1070,99 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
      - ``ACCEPTED``
      - RO
      -
-     - accepted L1As
+     - ``[31:0]`` accepted L1As (0)
    * - 0x0104
      - ``REJECTED_MODE``
      - RO
      -
-     - L1As rejected outside RUN
+     - ``[31:0]`` L1As rejected outside RUN (0)
    * - 0x0108
      - ``REJECTED_FULL``
      - RO
      -
-     - L1As rejected with 16 outstanding
+     - ``[31:0]`` L1As rejected with 16 outstanding (0)
    * - 0x010C
      - ``REJECTED_SPACING``
      - RO
      -
-     - L1As rejected for spacing
+     - ``[31:0]`` L1As rejected for spacing (0)
    * - 0x0110
      - ``TRUNCATED_EVENTS``
      - RO
      -
-     - events with a truncated lane
+     - ``[31:0]`` events with a truncated lane (0)
    * - 0x0114
      - ``LB_CORRECTED``
      - RO
      -
-     - corrected latency-buffer words
+     - ``[31:0]`` corrected latency-buffer words (0)
    * - 0x0118
      - ``LB_UNCORRECTABLE``
      - RO
      -
-     - uncorrectable latency-buffer words
+     - ``[31:0]`` uncorrectable latency-buffer words (0)
    * - 0x011C
      - ``DR_CORRECTED``
      - RO
      -
-     - corrected derandomizer items
+     - ``[31:0]`` corrected derandomizer items (0)
    * - 0x0120
      - ``DR_UNCORRECTABLE``
      - RO
      -
-     - uncorrectable derandomizer items
+     - ``[31:0]`` uncorrectable derandomizer items (0)
    * - 0x0124
      - ``TMR_CORRECTED``
      - RO
      -
-     - scrub rewrites
+     - ``[31:0]`` scrub rewrites (0)
    * - 0x0128
      - ``STROBE_PHASE_ERRORS``
      - RO
      -
-     - ignored strobes
+     - ``[31:0]`` ignored strobes (0)
    * - 0x012C
      - ``PHASE_REALIGNS``
      - RO
      -
-     - realignments
+     - ``[31:0]`` realignments (0)
    * - 0x0130
      - ``BCR_MISALIGNED``
      - RO
      -
-     - BCRs away from the expected BCID
+     - ``[31:0]`` BCRs away from the expected BCID (0)
    * - 0x0134
      - ``DR_HIGH_WATER``
      - RO
      -
-     - ``[8:0]`` largest lane occupancy in items
+     - ``[8:0]`` largest lane occupancy in items (0)
    * - 0x0138
      - ``BCID``
      - RO
      -
-     - ``[11:0]`` BCID of the crossing in progress
+     - ``[11:0]`` BCID of the crossing in progress (0)
    * - 0x013C
      - ``ORBIT``
      - RO
      -
-     - ``[19:0]`` orbit of the crossing in progress
+     - ``[19:0]`` orbit of the crossing in progress (0)
    * - 0x0140
      - ``EVENT_COUNT``
      - RO
      -
-     - ``[23:0]`` event counter
+     - ``[23:0]`` event counter (0)
    * - 0x0144
      - ``OUTSTANDING``
      - RO
      -
-     - ``[4:0]`` outstanding events
+     - ``[4:0]`` outstanding events (0)
 
 Counters at 0x0100 to 0x0130 are 32 bits, saturate at 0xFFFFFFFF and are cleared by
 ``COUNTER_CLEAR``.
 
 ``BCID``, ``ORBIT``, ``EVENT_COUNT`` and ``STATUS[2]`` change at the rising edge that ends a
-capture cycle. ``OUTSTANDING`` and ``STATUS[8:4]`` go up at the edge that ends the decision
+capture cycle. ``STATUS[0]`` rises at the edge that ends the first strobe cycle after reset and
+stays high until the next reset, since a realignment keeps the lock. ``OUTSTANDING`` and ``STATUS[8:4]`` go up at the edge that ends the decision
 cycle of an accept and down at the edge that ends the cycle in which the link takes a frame's
 last word, and both in one cycle leave them unchanged.
 
@@ -1273,22 +1277,22 @@ Reads of staged registers, global and per-channel, return the staged value.
      - ``CH_PEDESTAL``
      - RO
      -
-     - ``[23:0]`` accumulator ``A``, U14.10
+     - ``[23:0]`` accumulator ``A``, U14.10 (0)
    * - 0x3000 + 0x4
      - ``CH_NOISE``
      - RO
      -
-     - ``[15:0]`` noise estimate ``N``
+     - ``[15:0]`` noise estimate ``N`` (0)
    * - 0x3000 + 0x8
      - ``CH_HIT_COUNT``
      - RW
      - imm
-     - ``[15:0]`` hit counter, cleared by any write
+     - ``[15:0]`` hit counter, cleared by any write (0)
    * - 0x3000 + 0xC
      - ``CH_STATUS``
      - RO
      -
-     - ``[0]`` acquiring, ``[1]`` masked (active copy)
+     - ``[0]`` acquiring, ``[1]`` masked (active copy) (0)
 
 Lane-resident values are read from the slot storage directly, so a read needs neither a strobe
 nor a running lane. It completes within the channel wait-state bound in the first cycle after
