@@ -563,10 +563,12 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-Over the 161 top-level runs of the four builds, ``make coverage`` in CI hit 2,688 of 2,698
-lines (99.6%) and 767 of 780 branches (98.3%), with the lines of the excluded functions left
-out, and every one of the 38 cover points below. All 167 unit and top-level runs passed but the
-two listed known issues.
+The tables below are from an earlier CI run, over 161 top-level runs of the four builds, before
+the last tests and RTL changes. There ``make coverage`` hit 2,688 of 2,698 lines (99.6%) and
+767 of 780 branches (98.3%), with the lines of the excluded functions left out, and every one of
+the 38 cover points it then had. All 167 unit and top-level runs passed but the two listed known
+issues. The totals of the last CI run are in the README, section "Measured results". Its
+split by unit and by reason was not copied here, so the tables do not add up to those totals.
 
 .. list-table::
    :header-rows: 1
@@ -1074,26 +1076,53 @@ and public builds were not made for them.
 Model readings
 --------------
 
-The model takes these readings where the specification is silent:
+The model once took the rules below where the specification was silent. The interface
+specification now states each of them, in the section named, and the model follows that text.
 
-- The first strobe after reset is the capture cycle of crossing 0, and its fast commands count.
-- Pile-up compares the first sample after lock with a previous sample of 0.
-- An APB write that completes in cycle ``w`` applies to captures after ``w``.
-- During acquisition, "16 updates in a row skipped" counts skips for the slot's own
-  ``over`` bit; any other update, or a skip for a masked or saturated sample, starts the run
-  again, as the specification now says.
-- A CAL replaces an earlier one whose pulse period has not started, and the earlier one then
-  gives neither pulse nor gate window.
-- Reads of global staged registers return the staged value, and undefined bits read as zero.
-- The edge outputs of crossing ``t`` are compared only where crossings ``t`` and ``t + 3``
-  have the same run mode.
+- The first strobe after reset is the capture cycle of crossing 0, and its fast commands count
+  (Crossing timing, Phase lock).
+- Pile-up compares the first sample after lock with a previous sample of 0 (Lane arithmetic,
+  Capture, saturation and pile-up).
+- A ``RUN_MODE`` write that completes in cycle ``w`` acts on a capture in cycle ``w`` and on
+  every later one (Run modes). A staged write acts only through a commit, whose crossing ``B``
+  is the first with BCID 0 and a period that starts at ``w + 2`` or later (Configuration,
+  Staging and commit).
+- During acquisition, the 16 updates in a row of step 4 are skips for the slot's own ``over``
+  bit. Any other update, or a skip for a masked or saturated sample, starts the run again
+  (Lane arithmetic, Acquisition).
+- A CAL replaces an earlier one whose pulse period has not started, a CAL in the capture cycle
+  of that period included, and the earlier one then gives neither pulse nor gate window
+  (Trigger and timing, Counters).
+- Reads of staged registers, global and per-channel, return the staged value, and undefined
+  bits read as zero (Configuration, APB behaviour and Register map).
+- The update of a slot that a realignment drops counts as skipped for a mask in the steps of
+  Acquisition, so it is no fast update and starts the run of step 4 again. It starts no
+  acquisition (Crossing timing, Phase lock).
+- ``STATUS[0]`` rises at the edge that ends the first strobe cycle after reset and holds until
+  the next reset (Configuration, Register map).
+
+Two cases are still open in the specification. The model takes one reading of each, and no
+test depends on it:
+
+- The edge outputs of crossing ``t`` when crossings ``t`` and ``t + 3`` have different run
+  modes. The specification gives zeros for a crossing ``t`` whose run mode is OFF (Crossing
+  timing, Edge bits), and its run-mode table gives zero edge outputs in OFF without naming the
+  crossing. The model follows the run mode of ``t``, and the tests compare the edge outputs of
+  ``t`` only where ``t`` and ``t + 3`` have the same run mode.
+- A ``COMMIT`` write that completes in the cycle of the first strobe after reset. It is an
+  unlocked commit, which copies at the edge that ends that cycle, but the specification does
+  not say which values crossing 0, captured in that cycle, is processed with. The model
+  processes the lanes of crossing 0 with the new values and takes its L1A and CAL with the old
+  ones. No test places a commit there.
+
+The realignment tests take the following steps of their own:
+
 - The model finds a realignment from the capture cycles of the record, which the harness keeps
   across the slip when it moves the strobe itself. Its self-test schedule has no realignment,
   so the self-test realignment test starts the record again at the slip and follows the replay
   schedule by crossing count, and its first replay after the slip comes about 100 crossings
   later.
-- A slot dropped by a realignment counts as masked in the run of step 4 of Acquisition. The
-  realignment tests run with ``PILEUP.WINDOW`` at 4, the edge selects of the tower map and
+- The realignment tests run with ``PILEUP.WINDOW`` at 4, the edge selects of the tower map and
   random edge inputs. The harness takes one edge value per period, and with a realigning strobe
   at phase 0 it takes the strobe cycle as the whole cut period.
 - ``realign_acquire`` checks the bound of Updates around a realignment directly: after a cut at
@@ -1120,6 +1149,6 @@ frame covers.
 Results
 -------
 
-The results of the last full run of ``make test`` are in the README's measured results and
-known issues. Every test in ``dv/tests/tests.list`` runs on the seeds and builds listed there; the tests listed in
+The results of the last full run of ``make test`` are in the README, sections "Measured
+results" and "Known issues". Every test in ``dv/tests/tests.list`` runs on the seeds and builds listed there; the tests listed in
 ``dv/tests/known_issues.list`` fail as described there.
