@@ -206,8 +206,8 @@ the result of the covering test in the last CI run (``make test``), or of the na
        OR of ``n - 4`` and ``n - 3`` and the edge inputs of ``n - 3``.
      - ``phase_realign``, pedestal, noise and hit counter of every slot after a cut at each
        phase 0 to 9 (phase 10 is the capture phase); ``realign_acquire``, a cut of the load of
-       an acquisition and of the first crossing after OFF; default and minimum builds
-     - ``phase_realign`` and ``realign_acquire`` pass on both builds. ``realign_acquire``
+       an acquisition and of the first crossing after OFF; default, minimum and partial builds
+     - ``phase_realign`` and ``realign_acquire`` pass on the three builds. ``realign_acquire``
        first failed (leaving OFF at the crossing that the cut drops started no acquisition),
        and the capture now keeps the run mode of each slot's own last crossing
    * - A2
@@ -236,7 +236,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
        window that reaches it is covered.
      - ``realign_l1a``, L1As with the last strobe before the cut, with the realigning strobe,
        right after it and with a window over the cut, at each phase 0 to 9, and a row of
-       ignored strobes broken by a strobe with an L1A, default and minimum builds
+       ignored strobes broken by a strobe with an L1A, default, minimum and partial builds
      - passes
    * - A4
      - An ignored strobe in the cycle before the last cycle of a ``COUNTER_CLEAR`` access
@@ -250,7 +250,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - ``counter_clear_edge``, with the event of ``REJECTED_MODE``, ``STROBE_PHASE_ERRORS``,
        ``BCR_MISALIGNED``, ``ACCEPTED``, ``REJECTED_SPACING``, ``REJECTED_FULL`` and
        ``PHASE_REALIGNS`` in each of the last three cycles. The builder, ECC and scrub counters
-       are not landed, because the ports do not show their event cycle.
+       are not placed on those cycles, because the ports do not show their event cycle.
      - passes
    * - A5
      - Lane 0 holds 100 committed items and the link is not ready, so no occupancy changes. A
