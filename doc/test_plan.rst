@@ -145,6 +145,15 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        checked against the model, so the test counts them. An access held in reset never
        reaches the registers. Only the APB block sees it, and its checker holds no covergroup,
        so the test counts it too.
+   * - C register header in step with the register map
+     - ``register_header``
+     - written
+     - every address of the header against the model's register constants, and the per-channel
+       reset values against its channel defaults, when the testbench is compiled; the access,
+       staged flag, defined bits and reset value of every register of the build against the
+       model's register map when the test runs, on the default and minimum builds
+
+       No design state is involved, so the test counts it.
    * - Reset in mid-traffic, and an access, strobe and L1A in the first cycle after it
      - ``reset_traffic``
      - written

@@ -199,12 +199,14 @@
 #define DKY_ST_EXPECT_HIT_MASK              0x0000FFFFu
 #define DKY_ST_EXPECT_KEEP_SHIFT            16
 #define DKY_ST_EXPECT_KEEP_MASK             0xFFFF0000u
+#define DKY_ST_EXPECT_RESET                 0u
 #define DKY_ST_COUNT_CHECKED_SHIFT          0
 #define DKY_ST_COUNT_CHECKED_MASK           0x0000FFFFu
 #define DKY_ST_COUNT_SUPPRESSED_SHIFT       16
 #define DKY_ST_COUNT_SUPPRESSED_MASK        0xFFFF0000u
 #define DKY_ST_MISMATCH_MASK                0x0000FFFFu
 #define DKY_ST_SHAPE_MASK                   0x00003FFFu
+#define DKY_ST_SHAPE_RESET                  0u
 
 #define DKY_DR_HIGH_WATER_MASK              0x000001FFu
 #define DKY_BCID_MASK                       0x00000FFFu
