@@ -494,8 +494,8 @@ the staged copy already is. The area at stake is small:
 
 The flop count and cell are those of ``make synth`` (``registers.txt`` and ``dky_top.v``), and the
 macro areas are those of the ASAP7 fakeram Liberty files. The saving would be 2,200 to 4,000 um2,
-1 to 2 percent of the design's area (226,584 um2 in the ``make synth`` run that gave the flop
-count, 226,625 um2 in that of the final RTL in the README, section "Measured results").
+1 to 2 percent of the design's area (226,584 um2 in the ``make synth`` run these figures were
+taken from, 226,625 um2 in the README, section "Measured results").
 
 Datapath and back-end clocks
 ----------------------------
