@@ -58,6 +58,12 @@ Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
 - Frames with header, bitmap, flag section, packed samples, status and Ethernet CRC-32.
 - APB4 register file with staged registers committed at an orbit boundary, triplicated active
   copies, scrubbing, SEU and trigger counters.
+- Run modes RUN, PEDESTAL and OFF, with the fast commands BCR, ECR, RESYNC, L1A and CAL, a
+  calibration pulse with its gate window at a programmed delay, and a minimum L1A spacing.
+- Phase lock on `adc_strobe` with realignment when the strobe moves, after which every slot's
+  pedestal and hit bit are live again within a bounded number of crossings.
+- Saturation and pile-up flags per sample, pedestal decimation, per-channel hit counters and a
+  derandomizer high-water mark.
 - Shadow self-test: four stored pulse shapes replayed through the four shadow slots on a
   programmed schedule, with their hit bits, keep bits and pedestal checked against stored
   expected results, mismatch counters, `alarm` and a frame status bit. Shadow slots never reach
@@ -66,12 +72,11 @@ Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
   the tracker's update stages, the histories, the neighbour keep, the buffer control, the
   derandomizer, the framer and each latency-buffer memory, each opened only on its events.
 
-The ports and registers are specified in the interface specification (`doc/interface.rst`),
-the unit boundaries and internal timing in the microarchitecture notes
-(`doc/microarchitecture.rst`), the review of the plan in the design review
-(`doc/design_review.rst`) and the tests in the test plan (`doc/test_plan.rst`). Formal proofs
-are described in `formal/README.rst` and the deliberate test faults in `dv/mutants/README.rst`.
-The C register header is `sw/dky_regs.h`.
+The ports and registers are specified in the interface specification, the unit boundaries and
+internal timing in the microarchitecture notes, the review of the plan in the design review and
+the tests in the test plan, all four in `doc/`. The formal proofs and the deliberate test faults
+are described in the notes beside them, in `formal/` and `dv/mutants/`. The C register header is
+`sw/dky_regs.h`.
 
 ## Layout
 
@@ -89,7 +94,8 @@ The C register header is `sw/dky_regs.h`.
 
 ## Building and testing
 
-CI runs `.ci/run`, which installs make, the C++ compiler, Python with scipy and ccache, checks
+CI runs `.ci/run` as root, which installs make, the C++ compiler, Python with scipy and ccache
+with apt-get and pip (the filter bench imports scipy), checks
 that every tool it calls is on the machine (`make tools-check`), and runs
 
 ```
@@ -99,9 +105,9 @@ make formal; make mutants
 ```
 
 so that the tests and the coverage run side by side, the proofs beside them, and the mutants
-once the proofs are done. The run fails when any of the four commands fails, and it prints
+once the tests and the proofs are done. The run fails when any of the four commands fails, and it prints
 each one's output with its wall and processor time. The simulators, synthesis and proof tools
-are taken from the machine, with the versions listed in `tools/README.rst`.
+are taken from the machine, with the versions listed in the tools notes in `tools/`.
 
 `make lint` runs Verilator `-Wall` and slang on the three shipped builds: the default build, the
 minimum build (32 channels, 4 neighbours, 128 crossings of latency) and the partial build (100
@@ -135,7 +141,7 @@ Outside CI:
 | `make pnr-report` | the layout table from the reports of the units already laid out |
 | `make pnr-power` | power of every routed unit with the activity of each of its instances in the same two runs, by unit and in total |
 
-The tools behind each step are listed in `tools/README.rst`.
+The tools behind each step are listed in the tools notes in `tools/`.
 
 ## Measured results
 
@@ -318,7 +324,7 @@ Its latency is applied, but the timer takes one early and one late value for bot
 while a unit tree is about twice as slow at WC as at BC (129 and 244 ps at the derandomizer's
 earliest register). The virtual clock could therefore only span the tree from its earliest BC
 to its latest WC arrival, and the derandomizer laid out that way got 17,786 hold buffers at the
-tree. The notes on the tools (`tools/README.rst`) give the details.
+tree. The tools notes in `tools/` give the details.
 
 We laid out every unit type outside the lane at the default parameters (128 channels,
 8 neighbours, 512 crossings of latency). No unit outside the lane is over 40,000 cells in its
@@ -460,7 +466,7 @@ meets it with 14.5 ps.
 | Cover points | The test plan's cover-point column is written as 166 cover points in the bound checkers. Two are listed as not hit, with their reasons (test plan, "Cover points not hit"): a CAL replaced while its pulse is pending (`cal_while_pending`), because no directed test writes a CAL delay and sends a second CAL before the first one's pulse, and an L1A within two crossings of leaving OFF (`accept_soon_after_pause.after_off`). An L1A with RESYNC in one crossing (`l1a_with_resync`) and an update skipped for saturation alone (`update_held.saturated`) were hit only by one random seed each of the minimum build, not by a directed test. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. |
 | Time of CI | `.ci/run` on a clean clone of the final RTL and tests took 51.0 minutes of wall time on this 8-core machine at a load average of about 23, and 15,572 s of processor time: the tests in the simulator 8,562 s, the coverage run 3,937 s, the mutants 2,992 s, the proofs 74 s. On a 2-core machine that is about 130 minutes, over the 120-minute limit. The proofs went from about 2,000 s to 74 s and the coverage run from about 4,800 s to 3,937 s (build without the concurrent assertions, compiler cache), but the realignment tests on the third build, the two new tests and 28 new mutant rows added about as much. The processor times were taken on a loaded machine, which inflates them by an amount that was not measured. The simulator's default-build runs (`ped_accuracy`, `e2e_backpressure`, `throughput`, the realignment tests) and the mutants' second run of each unmodified test are the next to shorten. |
 | Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands. After that run the BCID and orbit increments were changed in the same way and the pedestal tracker's accumulator read was given a one-hot slot select (`ea6c8a6`). Both units meet setup in their own synthesis and layout (layout tables). The `make synth` figures in the results are from before that change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
-| Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
+| Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
