@@ -39,6 +39,7 @@ struct Stress {
   int orbit = 0, preset = 0, latency = 0;
   int bursts = 0, stalls = 0, realigns = 0, commits = 0, pauses = 0, clears = 0, commands = 0, batches = 0;
   int staged_checked = 0;
+  bool bcid_moved = false;  // BCR or RESYNC sent since the last COMMIT write
 };
 
 constexpr uint32_t BCR_MISALIGNED = 0x0130;
@@ -159,8 +160,10 @@ void setup(Bench& bench, Stress& stress) {
   bench.adc.share = 0.15;
   bench.adc.pileup_probability = bench.random.chance(0.5) ? 0.001 : 0;
   bench.edge_probability = 0.03;
-  bench.left_offset = bench.random.range(-4, 4);
-  bench.right_offset = bench.random.range(-4, 4);
+  // The adjacent chips of the testbench move to the new strobe at once. With their strobe ahead
+  // of ours they would already drive H(n - 2) when a cut at phase 5 samples the bits of n - 3.
+  bench.left_offset = bench.random.range(0, 4);
+  bench.right_offset = bench.random.range(0, 4);
   bench.l1a_min_spacing = 1;
 
   stress.hold = std::make_shared<LastWordHold>();
@@ -180,8 +183,9 @@ void setup(Bench& bench, Stress& stress) {
       hold->left--;
     }
   });
-  std::printf("stress_mix: orbit %d preset %d latency %d window 0x%02X spacing %d seeds %.4f\n", stress.orbit,
-              stress.preset, stress.latency, run.window, run.min_spacing, bench.adc.seed_probability);
+  std::printf("stress_mix: orbit %d preset %d latency %d window 0x%02X spacing %d seeds %.4f edge offsets %d %d\n",
+              stress.orbit, stress.preset, stress.latency, run.window, run.min_spacing, bench.adc.seed_probability,
+              bench.left_offset, bench.right_offset);
 }
 
 // SEGMENTS
@@ -212,9 +216,9 @@ void stall(Bench& bench, Stress& stress) {
   stress.stalls++;
 }
 
-// The model leaves out rule 5 of the self-test verdict (a realignment from the capture of t_0
-// to that of t_15 + 9 suppresses every check of the replay), so a realignment is placed only
-// where no replay can meet it. The ORBIT_LEN set before the first strobe gives the BCIDs ahead.
+// The model does not suppress the checks of a replay met by a realignment (from the capture of
+// t_0 to that of t_15 + 9), so a realignment is placed only where no replay can meet it. The
+// ORBIT_LEN set before the first strobe gives the BCIDs ahead.
 bool replay_free(Bench& bench, const Stress& stress, int64_t landing) {
   const int64_t last = bench.captured();
   dky::Model model = bench.model;
@@ -253,6 +257,16 @@ void realign(Bench& bench, Stress& stress) {
 // Thresholds, window, edge selects and spacing while running; the commit is left pending
 void commit(Bench& bench, Stress& stress) {
   const dky::Params& params = bench.params;
+
+  // A BCR or RESYNC that moves the BCID away from 0 puts off crossing B past the wait-state
+  // bound of a staged write, so the test waits for such a commit by reading COMMIT.
+  if (stress.bcid_moved) {
+    do {
+      bench.steps(10);
+      record(bench, stress, reg::COMMIT);
+    } while (stress.reads.back().data & 1);
+    stress.bcid_moved = false;
+  }
   const int changes = bench.random.range(1, 3);
   for (int change = 0; change < changes; change++) {
     switch (bench.random.range(0, 5)) {
@@ -332,6 +346,7 @@ void commands(Bench& bench, Stress& stress) {
   input.ecr = bench.random.chance(0.3);
   input.cal = bench.random.chance(0.2);
   input.l1a = bench.random.chance(0.5);
+  stress.bcid_moved = stress.bcid_moved || input.bcr || input.resync;
   bench.run_crossings(bench.random.range(2, 20));
   stress.commands++;
 }
@@ -358,9 +373,9 @@ void segment(Bench& bench, Stress& stress) {
 }
 
 // DRAIN
-// No bound on the readout time is given, so the link must finish within twice the words of 16
-// full frames (the framer takes up to two items a cycle and the link one word) and 400 cycles
-// for the buffer reads, counted from the last decision cycle.
+// The readout time has no stated bound. The link must finish within twice the words of 16 full
+// frames (the framer takes up to two items a cycle and the link one word) and 400 cycles for
+// the buffer reads, counted from the crossing after the last trigger.
 void drain(Bench& bench, Stress& stress) {
   bench.l1a_rate = 0;
   stress.hold->enabled = false;
@@ -542,6 +557,32 @@ void report_status(const Bench& bench) {
                     replay.shadow[j].keeps);
 }
 
+// Commits and BCID-moving commands of the record so far, for a run that stopped early
+void report_commits(Bench& bench) {
+  dky::Model model = bench.model;
+  model.crossings.resize(size_t(bench.captured() + 1));
+  model.run();
+  for (const dky::Model::Commit& commit : model.commits)
+    if (commit.written + 4000 >= bench.cycle)
+      std::printf("  commit written in cycle %llu, crossing B %lld, done in cycle %llu\n",
+                  (unsigned long long)commit.written, (long long)commit.crossing,
+                  (unsigned long long)model.commit_done(commit));
+  for (const dky::ApbWrite& write : model.writes)
+    if ((write.address & 0xFFFC) == reg::COMMIT && write.cycle + 4000 >= bench.cycle)
+      std::printf("  COMMIT write ended in cycle %llu\n", (unsigned long long)write.cycle);
+  for (size_t n = 0; n < model.crossings.size(); n++) {
+    const dky::CrossingInput& in = model.crossings[n];
+    if (in.capture_cycle + 4000 < bench.cycle) continue;
+    if (in.strobe && (in.bcr || in.resync))
+      std::printf("  crossing %zu in cycle %llu: %s, BCID %u\n", n, (unsigned long long)in.capture_cycle,
+                  in.resync ? "RESYNC" : "BCR", model.bcid[n]);
+    if (model.realign_phase[n] >= 0)
+      std::printf("  crossing %zu in cycle %llu: realigned at phase %d\n", n, (unsigned long long)in.capture_cycle,
+                  model.realign_phase[n]);
+    if (model.bcid[n] == 0) std::printf("  crossing %zu in cycle %llu: BCID 0\n", n, (unsigned long long)in.capture_cycle);
+  }
+}
+
 // Sticky bits at the end of the run, none cleared
 void check_sticky(Bench& bench, const Stress& stress) {
   const dky::Model& model = bench.model;
@@ -573,7 +614,12 @@ DKY_TEST(stress_mix) {
   bench.l1a_rate = stress.base_rate;
   new_ready(bench, stress);
   const int64_t end = bench.captured() + (params.channels > 64 ? 1200 : 2400);
-  while (bench.captured() < end) segment(bench, stress);
+  try {
+    while (bench.captured() < end) segment(bench, stress);
+  } catch (const dky::Failure&) {
+    report_commits(bench);
+    throw;
+  }
 
   // Every accepted event leaves, then the lanes stop
   drain(bench, stress);
@@ -590,6 +636,7 @@ DKY_TEST(stress_mix) {
   const dky::ScoreboardResult result = dky::check_against_model(bench);
   report_status(bench);
   dky::check_lane_values(bench);
+
   if (bench.frames.size() != bench.model.events.size() || result.frames_checked == 0)
     bench.error("events and frames do not pair one to one");
 
