@@ -410,6 +410,33 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        Counted by the test, seed by seed. The settings that a checker sees are also counted by
        the points of the other rows.
+   * - All mechanisms at once, for data corruption or a hang
+     - ``stress_mix``
+     - written
+     - per seed, in one run: Poisson L1A bursts above the link's rate against 16 outstanding and
+       minimum spacing 0 to 4; link stalls under those bursts, random ready inside frames and
+       holds of up to 60 cycles on a frame's last word; realigning strobes at phases 0 to 9,
+       with L1As around the cut; thresholds, window, edge selects, spacing, masks and
+       ``ST_CTRL`` committed while running, with the commit left pending; ``RUN_MODE`` written
+       in any phase between RUN, PEDESTAL and OFF with events outstanding; ``COUNTER_CLEAR``
+       with any byte strobes; shadow replays throughout; RESYNC, BCR, ECR and CAL. Every frame
+       and lane-resident value, and every read of the counters, ``BCID``, ``ORBIT``,
+       ``EVENT_COUNT``, ``OUTSTANDING``, ``STATUS``, ``COMMIT``, ``ST_COUNT``, ``ST_MISMATCH``,
+       ``CH_HIT_COUNT`` and the staged registers, is checked against the model at the cycle the
+       read samples, with each clear applied at its edge. The run ends when every accepted event
+       has been framed once, in order, and the link is idle with nothing outstanding. Seeds 1
+       and 2 of the minimum build in CI, 3 to 30 of the minimum build and 1 to 5 of the default
+       build in ``make long``
+
+       The specification gives no bound on the time from an accept to the frame's last word, so
+       the test takes twice the words of 16 full frames plus 400 cycles, from the crossing after
+       the last L1A, with the link always ready. The model has no rule 5 of the self-test verdict (a
+       realignment during a replay), so the test realigns only where no replay can meet the
+       cut. The adjacent chips of the testbench move to the new strobe at once, so their strobe
+       offsets are 0 to 4 cycles: one that leads ours would drive the bits of ``n - 2`` when a
+       cut at phase 5 samples those of ``n - 3``. ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
+       not seen at the ports, and ``DR_HIGH_WATER`` is not read, because the model does not
+       follow it over time.
    * - Shadow self-test: replays checked against expected results from the model
      - ``shadow``
      - written
