@@ -630,6 +630,8 @@ DKY_TEST(stress_mix) {
   // Register reads first, because they tell when a difference began
   bench.model.crossings.resize(size_t(bench.captured() + 1));
   bench.model.run();
+
+  // The model adds to its BCR_MISALIGNED count on every run, so the first run's count is kept
   const uint32_t misaligned = bench.model.bcr_misaligned;
   check_reads(bench, stress);
   check_sticky(bench, stress);
