@@ -253,8 +253,18 @@ During ``P(t+3)``, output ``edge_left_out[i]`` is ``H(c, t)`` when entry ``i`` o
 ``c < NUM_CHANNELS``, and 0 otherwise; ``edge_right_out`` likewise with
 ``EDGE_RIGHT``. Shadow channels never drive an edge output. Both outputs change on the rising
 edge that starts ``P(t+3)`` and hold for the whole period, which is 11 cycles unless a
-realigning strobe cuts it (see Phase lock). They are zero while unlocked, and they carry zeros
-for a crossing ``t`` whose run mode is OFF.
+realigning strobe cuts it (see Phase lock). They are zero while unlocked.
+
+The run mode that governs the edge outputs is that of crossing ``t``, whose bits they carry, and
+not that of ``t + 3``, whose period it is. They carry zeros for a crossing ``t`` whose run mode
+is OFF, and ``H(t)`` for any other crossing, also in a period ``P(t + 3)`` whose own crossing is
+OFF. Crossings before crossing 0 count as OFF, so ``P(0)`` to ``P(2)`` carry zeros. When the run
+mode goes to OFF at crossing ``m``, ``H(m - 3)`` still goes out in ``P(m)`` and ``H(m - 2)`` in
+``P(m + 1)``, and ``H(m - 1)`` is 0 because its look-ahead crossing is OFF (see Hit finder).
+When it leaves OFF at crossing ``m``, ``P(m + 2)`` carries the zeros of ``m - 1``, and ``H(m)``
+goes out in ``P(m + 3)``. A change between PEDESTAL and RUN does not touch the edge outputs.
+An adjacent chip therefore reads, for each crossing, the bits that this chip formed for the same
+crossing.
 
 The selects for ``H(t)`` are read in the last cycle of ``P(t+2)``. When a realigning strobe
 falls at phase 0 of ``P(B + 2)`` of a commit (see Staging and commit), that cycle comes before
@@ -818,7 +828,7 @@ in cycle ``w`` and on every later one.
      - Buffer, builder, derandomizer, link
      - L1A
    * - OFF
-     - idle, edge outputs zero
+     - idle, zero edge bits for the crossing (see Edge bits)
      - idle once nothing is outstanding
      - rejected
    * - PEDESTAL
@@ -870,6 +880,15 @@ cycle ``w``. It copies at the edge that ends cycle ``w`` and completes there. Af
 strobe in cycle ``w - 1`` or earlier the commit waits for ``B`` as above, and crossing 0, whose
 period starts before ``w + 2``, is never its ``B``.
 
+When the first strobe comes in cycle ``w`` itself, the copy is made at the edge that ends the
+capture cycle of crossing 0. Crossing 0 and every later crossing are processed entirely with the
+new values: in the lanes, the hit finder, neighbour keep and the pedestal update, for the edge
+selects and the self-test schedule, and for the decision on an L1A of crossing 0. The values
+held before the copy count as those active for the crossing before crossing 0. As at ``B``, the
+values that the capture cycle itself forms use them. A BCR or RESYNC at crossing 0 sets the old
+``BCID_PRESET``, and a BCR is checked against it for ``BCR_MISALIGNED``. A CAL at crossing 0
+takes the old ``CAL.DELAY``, and the old ``CAL.GATE`` when that delay is 0 (see Counters).
+
 Meeting requests
 ~~~~~~~~~~~~~~~~
 
@@ -887,6 +906,8 @@ Meeting requests
 - Commit and realignment: the commit follows the BCIDs as they come, and realignment does not
   move ``B``. The edge selects are the one exception to the values active from ``B`` (see Edge
   bits).
+- ``COMMIT`` write that ends in the cycle of the first strobe after reset: see Staging and
+  commit.
 - An APB write or ``COUNTER_CLEAR`` and a hardware update of the same counter, sticky bit or
   hit counter: see Register map.
 - Link backpressure on a frame's last word: the event stays outstanding, for the limit of 16,
