@@ -1139,19 +1139,23 @@ specification now states each of them, in the section named, and the model follo
 - ``STATUS[0]`` rises at the edge that ends the first strobe cycle after reset and holds until
   the next reset (Configuration, Register map).
 
-Two cases are still open in the specification. The model takes one reading of each, and no
-test depends on it:
+The specification now also settles the two cases that it once left open. The model follows the
+first and, at one point, not the second:
 
-- The edge outputs of crossing ``t`` when crossings ``t`` and ``t + 3`` have different run
-  modes. The specification gives zeros for a crossing ``t`` whose run mode is OFF (Crossing
-  timing, Edge bits), and its run-mode table gives zero edge outputs in OFF without naming the
-  crossing. The model follows the run mode of ``t``, and the tests compare the edge outputs of
-  ``t`` only where ``t`` and ``t + 3`` have the same run mode.
-- A ``COMMIT`` write that completes in the cycle of the first strobe after reset. It is an
-  unlocked commit, which copies at the edge that ends that cycle, but the specification does
-  not say which values crossing 0, captured in that cycle, is processed with. The model
-  processes the lanes of crossing 0 with the new values and takes its L1A and CAL with the old
-  ones. No test places a commit there.
+- The edge outputs follow the run mode of crossing ``t``, whose bits they carry, and not that of
+  ``t + 3`` (Crossing timing, Edge bits). The model forms the edge outputs of a crossing only
+  when its run mode is not OFF, and ``H(t)`` only when ``t + 1`` is processed, which is the rule.
+  The scoreboard still compares the edge outputs of ``t`` only where ``t`` and ``t + 3`` have
+  the same run mode, so no run checks them across a change of mode yet.
+- A ``COMMIT`` write that ends in the cycle of the first strobe after reset copies at the end of
+  that cycle, and crossing 0 is processed entirely with the new values. Only what its capture
+  cycle forms takes the old ones: the BCID that a BCR or RESYNC sets and a CAL (Configuration,
+  Staging and commit). The model takes the new values for the lanes of crossing 0 and the old
+  ones for its BCID and CAL, as the rule gives, but it decides an L1A of crossing 0 with the old
+  ``LATENCY``, ``WINDOW``, ``TRIGGER`` and ``ORBIT_LEN``, where the rule gives the new ones.
+  ``meeting_commit_lock`` places the write in that cycle and checks the BCIDs and the later
+  frames, but crossing 0 carries no fast command and the commit changes no lane setting, so no
+  run tells the two readings apart.
 
 The realignment tests take the following steps of their own:
 
