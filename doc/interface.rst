@@ -194,11 +194,21 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
 - The strobe also cuts the neighbour-keep stages of ``P(n)``. ``S(q, n - 4)`` is formed only in
   slots 0 to ``p`` and is 0 in slots ``p + 1`` to 10. The edge inputs of crossing ``n - 3`` are
   taken only when the cut period reaches its phase-5 sample (``p >= 5``). At ``p = 5`` they are
-  sampled by the edge that ends the strobe cycle. For ``p < 5`` they are 0. ``S(q, n - 3)`` is
-  formed in every slot during ``P(n + 1)`` by the usual formula, from all of ``H(n - 3)`` and
-  these edge inputs. ``S(q, n - 2)`` and ``S(q, n - 1)`` take the zeros of ``H(n - 2)`` and
-  ``H(n - 1)`` above and edge inputs sampled as usual. ``keep`` and ``gate`` follow from these
-  values by their formulas (see Keep and gate), and nothing else about them changes.
+  sampled by the edge that ends the strobe cycle. For ``p < 5`` they are 0. An adjacent chip
+  that realigns with us launches its bits of ``n - 2`` at the edge that ends its own strobe
+  cycle, ``p + d - 5`` cycles after our sampling edge (``d`` and ``b`` as in the budget of Edge
+  bits). When ``d + b < 5 - p``, less setup, those bits are already at our pins and are taken for
+  ``n - 3``, and the chip's bits of ``n - 3`` are never taken. Within the tolerance this happens
+  only at ``p = 5`` to 8 and only for a chip whose strobe leads ours. With ``d + b >= 5 - p``,
+  which includes every chip level with us or lagging, the bits of ``n - 3`` are taken.
+  ``S(q, n - 3)`` is formed in every slot during ``P(n + 1)`` by the usual formula, from all of
+  ``H(n - 3)`` and these edge inputs, so a leading chip's edge entries give the same bits to
+  ``S(q, n - 3)`` and ``S(q, n - 2)``. ``S(q, n - 2)`` and ``S(q, n - 1)`` take the zeros of
+  ``H(n - 2)`` and ``H(n - 1)`` above and edge inputs sampled as usual. ``keep`` and ``gate``
+  follow from these values by their formulas (see Keep and gate), and nothing else about them
+  changes. With a leading chip, ``keep`` of ``n - 4`` to ``n - 2`` and ``gate`` of ``n - 5`` to
+  ``n - 1``, and so the pedestal updates of those crossings, see its bits of ``n - 2`` in place
+  of those of ``n - 3``.
 - The edge outputs keep their fixed latency across the cut. They carry ``H(n - 3)`` during the
   cut ``P(n)`` only, and ``H(n - 2)`` (with the zeros above) from the first cycle of
   ``P(n + 1)`` for its 11 cycles. They therefore change at the edge that ends the strobe cycle,
@@ -938,7 +948,17 @@ Wait states (cycles with ``apb_pready`` low in the access phase), at most:
      - 6
    * - staged write while a commit is pending
      - any staged register and ``COMMIT``
-     - until the commit completes, at most ``11 * (ORBIT_LEN + 9) + 8`` once locked
+     - until the commit completes, bounded as below
+
+Once locked, a staged write that waits for a commit has at most ``11 * (ORBIT_LEN + 9) + 8``
+wait states when no BCR or RESYNC falls between cycle ``w`` of the ``COMMIT`` write and crossing
+``B``. Such a command can move ``B`` later when ``BCID_PRESET`` is not 0. One that sets a BCID
+lower than the count would have given moves it by the difference, and one on the crossing that
+would have been ``B`` moves it by ``max(ORBIT_LEN - BCID_PRESET, 1)`` crossings. The commit then
+completes at most ``11 * (max(ORBIT_LEN - BCID_PRESET, 1) + 8)`` cycles after the capture cycle
+of the last BCR or RESYNC before ``B``, and the write finishes within the global or channel wait
+states after that. ``ORBIT_LEN`` and ``BCID_PRESET`` here are the values active for the
+crossings before ``B``.
 
 Register map
 ~~~~~~~~~~~~
