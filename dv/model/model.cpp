@@ -69,13 +69,26 @@ uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
     case reg::OUTSTANDING: return outstanding;
     case reg::COMMIT: return pending;
     case reg::STATUS: {
-      const bool alarm = selftest.status_at(cycle).sticky;  // self-test only, no ECC error is modelled
+      const bool alarm = selftest.status_at(cycle).sticky || memory_alarm(cycle);
       return uint32_t(n >= 0) | uint32_t(pending) << 1 | uint32_t(n >= 0 && back_end[size_t(n)]) << 2 |
              uint32_t(alarm) << 3 | outstanding << 4;
     }
     default: break;
   }
   return 0;
+}
+
+// A sticky bit of a memory error holds until a STICKY write that clears it ends its access
+bool Model::memory_alarm(uint64_t cycle) const {
+  for (const auto& [set, bit] : memory_errors) {
+    if (set > cycle) continue;
+    bool cleared = false;
+    for (const ApbWrite& write : writes)
+      cleared = cleared || ((write.address & 0xFFFC) == reg::STICKY && (write.strobe & 1) && (write.data >> bit & 1) &&
+                            write.cycle >= set && write.cycle < cycle);
+    if (!cleared) return true;
+  }
+  return false;
 }
 
 void Model::run() {

@@ -162,6 +162,12 @@ class Model {
   std::vector<uint64_t> frame_start; // cycle of each frame's H0 word, in order
   uint64_t reset_release_cycle = 0;  // first cycle out of reset
 
+  // Uncorrectable memory errors, which the record does not show: the cycle from which the
+  // sticky bit is set at the latest, and the bit (2 for the latency buffer, 3 for the
+  // derandomizer). A test that injects one gives the bound from the frame that reports it.
+  std::vector<std::pair<uint64_t, int>> memory_errors;
+  bool memory_alarm(uint64_t cycle) const;
+
   void run();
 
   // Results per crossing
