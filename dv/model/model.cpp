@@ -678,6 +678,23 @@ uint32_t Model::hit_count_at(int slot, uint64_t cycle) const {
   return value;
 }
 
+// DERANDOMIZER OCCUPANCY
+std::vector<int> Model::lane_items() const {
+  std::vector<int> items(size_t(params_.lanes()), 0);
+  for (const Event& event : events)
+    for (const ShippedChannel& ch : event.shipped) items[size_t(ch.channel % params_.lanes())] += event.window;
+  return items;
+}
+
+// Never above the occupancy from c - 4 on, and from c + 8 on at least the occupancy from c up
+// to eight cycles back
+std::pair<int, int> Model::high_water_bounds(uint64_t c, uint64_t x, const std::function<int(uint64_t)>& occupancy) {
+  int low = 0, high = 0;
+  for (uint64_t cycle = c >= 4 ? c - 4 : 0; cycle <= x; cycle++) high = std::max(high, occupancy(cycle));
+  for (uint64_t cycle = c; x >= 8 && cycle <= x - 8; cycle++) low = std::max(low, occupancy(cycle));
+  return {low, high};
+}
+
 // EVENT BUILDING
 void Model::build_events() {
   const int lanes = params_.lanes();

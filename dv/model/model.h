@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -200,6 +201,12 @@ class Model {
   uint32_t hit_count_at(int slot, uint64_t cycle) const;   // as held in that cycle
   std::vector<bool> acquiring_now;
   std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
+
+  // Items of the accepted events per lane, and the range of DR_HIGH_WATER in cycle x after a
+  // COUNTER_CLEAR that ends in cycle c. The largest lane occupancy of each cycle comes from the
+  // caller, because the record does not show when a part completes or an item is prefetched.
+  std::vector<int> lane_items() const;
+  static std::pair<int, int> high_water_bounds(uint64_t c, uint64_t x, const std::function<int(uint64_t)>& occupancy);
 
   Config config_at(int64_t crossing) const;
   int64_t outstanding_at(uint64_t cycle) const;
