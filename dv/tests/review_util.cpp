@@ -83,6 +83,17 @@ void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right) {
   bench.model.crossings[size_t(crossing)].edge_right = right;
 }
 
+void run_to(Bench& bench, int64_t crossing) {
+  while (bench.captured() < crossing) bench.step();
+}
+
+Model model_now(Bench& bench) {
+  Model model = bench.model;
+  model.crossings.resize(size_t(bench.captured() + 1));
+  model.run();
+  return model;
+}
+
 ApbResult access_in_cycle(Bench& bench, uint64_t last, uint32_t address, bool write, uint32_t data,
                           uint32_t probe_data, int known_waits) {
   auto access = [&](uint32_t value) { return write ? bench.write(address, value) : bench.read(address); };

@@ -27,6 +27,8 @@ void commit_value(Bench& bench, uint32_t address, uint32_t value);
 std::vector<int> lane_slots(const Params& params, int lane);  // channel indices, shadow included
 double pedestal_counts(Bench& bench, int channel);
 void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right);
+void run_to(Bench& bench, int64_t crossing);  // until that crossing is captured
+Model model_now(Bench& bench);                 // the model run on the record so far
 
 // Completes an access in the given cycle and fails the test when it lands elsewhere. Without
 // known wait states, two probes of the same access placed 112 and 55 cycles ahead give them,

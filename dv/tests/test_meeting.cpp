@@ -14,6 +14,8 @@ using dky::Bench;
 using dky::RunSetup;
 namespace reg = dky::reg;
 namespace review = dky::review;
+using review::model_now;
+using review::run_to;
 
 constexpr uint32_t L1A_REJECTED = 1u << 8;
 
@@ -83,13 +85,6 @@ void check_readings(Bench& bench, const std::vector<Reading>& readings) {
   }
 }
 
-dky::Model model_now(Bench& bench) {
-  dky::Model model = bench.model;
-  model.crossings.resize(size_t(bench.captured() + 1));
-  model.run();
-  return model;
-}
-
 // COMMITS
 // Writes COMMIT once the next orbit start after the crossings already captured is at least
 // lead crossings away, and returns its B
@@ -111,10 +106,6 @@ int64_t commit_ahead(Bench& bench, int lead) {
 void wait_commit(Bench& bench) {
   for (int i = 0; i < 200 && (review::read(bench, reg::COMMIT) & 1); i++) bench.run_crossings(1);
   if (review::read(bench, reg::COMMIT) & 1) throw dky::Failure("commit never completed");
-}
-
-void run_to(Bench& bench, int64_t crossing) {
-  while (bench.captured() < crossing) bench.step();
 }
 
 }  // namespace
