@@ -538,6 +538,48 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - first strobe one cycle after, in and one cycle before the cycle of the ``COMMIT``
        write; BCIDs across the orbit change, ``COMMIT`` readback, wait states of the next
        staged write, frame headers
+   * - Unlocked commit whose ``COMMIT`` write ends around the first strobe, with an L1A and a
+       CAL on that strobe
+     - ``edges_unlocked_commit``
+     - written
+     - first strobe one cycle after, in and one cycle before the end of the ``COMMIT`` write;
+       the frame of the L1A of crossing 0 and its pulse against the model, and against the
+       old or the new values where the commit is plainly locked or unlocked
+   * - CAL in the capture cycle of an earlier CAL's pulse crossing
+     - ``edges_cal_replace``
+     - written
+     - second CAL one crossing before, in and one crossing after the capture cycle of the
+       first pulse's crossing; pulses and gated pedestal updates against the model
+   * - Lock edge of ``STATUS[0]``
+     - ``edges_lock_status``
+     - written
+     - reads that sample the cycle before, of and after the first strobe, after power-up and
+       after two resets that end a locked run
+   * - Hit counter clear at the count that a realigning strobe keeps
+     - ``edges_hit_clear_realign``
+     - written
+     - clear one edge before, at and one edge after the count of slot ``p + 1`` of crossing
+       ``n - 2``, at phases 2 and 6
+   * - ``DR_HIGH_WATER`` at its bounds after a clear
+     - ``edges_high_water``
+     - written
+     - reads that sample the first cycle the wait states allow and ``c + 7`` to ``c + 9``,
+       with a standing occupancy and with empty lanes, against the model's bounds
+   * - ``RUN_MODE`` write and unlocked commit loading an upset group at a scrub visit
+     - ``edges_scrub_load``
+     - written
+     - load one edge before, at and one edge after the visit, for ``RUN_MODE`` and
+       ``WINDOW``; the three copies and ``TMR_CORRECTED``
+   * - Upsets next to a scrub visit
+     - ``edges_scrub_upset``
+     - written
+     - upset in the cycle before a visit and in the cycle right after a rewrite; copies and
+       ``TMR_CORRECTED``
+   * - ``alarm`` and ``STATUS[3]`` from an uncorrectable latency-buffer word
+     - ``edges_alarm_memory``
+     - written
+     - ``alarm`` in the cycles around ``STICKY`` writes that keep and clear bit 2, and
+       ``STATUS`` before and after, against the model
 
 Line and branch coverage
 ------------------------
@@ -1108,7 +1150,26 @@ access ahead of it, or of one earlier read for ``STATUS`` and ``OUTSTANDING``. S
 fails when an access lands elsewhere, or when the model has no change at an edge where a read
 was placed for one. The rising edge of ``STATUS[1]`` is not seen by a read, because the first
 read after the ``COMMIT`` write samples cycle ``w + 1``. The model's ``STATUS[3]`` follows the
-self-test sticky bit only, and ``status_bits`` injects no memory error.
+self-test sticky bit and the uncorrectable memory errors that a test gives it. The record does
+not show when a memory error is reported, so ``edges_alarm_memory`` gives the cycle after the
+link took the last word of the frame that carries it as the latest cycle of the sticky bit.
+``status_bits`` injects no memory error.
+
+When an unlocked commit's ``COMMIT`` write ends in the first strobe cycle, the model takes the
+old values for the fast commands of crossing 0 and the new ones for its lane processing. The
+specification leaves this case open.
+
+The model gives the range of ``DR_HIGH_WATER`` after a clear from the largest lane occupancy
+of each cycle, which the test supplies. The record does not show when a part completes or an
+item is prefetched, so ``edges_high_water`` checks the bounds only with a standing occupancy
+(every lane holds its items less the 8 of its prefetch queue while the link is stalled on a
+header word) and with empty lanes.
+
+The lane-resident values other than ``CH_HIT_COUNT`` have no change edge in the specification,
+so no test places a read of ``CH_PEDESTAL``, ``CH_NOISE`` or ``CH_STATUS`` around one.
+
+``edges_scrub_load`` and ``edges_scrub_upset`` find the scrub visits of a group from two
+repairs of an upset copy, and the second upset waits two cycles after the first repair.
 
 The outstanding count is taken from the cycle in which the link took each frame's last word,
 at the cycles that the specification gives: phase 1 of ``P(T)`` for an L1A, and the capture
