@@ -575,11 +575,11 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - upset in the cycle before a visit and in the cycle right after a rewrite; copies and
        ``TMR_CORRECTED``
-   * - ``alarm`` and ``STATUS[3]`` from an uncorrectable latency-buffer word
+   * - ``alarm`` and ``STATUS[3]`` from uncorrectable latency-buffer and derandomizer errors
      - ``edges_alarm_memory``
      - written
-     - ``alarm`` in the cycles around ``STICKY`` writes that keep and clear bit 2, and
-       ``STATUS`` before and after, against the model
+     - ``alarm`` in the cycles around ``STICKY`` writes that keep both bits, clear bit 2 alone
+       and clear bit 3, and ``STATUS`` before and after, against the model
 
 Line and branch coverage
 ------------------------

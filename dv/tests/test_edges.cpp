@@ -482,12 +482,14 @@ DKY_TEST(edges_scrub_upset) {
   review::expect_register(bench, review::TMR_CORRECTED, counted + 2, "TMR_CORRECTED after the two upsets");
 }
 
-// ALARM FROM AN UNCORRECTABLE BUFFER WORD
+// ALARM FROM UNCORRECTABLE MEMORY ERRORS
 // Every latency-buffer word of lane 0 gets a double error before an event with a pulse on
-// channel 0. The sticky bit is set by the cycle after the link takes the frame's last word, and
-// the alarm then holds through a STICKY write that clears every other bit and falls at the
-// edge that ends a write that clears bit 2. The alarm output is compared with STATUS[3] of the
-// model in the cycles around each write, and STATUS is read before and after.
+// channel 0, then every derandomizer item of lane 0 while the next such event waits on a
+// stalled link. Each sticky bit is set by the cycle after the link takes the last word of the
+// frame that reports it. The alarm then holds through STICKY writes that clear every other bit
+// and bit 2 alone, and falls at the edge that ends a write that clears bit 3. The alarm output
+// is compared with STATUS[3] of the model in the cycles around each write, and STATUS is read
+// before and after.
 DKY_TEST(edges_alarm_memory) {
   bench.budget = 300000;
   if (!review::public_access()) throw dky::Failure("edges_alarm_memory needs a build with public signal access");
@@ -513,26 +515,41 @@ DKY_TEST(edges_alarm_memory) {
   };
   read_status("before the error");
 
-  const int64_t pulse = review::next_crossing(bench) + 1;
-  bench.adc.add_pulse(0, pulse, 300);
-  const int64_t trigger = pulse + 1 + setup.latency;
-  while (review::next_crossing(bench) < trigger - 1) bench.run_crossings(1);
-  for (const auto& memory : buffer)
-    for (int address = 0; address < memory.width; address++)
-      for (int bit : {1, 2}) review::flip(memory, bit, address);
-  review::l1a_at(bench, trigger);
-  bench.run_crossings(15);
-  review::drain(bench);
-  bench.run_crossings(5);
-  if (bench.frames.empty()) throw dky::Failure("no frame");
-  const size_t frame = bench.frames.size() - 1;
-  const auto& words = bench.frames[frame].words;
-  if (!(words[words.size() - 2] & 0x08)) bench.error("frame after the double errors has no ECC-uncorrectable status");
-  bench.model.memory_errors.push_back({bench.frames[frame].done_cycle + 1, 2});
-  read_status("after the error");
+  auto double_errors = [](const std::vector<review::Signal>& memories) {
+    for (const auto& memory : memories)
+      for (int address = 0; address < memory.width; address++)
+        for (int bit : {1, 2}) review::flip(memory, bit, address);
+  };
+  std::vector<size_t> skipped;
+  auto event = [&](const std::vector<review::Signal>& memories, bool stalled, int bit) {
+    const int64_t pulse = review::next_crossing(bench) + 1;
+    bench.adc.add_pulse(0, pulse, 300);
+    const int64_t trigger = pulse + 1 + setup.latency;
+    while (review::next_crossing(bench) < trigger - 1) bench.run_crossings(1);
+    if (!stalled) double_errors(memories);
+    bench.ready_pattern = stalled ? dky::READY_STALLED : dky::READY_ALWAYS;
+    review::l1a_at(bench, trigger);
+    bench.run_crossings(15);
+    if (stalled) double_errors(memories);
+    bench.ready_pattern = dky::READY_ALWAYS;
+    review::drain(bench);
+    bench.run_crossings(5);
+    if (bench.frames.empty()) throw dky::Failure("no frame");
+    const size_t frame = bench.frames.size() - 1;
+    const auto& words = bench.frames[frame].words;
+    if (!(words[words.size() - 2] & 0x08))
+      bench.error("frame after the double errors in " + memories[0].name + " has no ECC-uncorrectable status");
+    bench.model.memory_errors.push_back({bench.frames[frame].done_cycle + 1, bit});
+    skipped.push_back(frame);
+  };
+  event(buffer, false, 2);
+  read_status("after the buffer error");
+  bench.run_crossings(setup.latency + 20);
+  event(lane_memories("fakeram7_256x32", "u_derandomizer.g_lane[0]."), true, 3);
+  read_status("after the derandomizer error");
 
   std::vector<uint64_t> clears;
-  for (uint32_t data : {0x1FBu, 0x004u}) {
+  for (uint32_t data : {0x1F3u, 0x004u, 0x008u}) {
     bench.write(reg::STICKY, data);
     clears.push_back(bench.model.writes.back().cycle);
     bench.steps(4);
@@ -541,7 +558,7 @@ DKY_TEST(edges_alarm_memory) {
   bench.cycle_hooks.clear();
 
   dky::drain_and_stop(bench, setup.latency);
-  review::compare_data(bench, {frame});
+  review::compare_data(bench, skipped);
   const dky::Model& model = bench.model;
   for (const Read& read : reads) {
     const uint32_t want = model.read_value(reg::STATUS, read.last);
@@ -549,8 +566,9 @@ DKY_TEST(edges_alarm_memory) {
                 review::hex(want).c_str());
     if (read.data != want) bench.error("STATUS " + read.what + " reads " + review::hex(read.data) + ", expected " + review::hex(want));
   }
-  if (!(model.read_value(reg::STATUS, reads[1].last) & 0x8) || (model.read_value(reg::STATUS, reads.back().last) & 0x8))
-    bench.error("the model does not raise STATUS[3] for the error and clear it with bit 2");
+  const uint32_t raised = model.read_value(reg::STATUS, reads[1].last) & model.read_value(reg::STATUS, reads[4].last);
+  if (!(raised & 0x8) || (model.read_value(reg::STATUS, reads.back().last) & 0x8))
+    bench.error("the model does not hold STATUS[3] for the errors until bits 2 and 3 are both cleared");
   for (uint64_t clear : clears) {
     for (uint64_t cycle = clear - 2; cycle <= clear + 3; cycle++) {
       const bool want = model.register_in(reg::STATUS, cycle) >> 3 & 1;
