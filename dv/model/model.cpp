@@ -69,13 +69,26 @@ uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
     case reg::OUTSTANDING: return outstanding;
     case reg::COMMIT: return pending;
     case reg::STATUS: {
-      const bool alarm = selftest.status_at(cycle).sticky;  // self-test only, no ECC error is modelled
+      const bool alarm = selftest.status_at(cycle).sticky || memory_alarm(cycle);
       return uint32_t(n >= 0) | uint32_t(pending) << 1 | uint32_t(n >= 0 && back_end[size_t(n)]) << 2 |
              uint32_t(alarm) << 3 | outstanding << 4;
     }
     default: break;
   }
   return 0;
+}
+
+// A sticky bit of a memory error holds until a STICKY write that clears it ends its access
+bool Model::memory_alarm(uint64_t cycle) const {
+  for (const auto& [set, bit] : memory_errors) {
+    if (set > cycle) continue;
+    bool cleared = false;
+    for (const ApbWrite& write : writes)
+      cleared = cleared || ((write.address & 0xFFFC) == reg::STICKY && (write.strobe & 1) && (write.data >> bit & 1) &&
+                            write.cycle >= set && write.cycle < cycle);
+    if (!cleared) return true;
+  }
+  return false;
 }
 
 void Model::run() {
@@ -663,6 +676,23 @@ uint32_t Model::hit_count_at(int slot, uint64_t cycle) const {
   }
   if (next < clears.size()) value = 0;
   return value;
+}
+
+// DERANDOMIZER OCCUPANCY
+std::vector<int> Model::lane_items() const {
+  std::vector<int> items(size_t(params_.lanes()), 0);
+  for (const Event& event : events)
+    for (const ShippedChannel& ch : event.shipped) items[size_t(ch.channel % params_.lanes())] += event.window;
+  return items;
+}
+
+// Never above the occupancy from c - 4 on, and from c + 8 on at least the occupancy from c up
+// to eight cycles back
+std::pair<int, int> Model::high_water_bounds(uint64_t c, uint64_t x, const std::function<int(uint64_t)>& occupancy) {
+  int low = 0, high = 0;
+  for (uint64_t cycle = c >= 4 ? c - 4 : 0; cycle <= x; cycle++) high = std::max(high, occupancy(cycle));
+  for (uint64_t cycle = c; x >= 8 && cycle <= x - 8; cycle++) low = std::max(low, occupancy(cycle));
+  return {low, high};
 }
 
 // EVENT BUILDING
