@@ -158,8 +158,8 @@ the RTL of each row.
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of 136 frames; peak derandomizer fill 94 items of 256; of the 136 L1As of the measured part 136 accepted, 0 rejected with 16 outstanding, 0 for the minimum spacing of 1 and 0 for the run mode, from the model and checked against the counters | none truncated, none rejected with 16 outstanding | `throughput` |
-| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items; the run's first frames, before its counters are cleared, are not counted and 21 of them were truncated | none truncated | `throughput_long` in `make long`, on the RTL before the realignment changes; not run to its end on the final RTL |
-| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). `make long` on the final RTL was stopped after seeds 21 to 48 of the default build, all 28 passed, and the pedestal unit runs (the listed `pedestal_k12` failing as listed); seeds 49 to 60 of the default build, the minimum and partial builds' seeds and `throughput_long` were not run. Its last complete run, 120 of 120, was on the RTL before the realignment changes | at least 20 seeds a build | `random_config` |
+| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (1,358 s of processor time) and plain Verilator (163 s) gave the same figures on the final RTL (`ea6c8a6`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
+| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). On the final RTL (`ea6c8a6`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 1,004, 265 and 575 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 176, 49 and 112 s. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` took 4,642 s of processor time and the plain run 621 s. In both, `pedestal_k12` failed as listed. In `make long` the `pz_filter` bench also failed, because scipy was not installed for the python3 that make runs. Run again in the simulator with scipy present, it passed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (171 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,702 of 2,712), 98.2% of branches (776 of 790), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 39 of 39 hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
@@ -464,7 +464,7 @@ meets it with 14.5 ps.
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
-| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. A clear on the edge of a count at a realigning strobe and a clear of a saturated counter on a count edge are not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the minimum build it passed in both simulators, with all 32 physics counters at 0xFFFF, in 2,618 s of wall time in the simulator and 137 s in plain Verilator on a loaded machine. After the clear and read edges of the specification went into the model it passed again in plain Verilator, and the simulator run was not repeated. |
+| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. A clear on the edge of a count at a realigning strobe and a clear of a saturated counter on a count edge are not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the final RTL (`ea6c8a6`) and the minimum build it passed in `make long` in the simulator (1,362 s of processor time) and in plain Verilator (107 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
 | Model readings not driven by a test | The interface specification now states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `status_bits` and `hit_count_clear` tests drive those rules at their boundary cycles on the minimum build. Left undriven: the bounds of `DR_HIGH_WATER` after a clear, which the model does not follow over time (`high_water_clear` checks a standing occupancy); the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`; a commit or `RUN_MODE` write in the cycle of a scrub of the same copy; an unlocked commit whose write ends in the first strobe cycle; a CAL that arrives in the capture cycle of an earlier CAL's pulse crossing; the rise of `STATUS[1]` in the cycle of the `COMMIT` write, which no read can sample; the lock edge of `STATUS[0]`; and the alarm bit `STATUS[3]` other than from the self-test. |
 | Commit lead in older tests | `commit_ahead` in the review tests, and the same formula in the corner and fault tests, measures its lead from `captured() + 2`. When that crossing is one past an orbit start, `B` is `captured() + 1`, so a commit can land one crossing nearer than its stated lead (`acq_reset_unmask` then places its pulse at `B - 3`, a crossing already past). The tests still pass against the model, which takes the commit where it lands, but the case each aims at can shift by a crossing. The meeting tests measure from `captured() + 1` and fail when the lead is not met. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
