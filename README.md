@@ -143,11 +143,10 @@ Only what was measured is listed, with the target or test that measured it. The 
 figures come from `make test` (the test named in the last column); the synthesis figures from
 `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
 coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
-and the long runs from `make long` on the same RTL. The synthesis size and slack are from the
-RTL before the last change of the trigger timing and pedestal tracker (`ea6c8a6`). The power of
-the synthesized netlist (`make power`) and the netlist tests (`make netlist-test`) were made on
-the RTL before the accept queue's clock gate and the realignment changes. The layout tables name
-the RTL of each row.
+and the long runs from `make long` on the same RTL. The synthesis, the power of the synthesized
+netlist (`make power`) and the netlist tests (`make netlist-test`) were run on the final RTL
+(`ea6c8a6`). Later commits to `rtl/` change only the bound checkers, which drive no design net.
+The layout tables name the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
@@ -162,8 +161,8 @@ the RTL of each row.
 | Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). `make long` on the final RTL was stopped after seeds 21 to 48 of the default build, all 28 passed, and the pedestal unit runs (the listed `pedestal_k12` failing as listed); seeds 49 to 60 of the default build, the minimum and partial builds' seeds and `throughput_long` were not run. Its last complete run, 120 of 120, was on the RTL before the realignment changes | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (171 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,702 of 2,712), 98.2% of branches (776 of 790), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 39 of 39 hit | every point hit or listed with its reason | `make coverage` |
-| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 44.6 mW (lanes 21.4, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 197,646 of 922,748 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
-| Power, PEDESTAL mode with no triggers over the same traffic | 33.1 mW (lanes 21.3, latency-buffer macros 3.1 of leakage, channel banks 2.6), 74.2% of the run above; the two runs were reported in two sessions side by side, each with `make power` on a list of one run, and the ratio taken from their totals | at most 45% of the run figure | `make power` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.7 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5) on the final RTL (`ea6c8a6`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,066 of 927,650 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
+| Power, PEDESTAL mode with no triggers over the same traffic | 32.3 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the final RTL (`ea6c8a6`), 73.8% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on the final RTL (`ea6c8a6`), layouts of the layout tables (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 908,706 cells of the final RTL (`ea6c8a6`) | passes one top-level test | `make netlist-test` |
@@ -175,26 +174,27 @@ the RTL of each row.
 
 ### Power by unit
 
-Power of each unit from `make power` in the two runs above (synthesized netlist, slow corner, ideal clocks).
-"Other" is the top level's own cells and nets.
+Power of each unit from one `make power` on the final RTL (`ea6c8a6`) in the two runs above
+(synthesized netlist, slow corner, ideal clocks). "Other" is the top level's own cells and nets.
 
 | Unit | 20%-occupancy run (mW) | PEDESTAL mode (mW) |
 |---|---|---|
-| channel bank | 2.566 | 2.566 |
-| configuration | 0.156 | 0.156 |
-| derandomizer | 0.162 | 0.055 |
+| channel bank | 2.565 | 2.565 |
+| configuration | 0.155 | 0.155 |
+| derandomizer | 0.163 | 0.055 |
 | derandomizer, macros | 2.434 | 1.547 |
-| event builder | 0.232 | 0.058 |
-| input capture | 1.490 | 1.491 |
-| lane | 21.426 | 21.348 |
-| latency buffer | 0.738 | 0.090 |
+| event builder | 0.233 | 0.058 |
+| input capture | 1.515 | 1.515 |
+| lane | 21.077 | 21.001 |
+| latency buffer | 0.736 | 0.098 |
 | latency buffer, macros | 11.971 | 3.094 |
-| link framer | 0.749 | 0.022 |
-| neighbour keep | 0.627 | 0.616 |
-| other | 1.040 | 1.033 |
+| link framer | 0.697 | 0.022 |
+| neighbour keep | 0.608 | 0.598 |
+| other | 1.185 | 1.178 |
 | self-test | 0.012 | 0.012 |
-| trigger and timing | 1.034 | 1.046 |
-| total | 44.627 | 33.130 |
+| trigger and timing | 0.383 | 0.378 |
+| total | 43.726 | 32.274 |
+| PEDESTAL mode against the run | | 73.8% |
 
 ### Routed power by unit
 
@@ -445,7 +445,7 @@ meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
+| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.3 mW, 73.8% of the 43.7 mW of the 20%-occupancy run, against at most 45% (`make power` on the final RTL, `ea6c8a6`, both runs in one session). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
 | Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
 | Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The trigger timing, pedestal tracker and the lane's own logic were laid out on the final RTL (`ea6c8a6`), after the BCID and orbit increments and the tracker's accumulator read were changed. The channel bank, neighbour keep, lane history, self-test, monitor, input capture, latency buffer and configuration registers were laid out on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The routed power uses these layouts with the activity of the final RTL. |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
@@ -459,7 +459,7 @@ meets it with 14.5 ps.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column is written as 166 cover points in the bound checkers. Two are listed as not hit, with their reasons (test plan, "Cover points not hit"): a CAL replaced while its pulse is pending (`cal_while_pending`), because no directed test writes a CAL delay and sends a second CAL before the first one's pulse, and an L1A within two crossings of leaving OFF (`accept_soon_after_pause.after_off`). An L1A with RESYNC in one crossing (`l1a_with_resync`) and an update skipped for saturation alone (`update_held.saturated`) were hit only by one random seed each of the minimum build, not by a directed test. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. |
 | Time of CI | `.ci/run` on a clean clone of the final RTL and tests took 51.0 minutes of wall time on this 8-core machine at a load average of about 23, and 15,572 s of processor time: the tests in the simulator 8,562 s, the coverage run 3,937 s, the mutants 2,992 s, the proofs 74 s. On a 2-core machine that is about 130 minutes, over the 120-minute limit. The proofs went from about 2,000 s to 74 s and the coverage run from about 4,800 s to 3,937 s (build without the concurrent assertions, compiler cache), but the realignment tests on the third build, the two new tests and 28 new mutant rows added about as much. The processor times were taken on a loaded machine, which inflates them by an amount that was not measured. The simulator's default-build runs (`ped_accuracy`, `e2e_backpressure`, `throughput`, the realignment tests) and the mutants' second run of each unmodified test are the next to shorten. |
-| Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup before repair by 95.0 ps at 4 ends (results table). The event counter of the trigger timing, which missed by 47.2 ps on the RTL before, was restructured so that its increment no longer waits for the fast commands. After that run the BCID and orbit increments were changed in the same way and the pedestal tracker's accumulator read was given a one-hot slot select (`ea6c8a6`). Both units meet setup in their own synthesis and layout (layout tables). The `make synth` figures in the results are from before that change. `make power` and `make netlist-test` were not run on the final RTL: the power figures and the netlist tests in the results are from the RTL before the accept queue's clock gate and the realignment changes. |
+| Synthesis and power of the synthesized netlist | `make synth`, `make netlist-test` and `make power` were run on the final RTL (`ea6c8a6`), and the results table gives their figures. The netlist meets setup before repair with 81.1 ps and no failing end, where the RTL before the last changes of the trigger timing and pedestal tracker missed by 95.0 ps at 4 ends. A second `make synth` on the final RTL gave the same size and slack. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in `tools/README.rst`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
