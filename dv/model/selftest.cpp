@@ -73,14 +73,20 @@ void SelfTestModel::judge(const Model& model) {
     const int64_t t0 = replay.start, t15 = t0 + REPLAY_LENGTH - 1;
     replay.verdict_cycle = capture(t0 + VERDICT_AFTER) + VERDICT_SHOWS;
 
-    // Rule 3 settles every shadow as soon as one OFF crossing is recorded
+    // Rule 3 settles every shadow as soon as one OFF crossing is recorded. Otherwise the
+    // verdict waits for the capture of t_15 + 9, because a realignment there still counts.
     bool off = false;
     for (int64_t t = t0; t <= t15 + 1 && t < count; t++) off = off || model.mode[size_t(t)] == MODE_OFF;
-    replay.decided = off || t15 + 8 < count;
+    replay.decided = off || t0 + VERDICT_AFTER < count;
     if (!replay.decided) continue;
 
     bool committed = false;
     for (int64_t b : commits) committed = committed || (b >= t0 + 1 && b <= t15 + 8);
+
+    // Realigning strobes from the capture of t_0 to that of t_15 + 9
+    bool realigned = false;
+    for (int64_t t = t0; t <= t0 + VERDICT_AFTER && t < count; t++)
+      realigned = realigned || model.realign_phase[size_t(t)] >= 0;
     std::vector<Config> configs;
     for (int64_t t = t0; t <= t15; t++) configs.push_back(model.config_at(t));
     const Config& last = configs.back();
@@ -89,7 +95,7 @@ void SelfTestModel::judge(const Model& model) {
       const int q = params.slot_of_index(128 + j);
       ShadowCheck& check = replay.shadow[j];
       check = ShadowCheck();
-      bool suppressed = off || committed;
+      bool suppressed = off || committed || realigned;
       for (int64_t t = t0; t <= t15 && !off; t++) {
         const size_t i = size_t(t - t0);
         if (model.acquiring[size_t(t)][size_t(q)] || configs[i].of_slot(params, q).mask) suppressed = true;
