@@ -124,6 +124,7 @@ void Model::timing_pass() {
   std::vector<int64_t> fill(size_t(lanes), 0);
   std::vector<std::vector<uint8_t>> wrote(count, std::vector<uint8_t>(size_t(lanes), 0));
   event_counter = 0;
+  bcr_misaligned = 0;
 
   // A capture less than a period after the previous one is a realigning strobe
   realign_phase.assign(count, -1);
