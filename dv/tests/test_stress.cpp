@@ -216,33 +216,9 @@ void stall(Bench& bench, Stress& stress) {
   stress.stalls++;
 }
 
-// The model does not suppress the checks of a replay met by a realignment (from the capture of
-// t_0 to that of t_15 + 9), so a realignment is placed only where no replay can meet it. The
-// ORBIT_LEN set before the first strobe gives the BCIDs ahead.
-bool replay_free(Bench& bench, const Stress& stress, int64_t landing) {
-  const int64_t last = bench.captured();
-  dky::Model model = bench.model;
-  model.crossings.resize(size_t(last + 1));
-  model.run();
-  for (const dky::Replay& replay : model.selftest.replays)
-    if (replay.start + dky::VERDICT_AFTER >= landing) return false;
-  const int starts[2] = {model.config_at(last).st_start_bcid, int(staged_registers(bench)[reg::ST_CTRL] >> 4 & 0xFFF)};
-  for (int64_t t = last + 1; t <= landing; t++) {
-    const int bcid = int((model.bcid[size_t(last)] + uint32_t(t - last)) % uint32_t(stress.orbit));
-    if (bcid == starts[0] || bcid == starts[1]) return false;
-    const auto found = bench.scripted.find(t);
-    if (found != bench.scripted.end() && (found->second.bcr || found->second.resync)) return false;
-  }
-  return true;
-}
-
 // Triggers at the last strobe before the cut, with the realigning strobe and after it
 void realign(Bench& bench, Stress& stress) {
   const int phase = bench.random.range(0, 9);
-  for (int attempt = 0; !replay_free(bench, stress, bench.captured() + 4); attempt++) {
-    if (attempt == 12) return;
-    bench.run_crossings(3);
-  }
   const int64_t n = bench.captured() + 3;
   if (bench.random.chance(0.5)) {
     review::l1a_at(bench, n - 2);
@@ -630,9 +606,6 @@ DKY_TEST(stress_mix) {
   // Register reads first, because they tell when a difference began
   bench.model.crossings.resize(size_t(bench.captured() + 1));
   bench.model.run();
-
-  // The model adds to its BCR_MISALIGNED count on every run, so the first run's count is kept
-  const uint32_t misaligned = bench.model.bcr_misaligned;
   check_reads(bench, stress);
   check_sticky(bench, stress);
   const dky::ScoreboardResult result = dky::check_against_model(bench);
@@ -650,6 +623,6 @@ DKY_TEST(stress_mix) {
   std::printf("stress_mix: accepted %u, rejected %u/%u/%u, misaligned BCRs %u, %zu replays (checked %u, "
               "suppressed %u), %d truncated, %d partial\n",
               bench.model.accepted, bench.model.rejected_mode, bench.model.rejected_full, bench.model.rejected_spacing,
-              misaligned, bench.model.selftest.replays.size(), status.checked, status.suppressed,
+              bench.model.bcr_misaligned, bench.model.selftest.replays.size(), status.checked, status.suppressed,
               result.truncated, result.partial);
 }
