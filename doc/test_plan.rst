@@ -439,11 +439,11 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        The specification gives no bound on the time from an accept to the frame's last word, so
        the test takes twice the words of 16 full frames plus 400 cycles, from the crossing after
-       the last L1A, with the link always ready. The model has no rule 5 of the self-test verdict (a
-       realignment during a replay), so the test realigns only where no replay can meet the
-       cut. The adjacent chips of the testbench move to the new strobe at once, so their strobe
-       offsets are 0 to 4 cycles: one that leads ours would drive the bits of ``n - 2`` when a
-       cut at phase 5 samples those of ``n - 3``. ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
+       the last L1A, with the link always ready. A realignment may fall inside a replay, and the
+       model then counts the four checks of that replay as suppressed. The adjacent chips of
+       the testbench move to the new strobe at once, so their strobe offsets are 0 to 4 cycles:
+       one that leads ours would drive the bits of ``n - 2`` when a cut at phase 5 samples
+       those of ``n - 3``. ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
        not seen at the ports, and ``DR_HIGH_WATER`` is not read, because the model does not
        follow it over time.
    * - Shadow self-test: replays checked against expected results from the model
@@ -1183,10 +1183,11 @@ test depends on it:
 The realignment tests take the following steps of their own:
 
 - The model finds a realignment from the capture cycles of the record, which the harness keeps
-  across the slip when it moves the strobe itself. Its self-test schedule has no realignment,
-  so the self-test realignment test starts the record again at the slip and follows the replay
-  schedule by crossing count, and its first replay after the slip comes about 100 crossings
-  later.
+  across the slip when it moves the strobe itself. It suppresses every shadow check of a
+  replay whose capture cycles from ``t_0`` to ``t_15 + 9`` hold a realigning strobe.
+  ``shadow_realign`` moves the strobe by starting the record again at the slip, so after the
+  slip it follows the replay schedule by crossing count, and its first replay after the slip
+  comes about 100 crossings later.
 - The realignment tests run with ``PILEUP.WINDOW`` at 4, the edge selects of the tower map and
   random edge inputs. The harness takes one edge value per period, and with a realigning strobe
   at phase 0 it takes the strobe cycle as the whole cut period.
