@@ -207,19 +207,31 @@ module dky_pedestal_tracker_checker
   );
 
   // COVER POINTS
-  // The members that every covergroup is given are never used
+  // The covergroup takes every value as a sample argument from a process of this
+  // instance. A covergroup that reads the module's signals itself samples those of
+  // one lane in every lane under plain Verilator.
+  logic [3:0] held_causes;  // saturated, gate, calibration or decimation, masked
+  logic       update_held_here;
+
+  assign held_causes = {pt_upd_saturated,
+                        pt_upd_gate && !fast_acquiring[pt_upd_slot],
+                        pt_upd_skip && !fast_acquiring[pt_upd_slot],
+                        pt_upd_masked};
+  assign update_held_here = take_u0 && !pt_upd_prime && held_causes != '0;
+
+  // The members that every covergroup is given are never used. Lint reports each
+  // sample argument as hiding a declaration that is the argument itself.
   /* verilator lint_off UNUSEDSIGNAL */
-  covergroup pedestal_cover_cg @(posedge clk);
-    saturated_in_gate: coverpoint pt_upd_valid && pt_upd_saturated && pt_upd_gate iff (rst_n) {
-      bins hit = {1'b1};
-    }
-    cut_load_taken: coverpoint (cut_waiting & clean_take_slots) != '0 iff (rst_n) {
-      bins hit = {1'b1};
-    }
-    acquire_reload: coverpoint take_u0 && acquire_stuck_u0 iff (rst_n) {bins hit = {1'b1};}
-    // What keeps an update from being made, alone or with another cause
-    update_held: coverpoint {pt_upd_saturated, pt_upd_gate, pt_upd_skip, pt_upd_masked}
-        iff (rst_n && take_u0 && !pt_upd_prime) {
+  /* verilator lint_off VARHIDDEN */
+  covergroup pedestal_cover_cg with function sample (
+      logic live, logic saturated_gated, logic cut_taken, logic reload, logic held, logic [3:0] causes
+  );
+  /* verilator lint_on VARHIDDEN */
+    saturated_in_gate: coverpoint saturated_gated iff (live) {bins hit = {1'b1};}
+    cut_load_taken: coverpoint cut_taken iff (live) {bins hit = {1'b1};}
+    acquire_reload: coverpoint reload iff (live) {bins hit = {1'b1};}
+    // What keeps an update from being made, alone or with another cause, once per update
+    update_held: coverpoint causes iff (live && held) {
       bins saturated = {4'b1000};
       bins gate = {4'b0100};
       bins calibration_or_decimation = {4'b0010};
@@ -229,6 +241,12 @@ module dky_pedestal_tracker_checker
   endgroup
 
   pedestal_cover_cg pedestal_cover = new();
+
+  always @(posedge clk) begin
+    pedestal_cover.sample(rst_n, pt_upd_valid && pt_upd_saturated && pt_upd_gate,
+                          (cut_waiting & clean_take_slots) != '0, take_u0 && acquire_stuck_u0,
+                          update_held_here, held_causes);
+  end
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
