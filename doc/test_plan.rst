@@ -819,6 +819,20 @@ instance to the simulator's load, not one per point. Each point is a bin, named 
 the counts over instances, builds and runs. The simulator of ``make test`` builds the
 covergroups but writes no counts.
 
+Every lane has its own pedestal tracker, so its checker is the one bound to many instances. Its
+covergroup takes its values as sample arguments, and the checker samples it once a cycle. In
+Verilator, a covergroup that reads the module's signals itself reads those of one lane in every
+lane (the last lane, in the minimum build), so every lane counted that lane's updates and none
+of its own.
+
+``cover_saturated_alone`` on the minimum build holds seven updates for saturation alone and
+eight for saturation with another cause. Its run in ``make test-plain`` counts 7 in
+``update_held.saturated`` and 8 in ``update_held.several``, read from its coverage data. Run
+in parts, from a copy of the test in a build with the same options, the lone sample at
+``SAT_LEVEL`` gives 1 and 0, the parts around a hit on the channel and on a mapped neighbour 2
+and 3 each, and the calibration part 2 and 2. The held updates themselves are checked against
+the model through the pedestal and noise readback.
+
 The last column of the feature table names what each test drives and checks, and below that
 the points that count it. An entry that no checker sees as a design state, such as a sweep of
 the register map, a setting of the stimulus or a comparison with the model, is counted by its
@@ -1029,8 +1043,9 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - ``acq_reset_unmask``
    * - ``update_held.BIN``
      - pedestal tracker
-     - an update not made for saturation, a gate, the calibration gate or decimation, or a mask
-       alone, or for two or more of them (``several``)
+     - an update that the tracker holds, counted once, for saturation, a gate, the calibration
+       gate or decimation, or a mask alone, or for two or more of them (``several``), where a
+       gate, the calibration gate and decimation hold an update only outside acquisition
      - ``saturated_gate``, ``cover_saturated_alone``, ``random_config``
    * - ``replay_mismatched_alone``
      - configuration registers
@@ -1092,13 +1107,6 @@ The last two that were, ``cal_while_pending`` and ``accept_soon_after_pause.afte
 hit by ``cover_cal_pending`` and ``cover_after_off`` in plain Verilator on the minimum build,
 counted from the coverage data of those two runs. ``make coverage`` over the whole test list
 has not been run since they were added.
-
-The bins of ``update_held`` do not count held updates one for one. ``cover_saturated_alone``
-holds seven updates skipped for saturation alone and eight skipped for saturation with another
-cause, and its run counts 12 in ``saturated`` and 8 in ``several``. Run in parts, the lone
-sample at ``SAT_LEVEL`` gives 4 counts in ``saturated``, the calibration part 8 in each bin, and
-the parts around a hit on the channel and on a neighbour none in either. The held updates
-themselves are checked against the model through the pedestal and noise readback.
 
 Model readings
 --------------
