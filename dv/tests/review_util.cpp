@@ -83,6 +83,56 @@ void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right) {
   bench.model.crossings[size_t(crossing)].edge_right = right;
 }
 
+// COMMITS
+namespace {
+// The first crossing captured after the given cycle, so whose period starts two cycles later
+int64_t first_captured_after(const Bench& bench, uint64_t cycle) {
+  int64_t first = bench.captured() + 1;
+  while (first > 0 && bench.model.crossings[size_t(first - 1)].capture_cycle > cycle) first--;
+  return first;
+}
+
+int64_t next_orbit_start(int64_t crossing, int orbit) { return (crossing + orbit - 1) / orbit * orbit; }
+}  // namespace
+
+int64_t commit_crossing(const Bench& bench, uint64_t written) {
+  if (!bench.locked()) throw Failure("a commit written before the first strobe has no crossing B");
+  return next_orbit_start(first_captured_after(bench, written), bench.orbit_length);
+}
+
+int64_t commit_ahead(Bench& bench, int lead) {
+  if (!bench.locked()) throw Failure("a commit written before the first strobe has no crossing B");
+
+  // The write can end after the next capture, so count the lead from the crossing after it
+  const int orbit = bench.orbit_length;
+  while (next_orbit_start(bench.captured() + 1, orbit) - (bench.captured() + 2) < lead) bench.run_crossings(1);
+  bench.write(reg::COMMIT, 1);
+
+  const int64_t first = first_captured_after(bench, bench.commit_cycle);
+  const int64_t b = next_orbit_start(first, orbit);
+  if (b - first < lead)
+    throw Failure("COMMIT ended in cycle " + std::to_string(bench.commit_cycle) + ", so B = " + std::to_string(b) +
+                  " is " + std::to_string(b - first) + " crossings after crossing " + std::to_string(first) +
+                  ", the first it could take, not " + std::to_string(lead));
+  return b;
+}
+
+void wait_commit(Bench& bench) {
+  const uint64_t longest = 11 * uint64_t(bench.orbit_length + 9) + 8;
+  while (read(bench, reg::COMMIT) & 1) {
+    const uint64_t sampled = bench.cycle - 2;  // a global read returns the cycle before its last
+    if (sampled > bench.commit_cycle + longest)
+      throw Failure("commit written in cycle " + std::to_string(bench.commit_cycle) + " still pending in cycle " +
+                    std::to_string(sampled));
+    bench.run_crossings(1);
+  }
+}
+
+void expect_undrawn(const Bench& bench, int64_t crossing, const std::string& what) {
+  if (crossing < int64_t(bench.model.crossings.size()))
+    throw Failure(what + " at crossing " + std::to_string(crossing) + " placed too late, its samples are drawn");
+}
+
 ApbResult access_in_cycle(Bench& bench, uint64_t last, uint32_t address, bool write, uint32_t data,
                           uint32_t probe_data, int known_waits) {
   auto access = [&](uint32_t value) { return write ? bench.write(address, value) : bench.read(address); };

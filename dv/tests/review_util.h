@@ -27,6 +27,20 @@ void commit_value(Bench& bench, uint32_t address, uint32_t value);
 std::vector<int> lane_slots(const Params& params, int lane);  // channel indices, shadow included
 double pedestal_counts(Bench& bench, int channel);
 void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right);
+void expect_undrawn(const Bench& bench, int64_t crossing, const std::string& what);  // samples still to come
+
+// COMMITS
+// The callers send no BCR or RESYNC, so BCID is the crossing modulo bench.orbit_length.
+// Crossing B of a COMMIT write that ended in cycle written, once locked
+int64_t commit_crossing(const Bench& bench, uint64_t written);
+
+// Writes COMMIT so that B comes lead or more crossings after the first crossing that the
+// commit could take, whose period starts two cycles after the write ends, and returns B.
+// A nearer B fails the test.
+int64_t commit_ahead(Bench& bench, int lead);
+
+// Fails the test when the last commit is still pending past the longest wait of a staged write
+void wait_commit(Bench& bench);
 
 // Completes an access in the given cycle and fails the test when it lands elsewhere. Without
 // known wait states, two probes of the same access placed 112 and 55 cycles ahead give them,
