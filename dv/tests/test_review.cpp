@@ -15,23 +15,6 @@ using dky::RunSetup;
 namespace reg = dky::reg;
 namespace review = dky::review;
 
-// COMMIT TIMING
-// Writes COMMIT when the next orbit start is at least lead crossings away, and returns
-// the crossing B at which the staged values apply (BCID is the crossing modulo the orbit).
-int64_t commit_ahead(Bench& bench, int lead) {
-  const int orbit = bench.orbit_length;
-  while ((orbit - review::next_crossing(bench) % orbit) % orbit < lead + 2) bench.run_crossings(1);
-  bench.write(reg::COMMIT, 1);
-  int64_t b = 0;
-  while (bench.capture_cycle(b) < bench.commit_cycle + 1 || b % orbit != 0) b++;
-  return b;
-}
-
-void wait_commit(Bench& bench) {
-  for (int i = 0; i < 2000 && (review::read(bench, reg::COMMIT) & 1); i++) bench.run_crossings(1);
-  if (review::read(bench, reg::COMMIT) & 1) throw dky::Failure("commit never completed");
-}
-
 void mask_indices(Bench& bench, const std::vector<int>& indices, bool mask) {
   for (int index : indices) bench.write(reg::channel(index, reg::CH_CTRL), mask ? 1 : 0);
 }
@@ -80,17 +63,19 @@ DKY_TEST(acq_reset_unmask) {
   const int single = (lane + 1) % params.lanes() + 2 * params.lanes();
   mask_indices(bench, review::lane_slots(params, lane), true);
   mask_indices(bench, {single}, true);
-  int64_t b = commit_ahead(bench, 12);
+  int64_t b = review::commit_ahead(bench, 12);
+  review::expect_undrawn(bench, b - 3, "pulse before the gating");
   bench.adc.add_pulse(gated, b - 3, 4000);
-  wait_commit(bench);
+  review::wait_commit(bench);
   bench.run_crossings(100);
 
   // Unmask both, the single channel on the tail of a large pulse
   mask_indices(bench, review::lane_slots(params, lane), false);
   mask_indices(bench, {single}, false);
-  b = commit_ahead(bench, 12);
+  b = review::commit_ahead(bench, 12);
+  review::expect_undrawn(bench, b - 3, "pulse before the unmask");
   bench.adc.add_pulse(single, b - 3, 4000);
-  wait_commit(bench);
+  review::wait_commit(bench);
   bench.run_crossings(90);
   for (int c : {gated, single})
     if (review::read(bench, reg::lane_value(c, reg::CH_STATUS)) & 1)
@@ -140,8 +125,8 @@ DKY_TEST(lane_gating) {
   const int lane = 1;
   const auto slots = review::lane_slots(params, lane);
   mask_indices(bench, slots, true);
-  int64_t b = commit_ahead(bench, 4);
-  wait_commit(bench);
+  int64_t b = review::commit_ahead(bench, 4);
+  review::wait_commit(bench);
   bench.run_crossings(150);
   mask_indices(bench, slots, false);
 
@@ -151,10 +136,10 @@ DKY_TEST(lane_gating) {
   // can hold 16 events and would reject them.
   bench.l1a_rate = 0;
   review::drain(bench);
-  const int64_t unmask = commit_ahead(bench, 4);
+  const int64_t unmask = review::commit_ahead(bench, 4);
   const int offset = 2;  // WINDOW.OFFSET at its reset value
   for (int64_t delay : {12, 20, setup.latency + offset + 6}) review::l1a_at(bench, unmask + delay);
-  wait_commit(bench);
+  review::wait_commit(bench);
   bench.l1a_rate = 1.0 / 6;
   bench.run_crossings(150);
   review::finish(bench, setup.latency);
@@ -407,7 +392,7 @@ DKY_TEST(commit_running) {
                                      (random.chance(0.3) ? 0x100u : 0));
         break;
     }
-    commit_ahead(bench, random.range(1, 30));
+    review::commit_ahead(bench, random.range(1, 30));
     bench.run_crossings(random.range(5, 80));
   }
   bench.run_crossings(100);
