@@ -30,18 +30,6 @@ uint16_t level(Bench& bench, int channel, int64_t crossing, double above) {
   return uint16_t(std::lround(bench.adc.true_baseline(channel, crossing) + above));
 }
 
-// Writes COMMIT when the next orbit start is at least lead crossings away and returns the
-// crossing B at which the staged values apply (no BCR is sent, so BCID is the crossing
-// modulo the orbit)
-int64_t commit_ahead(Bench& bench, int lead) {
-  const int orbit = bench.orbit_length;
-  while ((orbit - review::next_crossing(bench) % orbit) % orbit < lead + 2) bench.run_crossings(1);
-  bench.write(reg::COMMIT, 1);
-  int64_t b = 0;
-  while (bench.capture_cycle(b) < bench.commit_cycle + 1 || b % orbit != 0) b++;
-  return b;
-}
-
 // Pedestal of a channel once a period; a gated span shows as equal readings in a row, and an
 // update with a saturated sample as a jump of tens of counts at k = 4
 std::vector<uint32_t> pedestal_trace(Bench& bench, int channel, int periods) {
@@ -137,7 +125,8 @@ DKY_TEST(saturated_gate) {
   bench.commit();
   bench.run_crossings(10);
   bench.write(reg::channel(inner, reg::CH_CTRL), 0);
-  const int64_t unmask = commit_ahead(bench, 6);
+  const int64_t unmask = review::commit_ahead(bench, 6);
+  review::expect_undrawn(bench, unmask, "saturated run at the unmask");
   for (int64_t t = unmask; t < unmask + 3; t++) bench.adc.forced[{inner, t}] = 1200;
   bench.adc.forced[{inner + 1, unmask + 1}] = level(bench, inner + 1, unmask + 1, 300);
   review::l1a_at(bench, unmask + 1 + setup.latency);
