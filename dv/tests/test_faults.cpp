@@ -135,8 +135,7 @@ DKY_TEST(tmr_scrub) {
     for (size_t g = 0; g < slots.size(); g++)
       if (!load[g] && review::get(slots[g]->copy[0]) != before[g] && agree(*slots[g])) load[g] = bench.cycle;
   }
-  int64_t b1 = 0;
-  while (bench.capture_cycle(b1) < written + 1 || b1 % setup.orbit_length != 0) b1++;
+  const int64_t b1 = review::commit_crossing(bench, written);
 
   // Loads repeat one orbit apart; pick the group and orbit whose load meets a scrub visit
   const uint64_t orbit_cycles = 11 * uint64_t(setup.orbit_length);
@@ -162,10 +161,13 @@ DKY_TEST(tmr_scrub) {
     const size_t lane_at = t.instance.name.find("g_lane[") + 7, slot_at = t.instance.name.find("g_slot[") + 7;
     const int q = std::stoi(t.instance.name.substr(slot_at)) * params.lanes() + std::stoi(t.instance.name.substr(lane_at));
     const int64_t b = b1 + int64_t(k_chosen) * setup.orbit_length;
-    while (review::read(bench, reg::COMMIT) & 1) bench.run_crossings(1);
+    review::wait_commit(bench);
     while (bench.cycle + orbit_cycles / 2 < bench.capture_cycle(b)) bench.step();
     bench.write(reg::channel(params.index_of_slot(q), reg::CH_COEF_A), 4321);
     bench.write(reg::COMMIT, 1);
+    if (review::commit_crossing(bench, bench.commit_cycle) != b)
+      throw dky::Failure("commit placed for B = " + std::to_string(b) + " takes crossing " +
+                         std::to_string(review::commit_crossing(bench, bench.commit_cycle)));
     while (bench.cycle + 1 < aligned) bench.step();
     const auto old_value = review::get(t.copy[1]);
     review::flip(t.copy[0], 1);
@@ -173,7 +175,7 @@ DKY_TEST(tmr_scrub) {
     const auto new_value = review::get(t.copy[1]);
     if (new_value == old_value) bench.error("the commit did not load in the predicted cycle");
     else if (!agree(t)) bench.error("copies disagree after a commit in the scrub's cycle");
-    while (review::read(bench, reg::COMMIT) & 1) bench.run_crossings(1);
+    review::wait_commit(bench);
     bench.steps(300);
     if (review::get(t.copy[0]) != new_value || !agree(t)) bench.error("the scrub undid the commit in its cycle");
 
