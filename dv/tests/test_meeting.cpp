@@ -90,29 +90,6 @@ dky::Model model_now(Bench& bench) {
   return model;
 }
 
-// COMMITS
-// Writes COMMIT once the next orbit start after the crossings already captured is at least
-// lead crossings away, and returns its B
-int64_t commit_ahead(Bench& bench, int lead) {
-  const int orbit = bench.orbit_length;
-  auto next_start = [&] {
-    int64_t b = bench.captured() + 1;
-    while (b % orbit != 0) b++;
-    return b;
-  };
-  while (next_start() - bench.captured() < lead + 1) bench.run_crossings(1);
-  bench.write(reg::COMMIT, 1);
-  int64_t b = 0;
-  while (bench.capture_cycle(b) < bench.commit_cycle + 1 || b % orbit != 0) b++;
-  if (b - bench.captured() < lead) throw dky::Failure("commit placed too late for its lead");
-  return b;
-}
-
-void wait_commit(Bench& bench) {
-  for (int i = 0; i < 200 && (review::read(bench, reg::COMMIT) & 1); i++) bench.run_crossings(1);
-  if (review::read(bench, reg::COMMIT) & 1) throw dky::Failure("commit never completed");
-}
-
 void run_to(Bench& bench, int64_t crossing) {
   while (bench.captured() < crossing) bench.step();
 }
@@ -204,7 +181,7 @@ DKY_TEST(meeting_cal) {
   for (int k = -1; k <= 1; k++) {
     const int next = delay == 2 ? 5 : 2;
     bench.write(reg::CAL, uint32_t(next | 4 << 8));
-    const int64_t b = commit_ahead(bench, 10);
+    const int64_t b = review::commit_ahead(bench, 10);
     raise(b - 4, b + 16);
     cal_at(b + k);
     const int used = k <= 0 ? delay : next;
@@ -212,19 +189,19 @@ DKY_TEST(meeting_cal) {
                         "CAL at B" + std::string(k < 0 ? " - 1" : k == 0 ? "" : " + 1") + " with DELAY " +
                             std::to_string(delay) + " to " + std::to_string(next)});
     delay = next;
-    wait_commit(bench);
+    review::wait_commit(bench);
     run_to(bench, b + 20);
   }
 
   // GATE changed by a commit, pulse at B - 1, B and B + 1: only the last takes the new GATE
   bench.write(reg::CAL, 3 | 4 << 8);
-  commit_ahead(bench, 2);
-  wait_commit(bench);
+  review::commit_ahead(bench, 2);
+  review::wait_commit(bench);
   int gate = 4;
   for (int k = -1; k <= 1; k++) {
     const int next = gate == 4 ? 9 : 4;
     bench.write(reg::CAL, uint32_t(3 | next << 8));
-    const int64_t b = commit_ahead(bench, 10);
+    const int64_t b = review::commit_ahead(bench, 10);
     raise(b - 4, b + 16);
     cal_at(b + k - 3);
     const int used = k <= 0 ? gate : next;
@@ -232,22 +209,22 @@ DKY_TEST(meeting_cal) {
                         "pulse at B" + std::string(k < 0 ? " - 1" : k == 0 ? "" : " + 1") + " with GATE " +
                             std::to_string(gate) + " to " + std::to_string(next)});
     gate = next;
-    wait_commit(bench);
+    review::wait_commit(bench);
     run_to(bench, b + 20);
   }
 
   // A pulse inside an earlier window of 12 starts its own window of 2 in place of the rest
   bench.write(reg::CAL, 0 | 12 << 8);
-  commit_ahead(bench, 2);
-  wait_commit(bench);
+  review::commit_ahead(bench, 2);
+  review::wait_commit(bench);
   bench.write(reg::CAL, 0 | 2 << 8);
-  const int64_t b = commit_ahead(bench, 10);
+  const int64_t b = review::commit_ahead(bench, 10);
   raise(b - 6, b + 16);
   cal_at(b - 4);
   cal_at(b + 1);
   expected.push_back({b - 4, b - 4, b, "first pulse, window cut by the second"});
   expected.push_back({b + 1, b + 1, b + 2, "second pulse inside the first window"});
-  wait_commit(bench);
+  review::wait_commit(bench);
   run_to(bench, b + 20);
 
   // The model against the rules, on channel 0 whose updates only the windows stop
@@ -363,8 +340,8 @@ DKY_TEST(meeting_strobes) {
   int64_t t = review::next_crossing(bench) + 1;
   review::l1a_at(bench, t);
   bench.run_crossings(40);
-  const int64_t b = commit_ahead(bench, 2);
-  wait_commit(bench);
+  const int64_t b = review::commit_ahead(bench, 2);
+  review::wait_commit(bench);
   review::l1a_at(bench, review::next_crossing(bench) + 1);
   bench.run_crossings(setup.latency + 10);
   review::drain(bench);
@@ -509,7 +486,7 @@ DKY_TEST(meeting_reads) {
   for (uint32_t address : {reg::COMMIT, reg::STATUS}) {
     for (int k = 1; k <= 2; k++) {
       bench.write(reg::WINDOW, k == 1 ? 0x13 : 0x24);
-      const int64_t b = commit_ahead(bench, 3);
+      const int64_t b = review::commit_ahead(bench, 3);
       const uint64_t done = bench.capture_cycle(b + 8);
       readings.push_back(read_at(bench, done + uint64_t(k), address,
                                  std::string(address == reg::COMMIT ? "COMMIT" : "STATUS") +
