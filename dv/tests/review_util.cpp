@@ -3,6 +3,7 @@
 #include "review_util.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <map>
 
@@ -18,11 +19,22 @@ namespace review {
 // FLOW
 void start(Bench& bench, const RunSetup& setup, bool to_run) {
   bench.reset();
+  lock(bench, setup, to_run);
+}
+
+void lock(Bench& bench, const RunSetup& setup, bool to_run) {
   configure(bench, setup);
   bench.start_strobes();
   set_mode(bench, MODE_PEDESTAL);
   bench.run_crossings(setup.pedestal_crossings);
   if (to_run) set_mode(bench, MODE_RUN);
+}
+
+void stop_and_check(Bench& bench) {
+  set_mode(bench, MODE_OFF);
+  bench.run_crossings(12);
+  check_against_model(bench);
+  check_lane_values(bench);
 }
 
 // Until no event is outstanding
@@ -160,6 +172,21 @@ std::string hex(uint32_t value) {
 }
 
 // FRAMES
+double seed_probability(const Params& params, double kept) {
+  return 1.0 - std::pow(1.0 - kept, 1.0 / (3.0 * (1 + params.neighbors)));
+}
+
+double kept_fraction(const Bench& bench, size_t first) {
+  double kept = 0, possible = 0;
+  for (size_t i = first; i < bench.frames.size(); i++) {
+    const Event& seen = bench.frames[i].decoded;
+    if (seen.partial || seen.truncated) continue;
+    kept += double(seen.shipped.size());
+    possible += bench.params.channels;
+  }
+  return possible > 0 ? kept / possible : 0;
+}
+
 int compare_data(Bench& bench, const std::vector<size_t>& skipped) {
   Model& model = bench.model;
   model.crossings.resize(size_t(bench.captured() + 1));

@@ -16,9 +16,11 @@ constexpr uint32_t DR_UNCORRECTABLE = 0x0120, TMR_CORRECTED = 0x0124, STROBE_PHA
 constexpr uint32_t PHASE_REALIGNS = 0x012C;
 
 // FLOW
-void start(Bench& bench, const RunSetup& setup, bool to_run = true);
+void start(Bench& bench, const RunSetup& setup, bool to_run = true);  // reset, then lock
+void lock(Bench& bench, const RunSetup& setup, bool to_run = true);   // configure and acquire pedestals
 void drain(Bench& bench);
 void finish(Bench& bench, int latency);
+void stop_and_check(Bench& bench);  // OFF for 12 crossings, then frames and lane values
 int64_t next_crossing(Bench& bench);
 void l1a_at(Bench& bench, int64_t crossing);
 uint32_t read(Bench& bench, uint32_t address);
@@ -50,6 +52,10 @@ ApbResult access_in_cycle(Bench& bench, uint64_t last, uint32_t address, bool wr
                           uint32_t probe_data = 0, int known_waits = -1);
 
 // FRAMES
+// Seed probability per channel and crossing for a kept fraction, from the keep footprint of a
+// seed: itself and its neighbours over three crossings
+double seed_probability(const Params& params, double kept);
+double kept_fraction(const Bench& bench, size_t first);  // frames from first on, whole ones only
 // Compares frames with the model, leaving the status bits of injected faults to the caller
 int compare_data(Bench& bench, const std::vector<size_t>& skipped);
 std::string hex(uint32_t value);
