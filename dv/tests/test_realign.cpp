@@ -240,17 +240,6 @@ void acquisition_cuts(Bench& bench, const std::vector<std::pair<int, int>>& case
 }
 
 // EDGE SELECTS AT A COMMIT
-// Writes COMMIT when the next orbit start is at least lead crossings away and returns the
-// crossing B of the commit (no BCR is sent, so BCID is the crossing modulo the orbit)
-int64_t commit_at_orbit(Bench& bench, int lead) {
-  const int orbit = bench.orbit_length;
-  while ((orbit - review::next_crossing(bench) % orbit) % orbit < lead + 2) bench.run_crossings(1);
-  bench.write(reg::COMMIT, 1);
-  int64_t b = bench.captured() + 1;
-  while (bench.capture_cycle(b) < bench.commit_cycle + 1 || b % orbit != 0) b++;
-  return b;
-}
-
 // Entry i names channel (i + shift) mod NUM_LANES, so every entry is a channel of slot 0
 uint32_t slot_zero_word(const Params& params, int shift, int word) {
   uint32_t value = 0;
@@ -342,7 +331,8 @@ DKY_TEST(realign_edge_commit) {
   for (int round = 0; round < 2; round++) {
     const uint32_t* words = round == 0 ? slot_zero_words : map_words;
     for (int i = 0; i < 4; i++) bench.write(addresses[i], words[i]);
-    const int64_t b = dky::realign::commit_at_orbit(bench, 12);
+    const int64_t b = review::commit_ahead(bench, 12);
+    review::expect_undrawn(bench, b - 4, "spike before B");
     for (int64_t t : {b - 4, b - 2, b, b + 3, b + 5, b + 7})
       for (int channel : named) dky::realign::spike(bench, channel, t, 300);
     while (bench.captured() < b - 1) bench.step();
@@ -350,11 +340,7 @@ DKY_TEST(realign_edge_commit) {
     commits.push_back(b);
     bench.run_crossings(20);
   }
-  dky::set_mode(bench, dky::MODE_OFF);
-  bench.run_crossings(12);
-
-  dky::check_against_model(bench);
-  dky::check_lane_values(bench);
+  review::stop_and_check(bench);
   review::expect_register(bench, review::PHASE_REALIGNS, 2, "PHASE_REALIGNS");
   review::expect_register(bench, review::STROBE_PHASE_ERRORS, 6, "STROBE_PHASE_ERRORS");
   const dky::Model& model = bench.model;
