@@ -37,11 +37,7 @@ DKY_TEST(acq_reset_unmask) {
   RunSetup setup;
   setup.latency = 32;
   setup.orbit_length = 64;
-  bench.reset();
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(150);
+  review::start(bench, setup, false);
 
   // Every pedestal loads and converges, none is frozen by an acquiring neighbour
   for (int c = 0; c < params.channels; c++) {
@@ -530,10 +526,7 @@ DKY_TEST(peak_only_gate) {
   const double bias = sum / count;
   std::printf("pedestal bias over pulses: %.3f counts\n", bias);
   if (std::fabs(bias) >= 0.2) bench.error("pedestal bias " + std::to_string(bias) + " counts over large pulses");
-  dky::set_mode(bench, dky::MODE_OFF);
-  bench.run_crossings(12);
-  dky::check_against_model(bench);
-  dky::check_lane_values(bench);
+  review::stop_and_check(bench);
 }
 
 // SIXTEEN OUTSTANDING EVENTS
@@ -627,11 +620,7 @@ DKY_TEST(reset_traffic) {
   bench.assert_reset_outputs();
 
   // Works again from the start
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(setup.pedestal_crossings);
-  dky::set_mode(bench, dky::MODE_RUN);
+  review::lock(bench, setup);
   bench.run_crossings(setup.latency + 10);
   bench.l1a_rate = 1.0 / 5;
   bench.run_crossings(200);
