@@ -16,14 +16,11 @@ using dky::RunSetup;
 namespace reg = dky::reg;
 namespace review = dky::review;
 
-void start(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+void start(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint32_t, uint32_t>>& writes,
+           bool to_run = true) {
   bench.reset();
   for (const auto& [address, value] : writes) bench.write(address, value);
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(setup.pedestal_crossings);
-  dky::set_mode(bench, dky::MODE_RUN);
+  review::lock(bench, setup, to_run);
 }
 
 uint16_t level(Bench& bench, int channel, int64_t crossing, double above) {
@@ -166,7 +163,7 @@ DKY_TEST(pause_refill) {
   setup.orbit_length = 64;
   setup.window = 5 | 5 << 4 | 1 << 8;  // W = 6, offset 5, keep-all: a covered lane ships every channel
   const int offset = 5;
-  start(bench, setup, {});
+  review::start(bench, setup);
 
   // Past one wrap of the buffer, so that every address has been written before the pauses
   bench.run_crossings(std::max<int64_t>(setup.latency + 20, bench.params.buffer_crossings() + 10 - bench.captured()));
@@ -232,12 +229,8 @@ DKY_TEST(pedestal_commit) {
   RunSetup setup;
   setup.orbit_length = 48;
   setup.latency = 24;
-  bench.reset();
-  bench.write(reg::PEDESTAL, 4);
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(200);
+  setup.pedestal_crossings = 200;
+  start(bench, setup, {{reg::PEDESTAL, 4}}, false);
 
   const uint32_t settings[] = {12, 6 | 1 << 4, 9 | 2 << 4, 4};
   for (uint32_t value : settings) {
@@ -245,8 +238,5 @@ DKY_TEST(pedestal_commit) {
     bench.commit();
     bench.run_crossings(3);
   }
-  dky::set_mode(bench, dky::MODE_OFF);
-  bench.run_crossings(12);
-  dky::check_against_model(bench);
-  dky::check_lane_values(bench);
+  review::stop_and_check(bench);
 }
