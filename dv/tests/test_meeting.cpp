@@ -176,56 +176,61 @@ DKY_TEST(meeting_cal) {
   };
   std::vector<Expectation> expected;
 
+  // Staged CAL values: one committed at once, or one whose B is ten crossings ahead, with the
+  // samples raised from a few crossings before it
+  auto commit_cal = [&](uint32_t value) {
+    bench.write(reg::CAL, value);
+    review::commit_ahead(bench, 2);
+    review::wait_commit(bench);
+  };
+  auto cal_ahead = [&](uint32_t value, int raised_before) {
+    bench.write(reg::CAL, value);
+    const int64_t b = review::commit_ahead(bench, 10);
+    review::expect_undrawn(bench, b - raised_before, "raised samples");
+    raise(b - raised_before, b + 16);
+    return b;
+  };
+  auto settle = [&](int64_t b) {
+    review::wait_commit(bench);
+    run_to(bench, b + 20);
+  };
+  auto near_b = [](int k) { return "B" + std::string(k < 0 ? " - 1" : k == 0 ? "" : " + 1"); };
+
   // DELAY changed by a commit, CAL at B - 1, B and B + 1: only the last uses the new DELAY
   int delay = 2;
   for (int k = -1; k <= 1; k++) {
     const int next = delay == 2 ? 5 : 2;
-    bench.write(reg::CAL, uint32_t(next | 4 << 8));
-    const int64_t b = review::commit_ahead(bench, 10);
-    raise(b - 4, b + 16);
+    const int64_t b = cal_ahead(uint32_t(next | 4 << 8), 4);
     cal_at(b + k);
     const int used = k <= 0 ? delay : next;
     expected.push_back({b + k + used, b + k + used, b + k + used + 3,
-                        "CAL at B" + std::string(k < 0 ? " - 1" : k == 0 ? "" : " + 1") + " with DELAY " +
-                            std::to_string(delay) + " to " + std::to_string(next)});
+                        "CAL at " + near_b(k) + " with DELAY " + std::to_string(delay) + " to " + std::to_string(next)});
     delay = next;
-    review::wait_commit(bench);
-    run_to(bench, b + 20);
+    settle(b);
   }
 
   // GATE changed by a commit, pulse at B - 1, B and B + 1: only the last takes the new GATE
-  bench.write(reg::CAL, 3 | 4 << 8);
-  review::commit_ahead(bench, 2);
-  review::wait_commit(bench);
+  commit_cal(3 | 4 << 8);
   int gate = 4;
   for (int k = -1; k <= 1; k++) {
     const int next = gate == 4 ? 9 : 4;
-    bench.write(reg::CAL, uint32_t(3 | next << 8));
-    const int64_t b = review::commit_ahead(bench, 10);
-    raise(b - 4, b + 16);
+    const int64_t b = cal_ahead(uint32_t(3 | next << 8), 4);
     cal_at(b + k - 3);
     const int used = k <= 0 ? gate : next;
     expected.push_back({b + k, b + k, b + k + used - 1,
-                        "pulse at B" + std::string(k < 0 ? " - 1" : k == 0 ? "" : " + 1") + " with GATE " +
-                            std::to_string(gate) + " to " + std::to_string(next)});
+                        "pulse at " + near_b(k) + " with GATE " + std::to_string(gate) + " to " + std::to_string(next)});
     gate = next;
-    review::wait_commit(bench);
-    run_to(bench, b + 20);
+    settle(b);
   }
 
   // A pulse inside an earlier window of 12 starts its own window of 2 in place of the rest
-  bench.write(reg::CAL, 0 | 12 << 8);
-  review::commit_ahead(bench, 2);
-  review::wait_commit(bench);
-  bench.write(reg::CAL, 0 | 2 << 8);
-  const int64_t b = review::commit_ahead(bench, 10);
-  raise(b - 6, b + 16);
+  commit_cal(0 | 12 << 8);
+  const int64_t b = cal_ahead(0 | 2 << 8, 6);
   cal_at(b - 4);
   cal_at(b + 1);
   expected.push_back({b - 4, b - 4, b, "first pulse, window cut by the second"});
   expected.push_back({b + 1, b + 1, b + 2, "second pulse inside the first window"});
-  review::wait_commit(bench);
-  run_to(bench, b + 20);
+  settle(b);
 
   // The model against the rules, on channel 0 whose updates only the windows stop
   const dky::Model model = model_now(bench);
