@@ -107,7 +107,7 @@ DKY_TEST(status_bits) {
                           "CH_THRESHOLD with a commit pending");
   bench.run_crossings(10);
   read_status(bench, reads, "with a commit pending, later");
-  for (int i = 0; i < 200 && (review::read(bench, reg::COMMIT) & 1); i++) bench.run_crossings(1);
+  review::wait_commit(bench);
   bench.run_crossings(2);
   read_status(bench, reads, "after the commit");
 
@@ -144,8 +144,7 @@ DKY_TEST(status_bits) {
     bench.write(reg::COMMIT, 1);
     const uint64_t written = bench.model.writes.back().cycle;
     read_status(bench, reads, "right after a COMMIT write");
-    int64_t b = bench.captured() + 1;
-    while (b % setup.orbit_length != 0 || bench.capture_cycle(b) <= written) b++;
+    const int64_t b = review::commit_crossing(bench, written);
     read_on_edge(bench, reads, reg::STATUS, status_waits, bench.capture_cycle(b + 8), delta, 0x2, true,
                  "at the end of a commit");
     bench.run_crossings(2);
