@@ -237,11 +237,7 @@ DKY_TEST(hit_count_clear) {
 
   bench.reset();
   shadow_replays(bench);
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(setup.pedestal_crossings);
-  dky::set_mode(bench, dky::MODE_RUN);
+  review::lock(bench, setup);
   bench.l1a_rate = 1.0 / 20;
   counters.wait_quiet();
   bench.run_crossings(2 * SPIKE_PERIOD);
