@@ -2,39 +2,17 @@
 #include <cmath>
 #include <cstdio>
 
-#include "tests.h"
+#include "review_util.h"
 
 namespace {
 
 using dky::Bench;
 using dky::RunSetup;
-
-// Seed probability per channel and crossing for a kept fraction of 20% (see the test plan)
-double seed_probability(const dky::Params& params, double kept) {
-  const int footprint = 3 * (1 + params.neighbors);
-  return 1.0 - std::pow(1.0 - kept, 1.0 / footprint);
-}
-
-// COMMON FLOW
-void start_run(Bench& bench, const RunSetup& setup) {
-  bench.reset();
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(setup.pedestal_crossings);
-  dky::set_mode(bench, dky::MODE_RUN);
-}
-
-void finish_run(Bench& bench, int latency) {
-  dky::drain_and_stop(bench, latency);
-  dky::check_against_model(bench);
-  dky::check_counters(bench);
-  dky::check_lane_values(bench);
-}
+namespace review = dky::review;
 
 // Clusters at 20% occupancy with adjacent-chip edge bits
 void cluster_stimulus(Bench& bench) {
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
@@ -61,10 +39,10 @@ DKY_TEST(e2e_basic) {
   bench.left_offset = -2;
   bench.right_offset = 3;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
-  start_run(bench, setup);
+  review::start(bench, setup);
   bench.l1a_rate = 1.0 / 40;
   bench.run_crossings(bench.params.latency_depth + 4500);
-  finish_run(bench, bench.params.latency_depth);
+  review::finish(bench, bench.params.latency_depth);
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
 
@@ -74,10 +52,10 @@ DKY_TEST(e2e_backpressure) {
   RunSetup setup;
   cluster_stimulus(bench);
   bench.ready_pattern = dky::READY_RANDOM;
-  start_run(bench, setup);
+  review::start(bench, setup);
   bench.l1a_rate = 1.0 / 20;
   bench.run_crossings(bench.params.latency_depth + 2500);
-  finish_run(bench, bench.params.latency_depth);
+  review::finish(bench, bench.params.latency_depth);
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
 
@@ -87,11 +65,11 @@ DKY_TEST(windows) {
   RunSetup setup;
   setup.orbit_length = 64;
   setup.latency = 24;
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  start_run(bench, setup);
+  review::start(bench, setup);
   bench.l1a_rate = 1.0 / 12;
   for (int w = 1; w <= 8; w++) {
     for (int offset = 0; offset <= 7; offset++) {
@@ -100,7 +78,7 @@ DKY_TEST(windows) {
       bench.run_crossings(setup.orbit_length);
     }
   }
-  finish_run(bench, setup.latency);
+  review::finish(bench, setup.latency);
 }
 
 // LATENCY LIMITS
@@ -109,11 +87,11 @@ DKY_TEST(latency_edges) {
   RunSetup setup;
   setup.orbit_length = bench.params.latency_depth + 100;
   setup.latency = 16;
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  start_run(bench, setup);
+  review::start(bench, setup);
   bench.l1a_rate = 1.0 / 30;
   const int depth = bench.params.latency_depth;
   // Each commit is asked for about 40 crossings before the next orbit boundary
@@ -121,7 +99,7 @@ DKY_TEST(latency_edges) {
     commit_register(bench, dky::reg::LATENCY, uint32_t(latency));
     bench.run_crossings(depth + 50);
   }
-  finish_run(bench, depth);
+  review::finish(bench, depth);
 }
 
 // OVERLAPPING WINDOWS
@@ -131,11 +109,11 @@ DKY_TEST(overlap) {
   setup.orbit_length = 200;
   setup.latency = 40;
   setup.window = 7 | 3 << 4;
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  start_run(bench, setup);
+  review::start(bench, setup);
   bench.run_crossings(setup.latency + 20);
 
   // Pairs at every distance inside the window, then a burst past the queue depth
@@ -158,7 +136,7 @@ DKY_TEST(overlap) {
     base += distance;
   }
   bench.run_crossings(base + 20 - crossing_now(bench));
-  finish_run(bench, setup.latency);
+  review::finish(bench, setup.latency);
 }
 
 // CROSSING COUNTER WRAP
@@ -168,11 +146,11 @@ DKY_TEST(bcid_wrap) {
   setup.orbit_length = 100;
   setup.latency = 40;
   bench.bcr_at_orbit_wrap = true;
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  start_run(bench, setup);
+  review::start(bench, setup);
   bench.run_crossings(setup.latency + 20);
 
   // Short orbit: the crossing number modulo 100 is the BCID
@@ -195,5 +173,5 @@ DKY_TEST(bcid_wrap) {
   bench.orbit_length = 4095;
   for (int64_t delta : {4093, 4094, 4095, 4096, 4095 + 39, 4095 + 40}) schedule_l1a(bench, start + delta);
   bench.run_crossings(start + 4095 + 60 - crossing_now(bench));
-  finish_run(bench, setup.latency);
+  review::finish(bench, setup.latency);
 }
