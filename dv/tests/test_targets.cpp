@@ -22,12 +22,6 @@ void target(Bench& bench, const std::string& name, double value, double limit, b
   if (!met) bench.error("target " + name + " missed");
 }
 
-// Seed probability per channel and crossing for a kept fraction, with the keep footprint
-// of a seed: itself and its neighbours over three crossings
-double seed_probability(const dky::Params& params, double kept) {
-  return 1.0 - std::pow(1.0 - kept, 1.0 / (3.0 * (1 + params.neighbors)));
-}
-
 // Error of every channel's pedestal against the true baseline, one sweep of reads
 std::vector<double> pedestal_errors(Bench& bench) {
   std::vector<double> errors;
@@ -36,18 +30,6 @@ std::vector<double> pedestal_errors(Bench& bench) {
     errors.push_back(counts - bench.adc.true_baseline(c, bench.captured()));
   }
   return errors;
-}
-
-// Kept fraction of the frames from first on, whole frames only
-double kept_fraction(const Bench& bench, size_t first) {
-  double kept = 0, possible = 0;
-  for (size_t i = first; i < bench.frames.size(); i++) {
-    const dky::Event& seen = bench.frames[i].decoded;
-    if (seen.partial || seen.truncated) continue;
-    kept += double(seen.shipped.size());
-    possible += bench.params.channels;
-  }
-  return possible > 0 ? kept / possible : 0;
 }
 
 // Seed probability that gives the wanted kept fraction, from one trial rate and the kept
@@ -103,7 +85,7 @@ DKY_TEST(ped_accuracy) {
     bench.write(reg::channel(c, reg::CH_COEF_G), 4096);
   }
   bench.commit();
-  bench.adc.seed_probability = seed_probability(bench.params, 0.20);
+  bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.run_crossings(1000);
   double sum = 0;
   int count = 0;
@@ -115,10 +97,7 @@ DKY_TEST(ped_accuracy) {
     bench.run_crossings(30);
   }
   target(bench, "ped_bias_20pct", std::fabs(sum / count), 0.2, true);
-  dky::set_mode(bench, dky::MODE_OFF);
-  bench.run_crossings(12);
-  dky::check_against_model(bench);
-  dky::check_lane_values(bench);
+  review::stop_and_check(bench);
 }
 
 // CLUSTER RETENTION AND OUTPUT VOLUME
@@ -148,18 +127,18 @@ DKY_TEST(retention_volume) {
     }
   };
   bench.l1a_rate = 1.0 / 10;
-  const double trial = seed_probability(params, 0.20);
+  const double trial = review::seed_probability(params, 0.20);
   lay(trial, 600);
   bench.l1a_rate = 0;
   lay(0, setup.latency + 20);
-  const double probability = calibrated(trial, kept_fraction(bench, 0), 0.20);
+  const double probability = calibrated(trial, review::kept_fraction(bench, 0), 0.20);
   lay(0, 20);
   const size_t first_frame = bench.frames.size();
   bench.l1a_rate = 1.0 / 40;
   lay(probability, 3000);
   dky::drain_and_stop(bench, setup.latency);
   dky::check_against_model(bench);
-  std::printf("kept fraction in the measured frames: %.3f\n", kept_fraction(bench, first_frame));
+  std::printf("kept fraction in the measured frames: %.3f\n", review::kept_fraction(bench, first_frame));
 
   // Charge of clusters whose seed hit, and the share of it shipped
   const dky::Model& model = bench.model;
@@ -205,7 +184,7 @@ namespace {
 void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
   RunSetup setup;
   setup.latency = 64;
-  const double trial = seed_probability(bench.params, 0.30);
+  const double trial = review::seed_probability(bench.params, 0.30);
   bench.adc.seed_probability = trial;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   review::start(bench, setup);
@@ -216,7 +195,7 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
   bench.run_crossings(500);
   bench.l1a_rate = 0;
   bench.run_crossings(setup.latency + 20);
-  bench.adc.seed_probability = calibrated(trial, kept_fraction(bench, 0), 0.30);
+  bench.adc.seed_probability = calibrated(trial, review::kept_fraction(bench, 0), 0.30);
   review::drain(bench);
   bench.write(reg::COUNTER_CLEAR, 1);
   const size_t first = bench.frames.size();
@@ -231,7 +210,7 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
   dky::drain_and_stop(bench, setup.latency);
   dky::check_against_model(bench);
   dky::check_lane_values(bench);
-  std::printf("kept fraction in the measured frames: %.3f\n", kept_fraction(bench, first));
+  std::printf("kept fraction in the measured frames: %.3f\n", review::kept_fraction(bench, first));
 
   int truncated = 0;
   for (size_t i = first; i < bench.frames.size(); i++) truncated += bench.frames[i].decoded.truncated;
