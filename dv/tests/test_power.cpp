@@ -77,23 +77,6 @@ class ActivityWindow {
 #endif
 };
 
-// Seed probability per channel and crossing for a kept fraction, from the keep footprint
-// of a seed (itself and its neighbours over three crossings)
-double seed_probability(const dky::Params& params, double kept) {
-  return 1.0 - std::pow(1.0 - kept, 1.0 / (3.0 * (1 + params.neighbors)));
-}
-
-double kept_fraction(const Bench& bench, size_t first) {
-  double kept = 0, possible = 0;
-  for (size_t i = first; i < bench.frames.size(); i++) {
-    const dky::Event& seen = bench.frames[i].decoded;
-    if (seen.partial || seen.truncated) continue;
-    kept += double(seen.shipped.size());
-    possible += bench.params.channels;
-  }
-  return possible > 0 ? kept / possible : 0;
-}
-
 // TRAFFIC
 // Clusters at 20% kept occupancy, calibrated on a trial run with sparse triggers,
 // with the link's ready pattern. Pedestals have settled at the end.
@@ -101,7 +84,7 @@ void settle(Bench& bench) {
   bench.budget = 3000000;
   RunSetup setup;
   setup.latency = LATENCY;
-  const double trial = seed_probability(bench.params, KEPT);
+  const double trial = review::seed_probability(bench.params, KEPT);
   bench.adc.seed_probability = trial;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   review::start(bench, setup);
@@ -111,7 +94,7 @@ void settle(Bench& bench) {
   bench.run_crossings(500);
   bench.l1a_rate = 0;
   bench.run_crossings(LATENCY + 20);
-  const double measured = kept_fraction(bench, 0);
+  const double measured = review::kept_fraction(bench, 0);
   if (measured <= 0 || measured >= 1) throw dky::Failure("occupancy calibration measured " + std::to_string(measured));
   const double footprint = std::log(1 - measured) / std::log(1 - trial);
   bench.adc.seed_probability = 1 - std::pow(1 - KEPT, 1 / footprint);
@@ -141,7 +124,7 @@ DKY_TEST(power_run) {
   dky::drain_and_stop(bench, LATENCY);
   dky::check_against_model(bench);
   std::printf("window: %lld crossings, %zu frames, kept fraction %.3f\n", (long long)WINDOW_CROSSINGS, last - first,
-              kept_fraction(bench, first));
+              review::kept_fraction(bench, first));
   if (last == first) bench.error("no frame left in the activity window");
 }
 
@@ -161,8 +144,5 @@ DKY_TEST(power_pedestal) {
 
   std::printf("window: %lld crossings in PEDESTAL\n", (long long)WINDOW_CROSSINGS);
   if (bench.frames.size() != first) bench.error("a frame left in PEDESTAL");
-  dky::set_mode(bench, dky::MODE_OFF);
-  bench.run_crossings(12);
-  dky::check_against_model(bench);
-  dky::check_lane_values(bench);
+  review::stop_and_check(bench);
 }
