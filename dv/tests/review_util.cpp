@@ -97,7 +97,7 @@ void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right) {
 
 // COMMITS
 namespace {
-// The first crossing captured after the given cycle, so whose period starts two cycles later
+// First crossing captured after the cycle given, the first whose period starts two or more cycles after it
 int64_t first_captured_after(const Bench& bench, uint64_t cycle) {
   int64_t first = bench.captured() + 1;
   while (first > 0 && bench.model.crossings[size_t(first - 1)].capture_cycle > cycle) first--;

@@ -37,8 +37,8 @@ void expect_undrawn(const Bench& bench, int64_t crossing, const std::string& wha
 int64_t commit_crossing(const Bench& bench, uint64_t written);
 
 // Writes COMMIT so that B comes lead or more crossings after the first crossing that the
-// commit could take, whose period starts two cycles after the write ends, and returns B.
-// A nearer B fails the test.
+// commit could take, the first whose period starts two or more cycles after the write ends,
+// and returns B. A nearer B fails the test.
 int64_t commit_ahead(Bench& bench, int lead);
 
 // Fails the test when the last commit is still pending past the longest wait of a staged write
