@@ -16,9 +16,11 @@ constexpr uint32_t DR_UNCORRECTABLE = 0x0120, TMR_CORRECTED = 0x0124, STROBE_PHA
 constexpr uint32_t PHASE_REALIGNS = 0x012C;
 
 // FLOW
-void start(Bench& bench, const RunSetup& setup, bool to_run = true);
+void start(Bench& bench, const RunSetup& setup, bool to_run = true);  // reset, then lock
+void lock(Bench& bench, const RunSetup& setup, bool to_run = true);   // configure and acquire pedestals
 void drain(Bench& bench);
 void finish(Bench& bench, int latency);
+void stop_and_check(Bench& bench);  // OFF for 12 crossings, then frames and lane values
 int64_t next_crossing(Bench& bench);
 void l1a_at(Bench& bench, int64_t crossing);
 uint32_t read(Bench& bench, uint32_t address);
@@ -29,6 +31,20 @@ double pedestal_counts(Bench& bench, int channel);
 void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right);
 void run_to(Bench& bench, int64_t crossing);  // until that crossing is captured
 Model model_now(Bench& bench);                 // the model run on the record so far
+void expect_undrawn(const Bench& bench, int64_t crossing, const std::string& what);  // samples still to come
+
+// COMMITS
+// The callers send no BCR or RESYNC, so BCID is the crossing modulo bench.orbit_length.
+// Crossing B of a COMMIT write that ended in cycle written, once locked
+int64_t commit_crossing(const Bench& bench, uint64_t written);
+
+// Writes COMMIT so that B comes lead or more crossings after the first crossing that the
+// commit could take, the first whose period starts two or more cycles after the write ends,
+// and returns B. A nearer B fails the test.
+int64_t commit_ahead(Bench& bench, int lead);
+
+// Fails the test when the last commit is still pending past the longest wait of a staged write
+void wait_commit(Bench& bench);
 
 // Completes an access in the given cycle and fails the test when it lands elsewhere. Without
 // known wait states, two probes of the same access placed 112 and 55 cycles ahead give them,
@@ -38,6 +54,10 @@ ApbResult access_in_cycle(Bench& bench, uint64_t last, uint32_t address, bool wr
                           uint32_t probe_data = 0, int known_waits = -1);
 
 // FRAMES
+// Seed probability per channel and crossing for a kept fraction, from the keep footprint of a
+// seed: itself and its neighbours over three crossings
+double seed_probability(const Params& params, double kept);
+double kept_fraction(const Bench& bench, size_t first);  // frames from first on, whole ones only
 // Compares frames with the model, leaving the status bits of injected faults to the caller
 int compare_data(Bench& bench, const std::vector<size_t>& skipped);
 std::string hex(uint32_t value);

@@ -16,30 +16,15 @@ using dky::RunSetup;
 namespace reg = dky::reg;
 namespace review = dky::review;
 
-void start(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+void start(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint32_t, uint32_t>>& writes,
+           bool to_run = true) {
   bench.reset();
   for (const auto& [address, value] : writes) bench.write(address, value);
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(setup.pedestal_crossings);
-  dky::set_mode(bench, dky::MODE_RUN);
+  review::lock(bench, setup, to_run);
 }
 
 uint16_t level(Bench& bench, int channel, int64_t crossing, double above) {
   return uint16_t(std::lround(bench.adc.true_baseline(channel, crossing) + above));
-}
-
-// Writes COMMIT when the next orbit start is at least lead crossings away and returns the
-// crossing B at which the staged values apply (no BCR is sent, so BCID is the crossing
-// modulo the orbit)
-int64_t commit_ahead(Bench& bench, int lead) {
-  const int orbit = bench.orbit_length;
-  while ((orbit - review::next_crossing(bench) % orbit) % orbit < lead + 2) bench.run_crossings(1);
-  bench.write(reg::COMMIT, 1);
-  int64_t b = 0;
-  while (bench.capture_cycle(b) < bench.commit_cycle + 1 || b % orbit != 0) b++;
-  return b;
 }
 
 // Pedestal of a channel once a period; a gated span shows as equal readings in a row, and an
@@ -137,7 +122,8 @@ DKY_TEST(saturated_gate) {
   bench.commit();
   bench.run_crossings(10);
   bench.write(reg::channel(inner, reg::CH_CTRL), 0);
-  const int64_t unmask = commit_ahead(bench, 6);
+  const int64_t unmask = review::commit_ahead(bench, 6);
+  review::expect_undrawn(bench, unmask, "saturated run at the unmask");
   for (int64_t t = unmask; t < unmask + 3; t++) bench.adc.forced[{inner, t}] = 1200;
   bench.adc.forced[{inner + 1, unmask + 1}] = level(bench, inner + 1, unmask + 1, 300);
   review::l1a_at(bench, unmask + 1 + setup.latency);
@@ -177,7 +163,7 @@ DKY_TEST(pause_refill) {
   setup.orbit_length = 64;
   setup.window = 5 | 5 << 4 | 1 << 8;  // W = 6, offset 5, keep-all: a covered lane ships every channel
   const int offset = 5;
-  start(bench, setup, {});
+  review::start(bench, setup);
 
   // Past one wrap of the buffer, so that every address has been written before the pauses
   bench.run_crossings(std::max<int64_t>(setup.latency + 20, bench.params.buffer_crossings() + 10 - bench.captured()));
@@ -243,12 +229,8 @@ DKY_TEST(pedestal_commit) {
   RunSetup setup;
   setup.orbit_length = 48;
   setup.latency = 24;
-  bench.reset();
-  bench.write(reg::PEDESTAL, 4);
-  dky::configure(bench, setup);
-  bench.start_strobes();
-  dky::set_mode(bench, dky::MODE_PEDESTAL);
-  bench.run_crossings(200);
+  setup.pedestal_crossings = 200;
+  start(bench, setup, {{reg::PEDESTAL, 4}}, false);
 
   const uint32_t settings[] = {12, 6 | 1 << 4, 9 | 2 << 4, 4};
   for (uint32_t value : settings) {
@@ -256,8 +238,5 @@ DKY_TEST(pedestal_commit) {
     bench.commit();
     bench.run_crossings(3);
   }
-  dky::set_mode(bench, dky::MODE_OFF);
-  bench.run_crossings(12);
-  dky::check_against_model(bench);
-  dky::check_lane_values(bench);
+  review::stop_and_check(bench);
 }
