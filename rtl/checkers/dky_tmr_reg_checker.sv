@@ -30,10 +30,28 @@ module dky_tmr_reg_checker #(
   // repair is checked only where there is a disagreement to repair, so an upset
   // that lands just after a scrub or load, while the copies agree, is not
   // flagged. A second upset before the first is repaired is not modelled.
+  logic             edge_sampled;  // a rising edge out of reset
+  logic             repair_due;
+  logic [WIDTH-1:0] vote_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_sampled  <= 1'b0;
+      repair_due    <= 1'b0;
+      vote_expected <= '0;
+    end else begin
+      edge_sampled  <= 1'b1;
+      repair_due    <= (tmr_scrub || tmr_load) && tmr_mismatch;
+      vote_expected <= tmr_load ? tmr_load_value : tmr_voted;
+    end
+  end
+
+  // The result of an edge is checked at the falling edge that follows it.
+  // A testbench upsets a copy only while the clock is low, so an upset made
+  // right after a repair is never taken for a missed repair.
   vote_and_repair_after_edge: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    1'b1 |=> tmr_voted == $past(tmr_load ? tmr_load_value : tmr_voted)
-      && !($past((tmr_scrub || tmr_load) && tmr_mismatch) && tmr_mismatch)
+    @(negedge clk) disable iff (!rst_n)
+    edge_sampled |-> tmr_voted == vote_expected && !(repair_due && tmr_mismatch)
   );
 
 endmodule
