@@ -616,8 +616,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``edges_unlocked_commit``
      - written
      - first strobe one cycle after, in and one cycle before the end of the ``COMMIT`` write;
-       the frame of the L1A of crossing 0 and its pulse against the model, and against the
-       old or the new values where the commit is plainly locked or unlocked
+       the frame of the L1A of crossing 0 and its pulse against the model and against the
+       values that the specification gives each case (new ``WINDOW`` and ``ORBIT_LEN`` for the
+       L1A of crossing 0 in the strobe cycle, with the old ``CAL.DELAY``)
    * - CAL in the capture cycle of an earlier CAL's pulse crossing
      - ``edges_cal_replace``
      - written
@@ -1208,8 +1209,8 @@ specification now states each of them, in the section named, and the model follo
 - ``STATUS[0]`` rises at the edge that ends the first strobe cycle after reset and holds until
   the next reset (Configuration, Register map).
 
-The specification now also settles the two cases that it once left open. The model follows the
-first and, at one point, not the second:
+The specification now also settles the two cases that it once left open, and the model
+follows both:
 
 - The edge outputs follow the run mode of crossing ``t``, whose bits they carry, and not that of
   ``t + 3`` (Crossing timing, Edge bits). The model forms the edge outputs of a crossing only
@@ -1219,12 +1220,11 @@ first and, at one point, not the second:
 - A ``COMMIT`` write that ends in the cycle of the first strobe after reset copies at the end of
   that cycle, and crossing 0 is processed entirely with the new values. Only what its capture
   cycle forms takes the old ones: the BCID that a BCR or RESYNC sets and a CAL (Configuration,
-  Staging and commit). The model takes the new values for the lanes of crossing 0 and the old
-  ones for its BCID and CAL, as the rule gives, but it decides an L1A of crossing 0 with the old
-  ``LATENCY``, ``WINDOW``, ``TRIGGER`` and ``ORBIT_LEN``, where the rule gives the new ones.
-  ``meeting_commit_lock`` places the write in that cycle and checks the BCIDs and the later
-  frames, but crossing 0 carries no fast command and the commit changes no lane setting, so no
-  run tells the two readings apart.
+  Staging and commit). The model copies after the BCID of crossing 0 is formed and before its
+  CAL and L1A are taken. Its CAL keeps the old ``DELAY`` (and the old ``GATE`` when that delay
+  is 0), and its L1A is decided with the new ``LATENCY``, ``WINDOW``, ``TRIGGER`` and
+  ``ORBIT_LEN``. ``edges_unlocked_commit`` checks the frame and the pulse of crossing 0 in this
+  case against the model and against these values.
 
 The realignment tests take the following steps of their own:
 
@@ -1252,10 +1252,6 @@ self-test sticky bit and the uncorrectable memory errors that a test gives it. T
 not show when a memory error is reported, so ``edges_alarm_memory`` gives the cycle after the
 link took the last word of the frame that carries it as the latest cycle of the sticky bit.
 ``status_bits`` injects no memory error.
-
-When an unlocked commit's ``COMMIT`` write ends in the first strobe cycle, the model takes the
-old values for the fast commands of crossing 0 and the new ones for its lane processing. The
-specification leaves this case open.
 
 The model gives the range of ``DR_HIGH_WATER`` after a clear from the largest lane occupancy
 of each cycle, which the test supplies. The record does not show when a part completes or an

@@ -222,6 +222,12 @@ void Model::timing_pass() {
     }
     if (strobe && in.ecr) event_counter = 0;
 
+    // A COMMIT write that ends in the first strobe cycle copies at the edge that ends it. The
+    // BCID of crossing 0 and its CAL keep the old values, everything else takes the new ones.
+    if (n == 0 && next_write < writes.size() && writes[next_write].cycle == capture &&
+        (writes[next_write].address & 0xFFFC) == reg::COMMIT)
+      apply(writes[next_write++]);
+
     // Commit at the next BCID 0
     if (commit_pending && bcid[n] == 0 && capture >= commit_cycle + 1) {
       active_.push_back({int64_t(n), decode_config(params_, commit_snapshot)});

@@ -47,9 +47,8 @@ void strobe_in_cycle(Bench& bench, uint64_t strobe, bool l1a, bool cal) {
 // commit a cycle before the strobe is unlocked and applies to crossing 0, so its frame has W = 4
 // and borrows ORBIT_LEN 24, and its pulse comes DELAY 5 later. A commit a cycle after the strobe
 // waits for B = 16 and leaves crossing 0 with the old values. A commit in the strobe cycle is
-// unlocked and copies at the edge that ends the capture cycle of crossing 0. Which values the
-// fast commands of that crossing take is then the model's reading, so that case is checked
-// against the model alone.
+// unlocked and copies at the edge that ends the capture cycle of crossing 0, so the L1A of
+// crossing 0 takes the new WINDOW and ORBIT_LEN while its CAL keeps the old DELAY 2.
 DKY_TEST(edges_unlocked_commit) {
   bench.budget = 60000;
   for (int delta : {1, 0, -1}) {
@@ -101,9 +100,8 @@ DKY_TEST(edges_unlocked_commit) {
                 what.c_str(), seen.window, seen.bcid, (long long)seen_pulse, want.window, want.bcid, (long long)pulse);
     if (seen.window != want.window || seen.bcid != want.bcid || seen_pulse != pulse)
       bench.error(what + ": the frame or the pulse of crossing 0 differs from the model");
-    if (delta == 0) continue;
-    const int window = delta > 0 ? 4 : 5;
-    const uint32_t bcid = delta > 0 ? 24 - 16 : 16 - 16;
+    const int window = delta >= 0 ? 4 : 5;
+    const uint32_t bcid = delta >= 0 ? 24 - 16 : 16 - 16;
     const int64_t delay = delta > 0 ? 5 : 2;
     if (want.window != window || want.bcid != bcid || pulse != delay)
       bench.error(what + ": the model gives W " + std::to_string(want.window) + ", BCID " + std::to_string(want.bcid) +
