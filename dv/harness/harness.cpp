@@ -1,6 +1,7 @@
 // Clock, stimulus sources and monitors of the top-level testbench.
 #include "harness.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <utility>
@@ -295,6 +296,7 @@ void Bench::step() {
       top->fcmd_resync = input.resync;
       top->fcmd_cal = input.cal;
       top->fcmd_l1a = input.l1a;
+      if (input.bcr || input.resync) bcid_set_since_commit = true;
       last_capture_ = crossing;
     } else if (since % 11 == 1) {
       drive_samples(last_capture_ + 1);
@@ -414,6 +416,7 @@ void Bench::reset(int cycles, bool access_in_reset) {
   last_l1a_ = -1000000;
   bcid_ = 0;
   commit_written = false;
+  bcid_set_since_commit = false;
   model.crossings.clear();
   model.writes.clear();
   model.frame_done.clear();
@@ -469,13 +472,19 @@ int64_t Bench::realign(int phase) {
 }
 
 // APB MASTER
+// B comes at most 2 * ORBIT_LEN crossings after F, and within an orbit of F when no BCR or
+// RESYNC falls between the COMMIT write and B
+int Bench::commit_bound() const {
+  return bcid_set_since_commit ? 11 * (2 * orbit_length + 10) + 8 : 11 * (orbit_length + 9) + 8;
+}
+
 int Bench::wait_bound(uint32_t address, bool write) const {
   address &= 0xFFFC;
   const RegInfo info = reg_info(params, address);
   const bool staged = info.staged || address == reg::COMMIT;
   if (write && staged && commit_written && strobing_ &&
-      cycle - commit_cycle < uint64_t(11 * (orbit_length + 9) + 8 + 22))
-    return 11 * (orbit_length + 9) + 8;
+      cycle - commit_cycle < uint64_t(11 * (2 * orbit_length + 10) + 8 + 22))
+    return commit_bound();
   if (address < 0x200) return 2;
   return 6;
 }
@@ -485,7 +494,7 @@ static ApbResult transfer(Bench& bench, bool write, uint32_t address, uint32_t d
                           uint32_t& data_out, uint32_t& strobe_out, const bool& ready,
                           const bool& slverr, const uint32_t& rdata) {
   ApbResult result;
-  const int bound = bench.wait_bound(address, write);
+  int bound = bench.wait_bound(address, write);
   sel = true;
   enable = false;
   write_flag = write;
@@ -497,6 +506,9 @@ static ApbResult transfer(Bench& bench, bool write, uint32_t address, uint32_t d
   for (;;) {
     bench.step();
     if (ready) break;
+
+    // A BCR or RESYNC during the wait widens the bound of a staged write
+    if (bound > 6) bound = std::max(bound, bench.commit_bound());
     if (++result.waits > bound) {
       sel = enable = false;
       throw Failure("APB " + std::string(write ? "write" : "read") + " of 0x" +
@@ -517,6 +529,7 @@ ApbResult Bench::write(uint32_t address, uint32_t data, uint32_t strobe) {
   if ((address & 0xFFFC) == reg::COMMIT && (data & 1) && (strobe & 1)) {
     commit_written = true;
     commit_cycle = cycle - 1;
+    bcid_set_since_commit = false;
   }
   return result;
 }
@@ -528,7 +541,7 @@ ApbResult Bench::read(uint32_t address) {
 
 void Bench::commit() {
   write(reg::COMMIT, 1);
-  const uint64_t limit = cycle + uint64_t(11 * (orbit_length + 9) + 8 + 200);
+  const uint64_t limit = cycle + uint64_t(11 * (2 * orbit_length + 10) + 8 + 200);
   while (read(reg::COMMIT).data & 1) {
     if (cycle > limit) throw Failure("commit still pending past its bound");
     steps(10);

@@ -157,8 +157,10 @@ class Bench {
   ApbResult write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
   ApbResult read(uint32_t address);
   int wait_bound(uint32_t address, bool write) const;
+  int commit_bound() const;  // wait states of a staged write behind the last COMMIT write
   uint64_t commit_cycle = 0;
   bool commit_written = false;
+  bool bcid_set_since_commit = false;  // a BCR or RESYNC sent since the COMMIT write
   void commit();  // write COMMIT and wait until it reads back zero
 
   // Link sink

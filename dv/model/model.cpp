@@ -124,6 +124,7 @@ void Model::timing_pass() {
   int run_mode = MODE_OFF;
   bool commit_pending = false;
   uint64_t commit_cycle = 0;
+  int64_t commit_first = -1;  // crossing F, the first whose period starts at w + 2 or later
   std::map<uint32_t, uint32_t> commit_snapshot;
   size_t next_write = 0;
   commit_waiting_ = false;
@@ -165,6 +166,7 @@ void Model::timing_pass() {
         } else {
           commit_pending = true;
           commit_cycle = write.cycle;
+          commit_first = -1;
           commit_snapshot = staged;
         }
       }
@@ -228,8 +230,11 @@ void Model::timing_pass() {
         (writes[next_write].address & 0xFFFC) == reg::COMMIT)
       apply(writes[next_write++]);
 
-    // Commit at the next BCID 0
-    if (commit_pending && bcid[n] == 0 && capture >= commit_cycle + 1) {
+    // Commit at the next BCID 0, or 2 * ORBIT_LEN crossings after F when BCR or RESYNC
+    // commands keep the BCID from reaching 0
+    if (commit_pending && commit_first < 0 && capture >= commit_cycle + 1) commit_first = int64_t(n);
+    const bool search_ended = commit_first >= 0 && int64_t(n) - commit_first >= 2 * int64_t(previous.orbit_len);
+    if (commit_pending && commit_first >= 0 && (bcid[n] == 0 || search_ended)) {
       active_.push_back({int64_t(n), decode_config(params_, commit_snapshot)});
       commits.push_back({commit_cycle, int64_t(n)});
       commit_pending = false;
