@@ -619,6 +619,16 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        the frame of the L1A of crossing 0 and its pulse against the model and against the
        values that the specification gives each case (new ``WINDOW`` and ``ORBIT_LEN`` for the
        L1A of crossing 0 in the strobe cycle, with the old ``CAL.DELAY``)
+   * - Commit whose search for ``B`` ends at ``F + 2 * ORBIT_LEN`` because BCRs keep the BCID
+       from 0
+     - ``commit_fallback``
+     - written
+     - ``BCID_PRESET`` 23 and ``ORBIT_LEN`` 99 with a BCR every 60 crossings, then with the BCRs
+       stopped, then with BCRs aligned to the orbit and one between ``F`` and ``B``; each commit
+       changes ``WINDOW`` and one channel's threshold. ``B`` against the rule and the model from
+       the W of the frames of L1As at ``B - 1``, ``B`` and ``B + 1`` and from a pulse on either
+       side of it; wait states of a staged write right after the ``COMMIT`` write against both
+       bounds; ``COMMIT`` and ``STATUS[1]`` before and after that write
    * - CAL in the capture cycle of an earlier CAL's pulse crossing
      - ``edges_cal_replace``
      - written
