@@ -869,12 +869,24 @@ Staging and commit
 ~~~~~~~~~~~~~~~~~~
 
 Registers marked *staged* are written into a staged copy. A write of 1 to ``COMMIT[0]``
-requests a commit. Let the write complete (``apb_pready`` high) in cycle ``w``. The commit takes
-effect for crossing ``B``, the first crossing with BCID 0 whose period starts at cycle ``w + 2``
-or later. Every staged register written since the previous commit is copied to its active,
+requests a commit. Let the write complete (``apb_pready`` high) in cycle ``w``, and let ``F`` be
+the first crossing whose period starts at cycle ``w + 2`` or later. The commit takes effect for
+crossing ``B``, the first crossing from ``F`` on with BCID 0. When none of the crossings ``F`` to
+``F + 2 * ORBIT_LEN - 1`` has BCID 0, ``B`` is crossing ``F + 2 * ORBIT_LEN``, whatever its BCID.
+``ORBIT_LEN`` is the active value, which cannot change while the commit is pending. Every staged
+register written since the previous commit is copied to its active,
 triplicated copy so that crossing ``B`` and every later crossing are processed entirely with
 the new values and every earlier crossing entirely with the old ones, whichever pipeline stage
 uses the value. The last copy is made for the pedestal update of crossing ``B`` in ``P(B+7)``.
+
+Without BCR or RESYNC commands the BCID reaches 0 within ``ORBIT_LEN`` crossings of ``F``, and
+with ``ORBIT_LEN`` of 1 or more a single BCR or RESYNC between ``F`` and ``B`` delays it by at
+most ``ORBIT_LEN`` crossings more, so in such operation ``B`` always has BCID 0. The limit of
+``2 * ORBIT_LEN`` crossings applies only when BCR or RESYNC commands keep the BCID from reaching 0.
+This happens with a non-zero ``BCID_PRESET`` and such a command at least every ``ORBIT_LEN -
+BCID_PRESET`` crossings, for example when ``ORBIT_LEN`` is set longer than the real orbit plus
+``BCID_PRESET``. The limit keeps the commit, and any commit that corrects ``ORBIT_LEN``, from
+waiting for good.
 
 ``ORBIT_LEN`` and ``BCID_PRESET`` shape the BCID of crossing ``B + 1`` and later, since the
 BCID of ``B`` itself is formed at its capture cycle with the old values. For the same reason a
@@ -971,15 +983,11 @@ Wait states (cycles with ``apb_pready`` low in the access phase), at most:
      - any staged register and ``COMMIT``
      - until the commit completes, bounded as below
 
-Once locked, a staged write that waits for a commit has at most ``11 * (ORBIT_LEN + 9) + 8``
-wait states when no BCR or RESYNC falls between cycle ``w`` of the ``COMMIT`` write and crossing
-``B``. Such a command can move ``B`` later when ``BCID_PRESET`` is not 0. One that sets a BCID
-lower than the count would have given moves it by the difference, and one on the crossing that
-would have been ``B`` moves it by ``max(ORBIT_LEN - BCID_PRESET, 1)`` crossings. The commit then
-completes at most ``11 * (max(ORBIT_LEN - BCID_PRESET, 1) + 8)`` cycles after the capture cycle
-of the last BCR or RESYNC before ``B``, and the write finishes within the global or channel wait
-states after that. ``ORBIT_LEN`` and ``BCID_PRESET`` here are the values active for the
-crossings before ``B``.
+Once locked, a staged write that waits for a commit has at most ``11 * (2 * ORBIT_LEN + 10) + 8``
+wait states, whatever fast commands arrive, because ``B`` is at most ``2 * ORBIT_LEN`` crossings
+after ``F``. When no BCR or RESYNC falls between cycle ``w`` of the ``COMMIT`` write and crossing
+``B``, ``B`` comes sooner and the bound is ``11 * (ORBIT_LEN + 9) + 8``. ``ORBIT_LEN`` here is
+the value active for the crossings before ``B``.
 
 Register map
 ~~~~~~~~~~~~
