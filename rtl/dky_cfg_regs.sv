@@ -415,16 +415,17 @@ module dky_cfg_regs
 
   // COMMIT
   dky_commit_ctrl u_commit_ctrl (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .pl_commit_phase    (pl_cfg_phase),
-    .pl_commit_locked   (pl_cfg_locked),
-    .pl_commit_start    (pl_cfg_start),
-    .tt_commit_bcid     (tt_cfg_xing.bcid),
-    .cfg_commit_request (commit_request),
-    .commit_cfg_pending (commit_pending),
-    .commit_cfg_done    (commit_done),
-    .commit_all_stage   (cfg_all_commit_stage)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pl_commit_phase      (pl_cfg_phase),
+    .pl_commit_locked     (pl_cfg_locked),
+    .pl_commit_start      (pl_cfg_start),
+    .tt_commit_bcid       (tt_cfg_xing.bcid),
+    .cfg_commit_orbit_len (cfg_tt_trig.orbit_len),
+    .cfg_commit_request   (commit_request),
+    .commit_cfg_pending   (commit_pending),
+    .commit_cfg_done      (commit_done),
+    .commit_all_stage     (cfg_all_commit_stage)
   );
 
   // CHANNEL BUS

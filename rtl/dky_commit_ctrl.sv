@@ -8,6 +8,7 @@ module dky_commit_ctrl
   input  logic                     pl_commit_locked,
   input  logic                     pl_commit_start,
   input  logic [BCID_W-1:0]        tt_commit_bcid,
+  input  logic [BCID_W-1:0]        cfg_commit_orbit_len,
   input  logic                     cfg_commit_request,
   output logic                     commit_cfg_pending,
   output logic                     commit_cfg_done,
@@ -20,6 +21,7 @@ module dky_commit_ctrl
   // The write completes in the cycle after the request, and B must start two
   // cycles after that.
   localparam logic [ARM_W-1:0] ARM_CYCLES = ARM_W'(2);
+  localparam int SEEK_W = BCID_W + 1;
 
   typedef enum logic [1:0] {
     COMMIT_IDLE   = 2'd0,
@@ -31,17 +33,19 @@ module dky_commit_ctrl
   commit_state_e      state_q;
   logic [ARM_W-1:0]   arm_q;
   logic [STAGE_W-1:0] stage_q;
+  logic [SEEK_W-1:0]  seek_left_q;   // candidate crossings before the limit
   logic               seek_unlocked;
+  logic               seek_candidate;
   logic               seek_found;
   logic               stage_step;
 
   // STAGE EVENTS
   assign seek_unlocked = (state_q == COMMIT_SEEK) && !pl_commit_locked;
-  assign seek_found = (state_q == COMMIT_SEEK)
+  assign seek_candidate = (state_q == COMMIT_SEEK)
       && pl_commit_locked
-      && (arm_q == '0)
       && pl_commit_start
-      && (tt_commit_bcid == '0);
+      && (arm_q == '0);
+  assign seek_found = seek_candidate && (tt_commit_bcid == '0 || seek_left_q == '0);
   assign stage_step = (state_q == COMMIT_COPY) && pl_commit_start;
 
   // STATE
@@ -86,6 +90,18 @@ module dky_commit_ctrl
       arm_q <= ARM_CYCLES;
     end else if (arm_q != '0) begin
       arm_q <= arm_q - 1'b1;
+    end
+  end
+
+  // BCR or RESYNC commands can keep the BCID from ever reaching 0, so B is taken
+  // 2 * ORBIT_LEN candidates after the first one at the latest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seek_left_q <= '0;
+    end else if (cfg_commit_request) begin
+      seek_left_q <= {cfg_commit_orbit_len, 1'b0};
+    end else if (seek_candidate) begin
+      seek_left_q <= seek_left_q - 1'b1;
     end
   end
 

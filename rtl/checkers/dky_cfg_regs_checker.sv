@@ -20,6 +20,7 @@ module dky_cfg_regs_checker
   input cfg_bus_rsp_t [NUM_LANES-1:0] lane_cfg_rsp,
   input logic [COMMIT_STAGES-1:0]     cfg_all_commit_stage,
   input run_mode_e                    cfg_all_mode,
+  input trig_cfg_t                    cfg_tt_trig,
   input logic                         commit_pending,
   input logic [APB_DATA_W-1:0]        request_byte_mask,
   input logic                         counter_clear_q,
@@ -51,9 +52,56 @@ module dky_cfg_regs_checker
     (pl_cfg_locked && cfg_all_commit_stage != '0) |-> (pl_cfg_start && pl_cfg_phase == '0)
   );
 
-  stage_zero_at_bcid_zero: assert property (
+  // Crossing B: cycles pending, period starts from cycle w + 2 on, and the limit of
+  // 2 * ORBIT_LEN taken from the request, since the commit itself may change ORBIT_LEN
+  logic [16:0]       commit_age_q;
+  logic [13:0]       commit_candidates_q;
+  logic [BCID_W-1:0] commit_orbit_len_q;
+  logic              commit_copying_q;
+  logic              commit_candidate;
+  logic              commit_at_limit;
+
+  assign commit_candidate = commit_pending && pl_cfg_locked && pl_cfg_start && commit_age_q >= 2
+      && !commit_copying_q;
+  assign commit_at_limit = int'(commit_candidates_q) == 2 * int'(commit_orbit_len_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_age_q <= '0;
+      commit_candidates_q <= '0;
+      commit_orbit_len_q <= '0;
+      commit_copying_q <= 1'b0;
+    end else if (!commit_pending) begin
+      commit_age_q <= '0;
+      commit_candidates_q <= '0;
+      commit_orbit_len_q <= cfg_tt_trig.orbit_len;
+      commit_copying_q <= 1'b0;
+    end else begin
+      commit_age_q <= commit_age_q + 1'b1;
+      if (commit_candidate) begin
+        commit_candidates_q <= commit_candidates_q + 1'b1;
+      end
+      if (cfg_all_commit_stage[0]) begin
+        commit_copying_q <= 1'b1;
+      end
+    end
+  end
+
+  stage_zero_at_bcid_zero_or_limit: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (pl_cfg_locked && cfg_all_commit_stage[0]) |-> (tt_cfg_xing.bcid == '0)
+    (pl_cfg_locked && cfg_all_commit_stage[0]) |->
+        (commit_candidate && (tt_cfg_xing.bcid == '0 || commit_at_limit))
+  );
+
+  stage_zero_at_first_chance: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (commit_candidate && (tt_cfg_xing.bcid == '0 || commit_at_limit)) |-> cfg_all_commit_stage[0]
+  );
+
+  // The last pending cycle is at most 10 + 22 * ORBIT_LEN + 87 cycles after w + 2
+  commit_within_bound: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    commit_pending |-> (int'(commit_age_q) <= 11 * (2 * int'(commit_orbit_len_q) + 9))
   );
 
   one_stage_while_locked: assert property (
