@@ -105,6 +105,13 @@ its dirty staged values on its stage:
    * - 7
      - pedestal ``k``, decimation, noise default
 
+``dky_commit_ctrl`` takes every period start from cycle ``w + 2`` on as a candidate for ``B``.
+At the request it loads a 13-bit down counter with twice the active ``ORBIT_LEN``
+(``cfg_tt_trig.orbit_len``), and each candidate counts it down. A candidate
+with BCID 0, or one that finds the counter at 0, is ``B``. The request comes only while no
+commit is pending, and ``ORBIT_LEN`` changes only at stage 0 of a commit, so the loaded value is
+the one active for the crossings before ``B``.
+
 Values copied on a stage pulse change at the clock edge that ends phase 0, so they are seen
 from phase 1 of ``P(B + i)``. ``cfg_all_global`` fields change at their stage. A unit whose work on slot ``s`` of crossing
 ``t`` falls after phase 0 of the next period keeps a copy of the value delayed by that much, or
