@@ -17,7 +17,7 @@ namespace review = dky::review;
 constexpr int ORBIT = 99, PRESET = 23, LATENCY = 20;
 constexpr int CHANNEL = 5;
 constexpr uint32_t LOW_THRESHOLD = 20, HIGH_THRESHOLD = 400;
-constexpr double AMPLITUDE = 200;
+constexpr double AMPLITUDE = 60;  // peaks near 190 counts after the short filter
 constexpr int ORBIT_WAITS = 11 * (ORBIT + 9) + 8;
 constexpr int LIMIT_WAITS = 11 * (2 * ORBIT + 10) + 8;
 
