@@ -342,7 +342,7 @@ each unit.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `dky_phase_lock` | 106 | 0 | 10 | 53.8 | 59.2 | 25.4 | 244.3 | 8.6 | 4 (3.8%) | 0 | 0 | 0 | 0 / 0 | 0.017 | pass | yes | 545056c |
 | `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | 545056c |
-| `dky_commit_ctrl` | 116 | 0 | 10 | 59.7 | 159.8 | 18.1 | 296.3 | 18.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.010 | pass | yes | 545056c |
+| `dky_commit_ctrl` | 205 | 0 | 21 | 53.2 | 88.7 | 39.0 | 263.7 | 19.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.015 | pass | yes | 290a1ce |
 | `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 545056c |
 | `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 545056c |
 | `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 545056c |
@@ -350,7 +350,7 @@ each unit.
 | `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 6c4276b |
 | `dky_cfg_global` | 7071 | 0 | 914 | 43.7 | 335.8 | 50.2 | 555.2 | 26.9 | 7 (0.1%) | 0 | 0 | 0 | 5 / 40 | 0.474 | pass | yes | 545056c |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 545056c |
-| `dky_cfg_regs` | 38386 | 0 | 5323 | 43.3 | 172.1 | 41.1 | 297.6 | 9.5 | 139 (0.4%) | 0 | 0 | 0 | 31 / 48 | 0.975 | pass | yes | 6c4276b |
+| `dky_cfg_regs` | 39804 | 0 | 5386 | 43.5 | 136.4 | 11.9 | 288.8 | 10.7 | 324 (0.8%) | 0 | 0 | 0 | 31 / 50 | 0.952 | pass | yes | 290a1ce |
 | `dky_trigger_timing` | 10155 | 0 | 1436 | 43.4 | 352.5 | 37.2 | 619.1 | 5.8 | 110 (1.1%) | 0 | 0 | 0 | 1 / 24 | 1.359 | pass | yes | ea6c8a6 |
 | `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 545056c |
 | `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 545056c |
@@ -416,7 +416,7 @@ corner, ideal clocks):
 |---|---|---|---|---|
 | `dky_phase_lock` | 55 | 12 | 8 | 123.8 |
 | `dky_apb_regs` | 199 | 52 | 32 | 570.1 |
-| `dky_commit_ctrl` | 56 | 7 | 7 | 206.2 |
+| `dky_commit_ctrl` | 112 | 20 | 16 | 129.1 |
 | `dky_cfg_staged` | 133 | 33 | 21 | 947.7 |
 | `dky_link_walker` | 1,881 | 186 | 229 | 447.0 |
 | `dky_link_packer` | 1,263 | 221 | 197 | 545.6 |
@@ -424,7 +424,7 @@ corner, ideal clocks):
 | `dky_monitor` | 2,967 | 586 | 440 | 324.1 |
 | `dky_cfg_global` | 5,923 | 1,072 | 844 | 144.9 |
 | `dky_cfg_selftest` | 25,040 | 4,482 | 3,520 | 159.6 |
-| `dky_cfg_regs` | 32,519 | 6,244 | 4,932 | -97.9 |
+| `dky_cfg_regs` | 33,759 | 6,257 | 4,970 | -228.8 |
 | `dky_trigger_timing` | 8,559 | 2,362 | 1,328 | 14.5 |
 | `dky_link_framer` | 6,256 | 970 | 897 | 57.6 |
 | `dky_event_builder_lane` | 2,294 | 554 | 328 | 214.5 |
@@ -440,11 +440,13 @@ corner, ideal clocks):
 | `dky_hit_finder` | 3,030 | 630 | 474 | 69.8 |
 | `dky_lane_history` | 14,047 | 3,691 | 2,358 | 79.0 |
 
-The synthesized netlist of the configuration registers misses setup by 97.9 ps with ideal
-clocks, wires estimated by fan-out and no repair, on paths from the strobe-cycle inputs of the
-0.6 class, and its routed layout meets it with 172.1 ps at WC. The trigger timing's missed by
-253.5 ps in the same way before its BCID and orbit increments were changed (`ea6c8a6`), and now
-meets it with 14.5 ps.
+The synthesized netlist of the configuration registers misses setup by 228.8 ps with ideal
+clocks, wires estimated by fan-out and no repair, on paths from the BCID input through the
+commit's stage-0 pulse and the TMR correction count to the monitor's step registers. Its routed
+layout meets it with 136.4 ps at WC. Before the commit's search for crossing `B` was limited
+(`290a1ce`), the netlist missed by 97.9 ps on paths from the APB request and the layout met it
+with 172.1 ps. The trigger timing's missed by 253.5 ps in the same way before its BCID and orbit
+increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 
 ## Known issues
 
@@ -453,7 +455,7 @@ meets it with 14.5 ps.
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 33.1 mW, 74.2% of the 44.6 mW of the 20%-occupancy run, against at most 45% (`make power`). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
 | Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
-| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The trigger timing, pedestal tracker and the lane's own logic were laid out on the final RTL (`ea6c8a6`), after the BCID and orbit increments and the tracker's accumulator read were changed. The channel bank, neighbour keep, lane history, self-test, monitor, input capture, latency buffer and configuration registers were laid out on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The routed power uses these layouts with the activity of the final RTL. |
+| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The trigger timing, pedestal tracker and the lane's own logic were laid out on the final RTL (`ea6c8a6`), after the BCID and orbit increments and the tracker's accumulator read were changed. The channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer were laid out on `6c4276b`, and the other units on `545056c`, except the commit control and the configuration registers that hold it, which were laid out again on `290a1ce` after the commit's search for crossing `B` was limited. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The routed power uses the layouts from before `290a1ce`, with the activity of `ea6c8a6`, and was not run again on the two new ones. |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
 | Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (43.4 ps of setup at WC, 9.5 ps of hold at BC). Hold at BC is between 9.5 and 17.9 ps in every lane unit (`make pnr`). |
