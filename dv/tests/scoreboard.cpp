@@ -145,7 +145,7 @@ ScoreboardResult check_against_model(Bench& bench) {
   // Edge outputs and calibration pulses per crossing
   int edge_errors = 0;
   for (const auto& [t, value] : bench.edge_left_seen) {
-    if (t + 3 >= int64_t(model.mode.size()) || model.mode[size_t(t)] != model.mode[size_t(t + 3)]) continue;
+    if (t >= int64_t(model.edge_left_out.size())) continue;
     const uint8_t right = bench.edge_right_seen[t];
     if (value != model.edge_left_out[size_t(t)] || right != model.edge_right_out[size_t(t)]) {
       if (++edge_errors <= 5)
