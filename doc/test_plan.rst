@@ -542,6 +542,15 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - RUN and PEDESTAL written one cycle before, in and one cycle after the capture cycle;
        the L1A accepted or rejected for the mode it met
+   * - Edge outputs across changes of the run mode
+     - ``edge_mode_change``
+     - written
+     - three edge selects on channels with peaks at ``m - 3``, ``m - 2`` and ``m - 1``; OFF
+       written in the capture cycle of ``m`` and one cycle later; RUN again at ``m'``; one OFF
+       crossing; RUN to PEDESTAL and back with peaks on both sides. The test checks the run mode
+       of the crossings it aims at, the model against the values of Edge bits, and the outputs
+       against the model. A slot that leaves OFF acquires, so ``H(m')`` is zero and no run
+       shows a hit bit of ``m'`` itself.
    * - Calibration settings taken around a commit, and a pulse inside an earlier window
      - ``meeting_cal``
      - written
@@ -1172,8 +1181,8 @@ first and, at one point, not the second:
 - The edge outputs follow the run mode of crossing ``t``, whose bits they carry, and not that of
   ``t + 3`` (Crossing timing, Edge bits). The model forms the edge outputs of a crossing only
   when its run mode is not OFF, and ``H(t)`` only when ``t + 1`` is processed, which is the rule.
-  The scoreboard still compares the edge outputs of ``t`` only where ``t`` and ``t + 3`` have
-  the same run mode, so no run checks them across a change of mode yet.
+  The scoreboard compares the edge outputs of every crossing with the model, across changes of
+  the run mode as well, and ``edge_mode_change`` aims its changes at the crossings of that rule.
 - A ``COMMIT`` write that ends in the cycle of the first strobe after reset copies at the end of
   that cycle, and crossing 0 is processed entirely with the new values. Only what its capture
   cycle forms takes the old ones: the BCID that a BCR or RESYNC sets and a CAL (Configuration,
