@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 concrete cases through it and reported faults they could show. A second review of the plan added
 the cases R1 to R6. Cases S1 to S4 came from working the self-test's first description through
 concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
-the later architecture changes added the cases A1 to A5. Each row gives
+the later architecture changes added the cases A1 to A5. Cases C1 to C4 came from the checks
+before the release, a stress test that drives every mechanism at once and reasoning on what it
+found. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
 the result of the covering test in the last CI run (``make test``), or of the named target.
@@ -262,4 +264,44 @@ the result of the covering test in the last CI run (``make test``), or of the na
        occupancy loads the mark again. The specification gives the mark after a clear, and
        that an item stops being occupied when the prefetcher moves it into its queue of 8.
      - ``high_water_clear``, clears in a link stall with up to 176 items standing
+     - passes
+   * - C1
+     - ``BCID_PRESET`` is 23, ``ORBIT_LEN`` 99, and a BCR comes every 60 crossings (or
+       ``ORBIT_LEN`` is set longer than the real orbit plus the preset). The BCID never
+       reaches 0, so a commit never finds its crossing ``B``, and every staged or ``COMMIT``
+       write holds ``apb_pready`` low until reset. The commit that would correct
+       ``ORBIT_LEN`` can never take effect.
+     - high
+     - Fixed. When none of the ``2 * ORBIT_LEN`` crossings from the first candidate has BCID 0,
+       the next one is ``B``. A staged write then waits at most
+       ``11 * (2 * ORBIT_LEN + 10) + 8`` cycles. Aligned operation, and one stray BCR or
+       RESYNC, leave ``B`` where it was.
+     - ``commit_fallback``, with misaligned BCRs, with BCRs stopped and with aligned BCRs, and
+       the configuration checker's assertion that a commit completes within the bound
+     - passes
+   * - C2
+     - A BCR or RESYNC between a ``COMMIT`` write and ``B`` moves ``B`` later, so a staged
+       write waited longer than the bound that the specification gave.
+     - low
+     - Specified. The wait-state bound of a staged write names what moves ``B``.
+     - ``commit_fallback``, ``stress_mix``
+     - passes
+   * - C3
+     - At a realigning strobe at phase 5 to 8, an adjacent chip whose strobe leads ours gives
+       its bits of ``n - 2`` at the sampling edge of ``n - 3``, so the keep and gate of the
+       crossings around the cut see the next crossing's bits from that side.
+     - low
+     - Specified in Phase lock, for every phase and offset within the tolerance.
+     - not tested: the harness moves its adjacent chips at our strobe and takes one edge
+       value per period, and ``stress_mix`` uses edge offsets of 0 to 4
+     - open in test
+   * - C4
+     - Two outcomes were not given: the edge outputs of a crossing whose run mode differs from
+       that of the period that sends them, and the values used for crossing 0 when a
+       ``COMMIT`` write ends in the first strobe cycle.
+     - low
+     - Specified. The edge outputs follow the run mode of the crossing whose bits they carry,
+       and such a commit applies from crossing 0 but for its BCID and CAL.
+     - ``edge_mode_change``, ``edges_unlocked_commit``, and the edge outputs of every
+       crossing in every test
      - passes

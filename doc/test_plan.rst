@@ -1220,8 +1220,9 @@ specification now states each of them, in the section named, and the model follo
   Capture, saturation and pile-up).
 - A ``RUN_MODE`` write that completes in cycle ``w`` acts on a capture in cycle ``w`` and on
   every later one (Run modes). A staged write acts only through a commit, whose crossing ``B``
-  is the first with BCID 0 and a period that starts at ``w + 2`` or later (Configuration,
-  Staging and commit).
+  is the first with BCID 0 and a period that starts at ``w + 2`` or later, or the crossing
+  ``2 * ORBIT_LEN`` after the first such period when none has BCID 0 (Configuration, Staging
+  and commit).
 - During acquisition, the 16 updates in a row of step 4 are skips for the slot's own ``over``
   bit. Any other update, or a skip for a masked or saturated sample, starts the run again
   (Lane arithmetic, Acquisition).
