@@ -698,12 +698,10 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-The tables below are from an earlier CI run, over 161 top-level runs of the four builds, before
-the last tests and RTL changes. There ``make coverage`` hit 2,688 of 2,698 lines (99.6%) and
-767 of 780 branches (98.3%), with the lines of the excluded functions left out, and every one of
-the 38 cover points it then had. All 167 unit and top-level runs passed but the two listed known
-issues. The totals of the last CI run are in the README, section "Measured results". Its
-split by unit and by reason was not copied here, so the tables do not add up to those totals.
+The table below is from the last CI run, over the 201 top-level runs of the four builds in the
+test list. There ``make coverage`` hit 2,719 of 2,730 lines (99.6%) and 781 of 796 branches
+(98.1%), with the lines of the excluded functions left out, and every one of the 167 cover
+points. All 207 unit and top-level runs passed but the two listed known issues.
 
 .. list-table::
    :header-rows: 1
@@ -727,11 +725,11 @@ split by unit and by reason was not copied here, so the tables do not add up to 
      - 12 of 12 (100.0%)
      - 4 of 4 (100.0%)
    * - ``dky_channel_bank``
-     - 163 of 163 (100.0%)
-     - 66 of 66 (100.0%)
+     - 167 of 167 (100.0%)
+     - 71 of 72 (98.6%)
    * - ``dky_commit_ctrl``
-     - 41 of 43 (95.3%)
-     - 16 of 16 (100.0%)
+     - 48 of 50 (96.0%)
+     - 18 of 18 (100.0%)
    * - ``dky_derandomizer``
      - 96 of 96 (100.0%)
      - 36 of 36 (100.0%)
@@ -748,11 +746,11 @@ split by unit and by reason was not copied here, so the tables do not add up to 
      - 67 of 67 (100.0%)
      - 13 of 16 (81.2%)
    * - ``dky_lane``
-     - 113 of 115 (98.3%)
-     - 46 of 46 (100.0%)
+     - 120 of 122 (98.4%)
+     - 48 of 48 (100.0%)
    * - ``dky_lane_history``
-     - 95 of 95 (100.0%)
-     - 30 of 30 (100.0%)
+     - 97 of 97 (100.0%)
+     - 34 of 34 (100.0%)
    * - ``dky_latency_buffer``
      - 85 of 85 (100.0%)
      - 33 of 34 (97.1%)
@@ -769,11 +767,11 @@ split by unit and by reason was not copied here, so the tables do not add up to 
      - 47 of 47 (100.0%)
      - 2 of 4 (50.0%)
    * - ``dky_neighbor_keep``
-     - 112 of 112 (100.0%)
+     - 104 of 104 (100.0%)
      - 33 of 34 (97.1%)
    * - ``dky_pedestal_tracker``
-     - 196 of 196 (100.0%)
-     - 52 of 52 (100.0%)
+     - 203 of 204 (99.5%)
+     - 51 of 52 (98.1%)
    * - ``dky_phase_lock``
      - 34 of 34 (100.0%)
      - 10 of 10 (100.0%)
@@ -790,8 +788,8 @@ split by unit and by reason was not copied here, so the tables do not add up to 
      - 4 of 4 (100.0%)
      - 0 of 0 (100.0%)
    * - ``dky_trigger_timing``
-     - 237 of 238 (99.6%)
-     - 75 of 76 (98.7%)
+     - 249 of 250 (99.6%)
+     - 77 of 78 (98.7%)
    * - ``dky_clock_gate``
      - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
@@ -850,6 +848,21 @@ The lines and branches that were not hit are sorted by reason below. None of the
      - 1
      - ``dky_trigger_timing`` clears the spacing history for an L1A accepted while the
        look-ahead flag of a RESYNC is set.
+   * - No test writes a pedestal weight above 12
+     - 1
+     - 0
+     - ``dky_pedestal_tracker`` takes ``PEDESTAL.K`` of 13 to 15 as 12. No run of the last CI
+       run wrote such a value.
+   * - No test drives an unclean sample at a reload
+     - 0
+     - 1
+     - ``dky_pedestal_tracker`` waits in the reload step of acquisition while the slot's sample
+       is saturated, masked or gated. No run of the last CI run gave such a sample there.
+   * - No test realigns as a map copy falls due
+     - 0
+     - 1
+     - ``dky_channel_bank`` takes the copied neighbour map at a realigning strobe that falls
+       while the copy of a commit is due.
    * - Not classified
      - 0
      - 1
@@ -1205,8 +1218,7 @@ Cover points not hit
 row that gives the point as ``name`` and its reason in the next cell. No point is listed now.
 The last two that were, ``cal_while_pending`` and ``accept_soon_after_pause.after_off``, are
 hit by ``cover_cal_pending`` and ``cover_after_off`` in plain Verilator on the minimum build,
-counted from the coverage data of those two runs. ``make coverage`` over the whole test list
-has not been run since they were added.
+and in the last CI run ``make coverage`` over the whole test list hit all 167 points.
 
 Model readings
 --------------

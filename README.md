@@ -33,12 +33,13 @@ Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
   checkers and the C register header;
 - the interface specification, the microarchitecture notes, the design review and the test
   plan;
-- the C++ reference model and testbench, with 6 unit runs and 182 top-level runs in the
-  simulator and in plain Verilator, 166 cover points, 11 formal proof tasks and 58 deliberate
+- the C++ reference model and testbench, with 6 unit runs and 201 top-level runs in the
+  simulator and in plain Verilator, 167 cover points, 11 formal proof tasks and 59 deliberate
   test faults, all run by `.ci/run`;
 - the synthesis of the whole default build, the layout of every unit type at the default size
   with hold constraints that follow each unit's clock tree, the equivalence of every routed
-  netlist with its RTL, and the routed power of every instance;
+  netlist with its RTL, and the routed power of every instance (of two units, from their
+  layouts before the last RTL change);
 - the measured results below, each with the target that measured it, and the known issues,
   among them the two targets the release misses (pedestal accuracy at k = 12 under the fast
   drift, and the PEDESTAL-mode power share).
@@ -116,8 +117,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are six unit runs of five benches (the pedestal
-bench runs twice) and 182 top-level runs of 64 tests (74 on the default build, 71 on the minimum
-build, 34 on the partial build and 3 on the fault-injection build), 188 runs in all. The target
+bench runs twice) and 201 top-level runs of 80 tests (76 on the default build, 85 on the minimum
+build, 34 on the partial build and 6 on the fault-injection build), 207 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
@@ -149,10 +150,11 @@ Only what was measured is listed, with the target or test that measured it. The 
 figures come from `make test` (the test named in the last column); the synthesis figures from
 `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
 coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
-and the long runs from `make long` on the same RTL. The synthesis, the power of the synthesized
-netlist (`make power`) and the netlist tests (`make netlist-test`) were run on the final RTL
-(`ea6c8a6`). Later commits to `rtl/` change only the bound checkers, which drive no design net.
-The layout tables name the RTL of each row.
+and the long runs from `make long` on the same RTL. The synthesis and the netlist tests (`make
+netlist-test`) were run on the final RTL (`290a1ce`). The power of the synthesized netlist (`make
+power`) was run on `ea6c8a6`, before the commit's search for crossing `B` was given its limit,
+which changed the commit control alone (92 of the 905,701 cells). Later commits to `rtl/` change
+only the bound checkers, which drive no design net. The layout tables name the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
@@ -164,19 +166,19 @@ The layout tables name the RTL of each row.
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of 136 frames; peak derandomizer fill 94 items of 256; of the 136 L1As of the measured part 136 accepted, 0 rejected with 16 outstanding, 0 for the minimum spacing of 1 and 0 for the run mode, from the model and checked against the counters | none truncated, none rejected with 16 outstanding | `throughput` |
 | The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (1,358 s of processor time) and plain Verilator (163 s) gave the same figures on the final RTL (`ea6c8a6`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
-| Random configurations checked against the model | 60 of 60 runs in `make test` (seeds 1 to 20 of the default, minimum and partial builds). On the final RTL (`ea6c8a6`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 1,004, 265 and 575 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 176, 49 and 112 s. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` took 4,642 s of processor time and the plain run 621 s. In both, `pedestal_k12` failed as listed. In `make long` the `pz_filter` bench also failed, because scipy was not installed for the python3 that make runs. Run again in the simulator with scipy present, it passed | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (171 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,702 of 2,712), 98.2% of branches (776 of 790), by unit and by reason in the test plan | 90% each | `make coverage` |
-| Cover points of the test plan, counted from the coverage data | 39 of 39 hit | every point hit or listed with its reason | `make coverage` |
+| Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the final RTL (`ea6c8a6`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 1,004, 265 and 575 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 176, 49 and 112 s. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` took 4,642 s of processor time and the plain run 621 s. In both, `pedestal_k12` failed as listed. In `make long` the `pz_filter` bench also failed, because scipy was not installed for the python3 that make runs. Run again in the simulator with scipy present, it passed | at least 20 seeds a build | `random_config` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (205 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,719 of 2,730), 98.1% of branches (781 of 796), by unit and by reason in the test plan | 90% each | `make coverage` |
+| Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.7 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5) on the final RTL (`ea6c8a6`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,066 of 927,650 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 32.3 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the final RTL (`ea6c8a6`), 73.8% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on the final RTL (`ea6c8a6`), layouts of the layout tables (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 224 frames and the counters and lane values checked, 118,710 cycles, no error; netlist of 908,706 cells of the final RTL (`ea6c8a6`) | passes one top-level test | `make netlist-test` |
-| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`ea6c8a6`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 908,706 cells, 194,035 flops and latches, 835 clock gates, 226,625 um2 (36 macros) on the final RTL (`ea6c8a6`); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | 81.1 ps on the final RTL (`ea6c8a6`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 16 cells from `adc_strobe` to bit 29 of lane 10's neighbour map in the channel bank (`bank_nk_map`), the next from `adc_strobe` to lane 5's (83.4 ps), then a pedestal tracker noise register (109.6 ps). The synthesis tool's estimate of the layout meets 2272 ps with 11 ps | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 74 s of processor time and 25 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
-| Deliberate one-line faults (mutants) | 58 rows, at least two in every unit: in the CI run 49 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified, and 2 not applied (m06, m29) because the event counter change of the trigger timing had moved their lines. With their line numbers mended, m06, m29 and m10 were run alone and killed. 2,992 s of processor time in the CI run | all but two, each waived with a reason | `make mutants` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the final RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
+| Cells, registers, area | 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros) on the final RTL (`290a1ce`); by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | 11.4 ps on the final RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 55 s of processor time and 19 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
+| Deliberate one-line faults (mutants) | 59 rows, at least two in every unit: in the CI run 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`. 956 s of processor time and 147 s of wall time in the CI run | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
@@ -266,37 +268,37 @@ instances, gives 0.846 mW of wire, buffers not counted. With these estimates the
 
 ### Size by unit
 
-Flops, cells and area of each unit from `make synth` on the final RTL (`ea6c8a6`) (`units.txt`), summed over its copies;
+Flops, cells and area of each unit from `make synth` on the final RTL (`290a1ce`) (`units.txt`), summed over its copies;
 the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 13,736 | 1,022 |
-| `u_apb_regs` | 1 | 52 | 110 | 26 |
-| `u_cfg_regs` | 1 | 97 | 7,994 | 820 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 7 | 27 | 5 |
-| `u_cfg_regs.u_global` | 1 | 1,072 | 4,334 | 699 |
-| `u_cfg_regs.u_monitor` | 1 | 549 | 2,887 | 429 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,617 | 2,856 |
-| `u_derandomizer` | 1 | 9,537 | 24,499 | 8,559 |
-| `u_event_builder` | 1 | 7,466 | 30,355 | 4,438 |
-| `u_input_capture` | 1 | 5,010 | 18,530 | 3,185 |
-| `u_lane` | 12 | 3,651 | 55,363 | 6,553 |
-| `u_lane.u_channel_bank` | 12 | 73,453 | 361,225 | 56,081 |
-| `u_lane.u_hit_finder` | 12 | 7,536 | 35,133 | 5,514 |
-| `u_lane.u_lane_history` | 12 | 44,268 | 147,594 | 25,716 |
-| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,669 | 10,294 |
-| `u_lane.u_pz_filter` | 12 | 15,396 | 79,117 | 12,925 |
-| `u_latency_buffer` | 1 | 1,863 | 11,067 | 82,103 |
-| `u_link_framer` | 1 | 566 | 6,333 | 925 |
-| `u_link_framer.u_packer` | 1 | 218 | 3,098 | 444 |
-| `u_link_framer.u_walker` | 1 | 186 | 1,987 | 241 |
-| `u_neighbor_keep` | 1 | 1,373 | 16,773 | 2,294 |
-| `u_phase_lock` | 1 | 12 | 36 | 7 |
+| `top` | 1 | 0 | 12,560 | 1,013 |
+| `u_apb_regs` | 1 | 52 | 111 | 26 |
+| `u_cfg_regs` | 1 | 97 | 8,211 | 849 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 20 | 92 | 14 |
+| `u_cfg_regs.u_global` | 1 | 1,072 | 4,331 | 699 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 2,925 | 433 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,723 | 2,862 |
+| `u_derandomizer` | 1 | 9,537 | 25,526 | 8,602 |
+| `u_event_builder` | 1 | 7,466 | 30,376 | 4,438 |
+| `u_input_capture` | 1 | 5,010 | 18,364 | 3,189 |
+| `u_lane` | 12 | 3,651 | 48,274 | 6,298 |
+| `u_lane.u_channel_bank` | 12 | 73,453 | 365,752 | 56,387 |
+| `u_lane.u_hit_finder` | 12 | 7,536 | 35,035 | 5,507 |
+| `u_lane.u_lane_history` | 12 | 44,268 | 147,261 | 25,714 |
+| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,853 | 10,304 |
+| `u_lane.u_pz_filter` | 12 | 15,396 | 78,635 | 12,915 |
+| `u_latency_buffer` | 1 | 1,863 | 11,056 | 82,104 |
+| `u_link_framer` | 1 | 566 | 6,312 | 925 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,171 | 449 |
+| `u_link_framer.u_walker` | 1 | 186 | 2,017 | 243 |
+| `u_neighbor_keep` | 1 | 1,373 | 16,859 | 2,297 |
+| `u_phase_lock` | 1 | 12 | 33 | 7 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_self_test` | 1 | 224 | 1,763 | 276 |
-| `u_trigger_timing` | 1 | 2,363 | 7,456 | 1,212 |
-| total | | 194,035 | 908,706 | 226,625 |
+| `u_self_test` | 1 | 224 | 1,780 | 278 |
+| `u_trigger_timing` | 1 | 2,363 | 7,441 | 1,207 |
+| total | | 194,048 | 905,701 | 226,759 |
 
 ### Layout by unit
 
@@ -454,25 +456,26 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.3 mW, 73.8% of the 43.7 mW of the 20%-occupancy run, against at most 45% (`make power` on the final RTL, `ea6c8a6`, both runs in one session). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
-| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The trigger timing, pedestal tracker and the lane's own logic were laid out on the final RTL (`ea6c8a6`), after the BCID and orbit increments and the tracker's accumulator read were changed. The channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer were laid out on `6c4276b`, and the other units on `545056c`, except the commit control and the configuration registers that hold it, which were laid out again on `290a1ce` after the commit's search for crossing `B` was limited. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The routed power uses the layouts from before `290a1ce`, with the activity of `ea6c8a6`, and was not run again on the two new ones. |
+| Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. `make pnr-power` was not run again after the commit control and configuration registers were laid out on `290a1ce`, so those two rows of the routed power table are of the configuration registers' layout on `6c4276b` and the commit control's on `545056c`; the commit control grew from 116 to 205 cells and the configuration registers from 38,386 to 39,804. |
+| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the final RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
 | Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (43.4 ps of setup at WC, 9.5 ps of hold at BC). Hold at BC is between 9.5 and 17.9 ps in every lane unit (`make pnr`). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
-| Drive limits in the synthesis report | The synthesis report of the final RTL (`ea6c8a6`) lists 4,632 nets over the slew limit, the worst being clock-gate outputs of the ideal clock network, and 15 nets of the latency buffer of up to 535 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
+| Drive limits in the synthesis report | The synthesis report of the final RTL (`290a1ce`) lists 4,595 nets over the slew limit and 21 over the capacitance limit, the worst being clock-gate outputs of the ideal clock network, and 17 nets of the latency buffer of up to 467 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. A load of an acquisition among the updates not made is taken by the slot's next made update with a clean sample, so a cut slot with clean samples is live again from crossing n + 67 (n + 68 in slots p + 2 to 5 for p up to 3). Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested on the three shipped builds with a pile-up window, edge selects and driven edge inputs by `phase_realign`, `realign_l1a` and `realign_acquire`. |
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
-| Cover points | The test plan's cover-point column is written as 166 cover points in the bound checkers. Two are listed as not hit, with their reasons (test plan, "Cover points not hit"): a CAL replaced while its pulse is pending (`cal_while_pending`), because no directed test writes a CAL delay and sends a second CAL before the first one's pulse, and an L1A within two crossings of leaving OFF (`accept_soon_after_pause.after_off`). An L1A with RESYNC in one crossing (`l1a_with_resync`) and an update skipped for saturation alone (`update_held.saturated`) were hit only by one random seed each of the minimum build, not by a directed test. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. |
-| Time of CI | `.ci/run` on a clean clone of the final RTL and tests took 51.0 minutes of wall time on this 8-core machine at a load average of about 23, and 15,572 s of processor time: the tests in the simulator 8,562 s, the coverage run 3,937 s, the mutants 2,992 s, the proofs 74 s. On a 2-core machine that is about 130 minutes, over the 120-minute limit. The proofs went from about 2,000 s to 74 s and the coverage run from about 4,800 s to 3,937 s (build without the concurrent assertions, compiler cache), but the realignment tests on the third build, the two new tests and 28 new mutant rows added about as much. The processor times were taken on a loaded machine, which inflates them by an amount that was not measured. The simulator's default-build runs (`ped_accuracy`, `e2e_backpressure`, `throughput`, the realignment tests) and the mutants' second run of each unmodified test are the next to shorten. |
-| Synthesis and power of the synthesized netlist | `make synth`, `make netlist-test` and `make power` were run on the final RTL (`ea6c8a6`), and the results table gives their figures. The netlist meets setup before repair with 81.1 ps and no failing end, where the RTL before the last changes of the trigger timing and pedestal tracker missed by 95.0 ps at 4 ends. A second `make synth` on the final RTL gave the same size and slack. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
+| Cover points | The test plan's cover-point column is written as 167 cover points in the bound checkers, and `make coverage` counts each from the coverage data. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
+| Time of CI | `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
+| Synthesis and power of the synthesized netlist | `make synth` and `make netlist-test` were run on the final RTL (`290a1ce`) and `make power` on `ea6c8a6`, whose only difference is the commit control's limit on its search for `B`. The power rows are therefore of a netlist 92 cells short of the final one. The synthesized netlist meets setup before repair with 11.4 ps at its worst end in the link walker, whose RTL is unchanged and which gave 81.1 ps of margin elsewhere on `ea6c8a6`, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
-| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. A clear on the edge of a count at a realigning strobe and a clear of a saturated counter on a count edge are not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the final RTL (`ea6c8a6`) and the minimum build it passed in `make long` in the simulator (1,362 s of processor time) and in plain Verilator (107 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
-| Model readings not driven by a test | The interface specification now states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `status_bits` and `hit_count_clear` tests drive those rules at their boundary cycles on the minimum build. Left undriven: the bounds of `DR_HIGH_WATER` after a clear, which the model does not follow over time (`high_water_clear` checks a standing occupancy); the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`; a commit or `RUN_MODE` write in the cycle of a scrub of the same copy; an unlocked commit whose write ends in the first strobe cycle; a CAL that arrives in the capture cycle of an earlier CAL's pulse crossing; the rise of `STATUS[1]` in the cycle of the `COMMIT` write, which no read can sample; the lock edge of `STATUS[0]`; and the alarm bit `STATUS[3]` other than from the self-test. |
-| Commit lead in older tests | `commit_ahead` in the review tests, and the same formula in the corner and fault tests, measures its lead from `captured() + 2`. When that crossing is one past an orbit start, `B` is `captured() + 1`, so a commit can land one crossing nearer than its stated lead (`acq_reset_unmask` then places its pulse at `B - 3`, a crossing already past). The tests still pass against the model, which takes the commit where it lands, but the case each aims at can shift by a crossing. The meeting tests measure from `captured() + 1` and fail when the lead is not met. |
+| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the final RTL (`ea6c8a6`) and the minimum build it passed in `make long` in the simulator (1,362 s of processor time) and in plain Verilator (107 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
+| Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`, because the specification gives no edge at which `CH_PEDESTAL`, `CH_NOISE` or `CH_STATUS` change; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
+| Edge inputs at a realignment from a leading chip | The specification (Phase lock) gives which bits are taken for the crossings around a cut: at phase 5 to 8, an adjacent chip whose strobe leads ours by enough cycles within the tolerance gives its bits of `n - 2` at the sampling edge of `n - 3`, and the keep and gate of the crossings around the cut see them. The harness moves its adjacent chips to the new alignment at our strobe and keeps one edge value per period, so the model cannot follow this, and `stress_mix` drives edge offsets of 0 to 4 only. The rule is read from the RTL and not tested. |
+| Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
