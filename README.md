@@ -165,8 +165,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of 136 frames; peak derandomizer fill 94 items of 256; of the 136 L1As of the measured part 136 accepted, 0 rejected with 16 outstanding, 0 for the minimum spacing of 1 and 0 for the run mode, from the model and checked against the counters | none truncated, none rejected with 16 outstanding | `throughput` |
-| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (1,358 s of processor time) and plain Verilator (163 s) gave the same figures on the final RTL (`ea6c8a6`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
-| Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the final RTL (`ea6c8a6`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 1,004, 265 and 575 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 176, 49 and 112 s. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` took 4,642 s of processor time and the plain run 621 s. In both, `pedestal_k12` failed as listed. In `make long` the `pz_filter` bench also failed, because scipy was not installed for the python3 that make runs. Run again in the simulator with scipy present, it passed | at least 20 seeds a build | `random_config` |
+| The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (605 s of processor time) and plain Verilator (131 s) gave the same figures on the release tree (`bf09741`, RTL `290a1ce`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
+| Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (205 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,719 of 2,730), 98.1% of branches (781 of 796), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.7 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5) on the final RTL (`ea6c8a6`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,066 of 927,650 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
@@ -455,7 +455,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.3 mW, 73.8% of the 43.7 mW of the 20%-occupancy run, against at most 45% (`make power` on the final RTL, `ea6c8a6`, both runs in one session). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
+| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.3 mW, 73.8% of the 43.7 mW of the 20%-occupancy run, against at most 45% (`make power` on `ea6c8a6`, both runs reported in one run of the target). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
 | Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. `make pnr-power` was not run again after the commit control and configuration registers were laid out on `290a1ce`, so those two rows of the routed power table are of the configuration registers' layout on `6c4276b` and the commit control's on `545056c`; the commit control grew from 116 to 205 cells and the configuration registers from 38,386 to 39,804. |
 | Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the final RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
@@ -474,7 +474,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
-| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the final RTL (`ea6c8a6`) and the minimum build it passed in `make long` in the simulator (1,362 s of processor time) and in plain Verilator (107 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
+| Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the release tree (`bf09741`) and the minimum build it passed in `make long` in the simulator (581 s of processor time) and in plain Verilator (96 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
 | Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`, because the specification gives no edge at which `CH_PEDESTAL`, `CH_NOISE` or `CH_STATUS` change; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
 | Edge inputs at a realignment from a leading chip | The specification (Phase lock) gives which bits are taken for the crossings around a cut: at phase 5 to 8, an adjacent chip whose strobe leads ours by enough cycles within the tolerance gives its bits of `n - 2` at the sampling edge of `n - 3`, and the keep and gate of the crossings around the cut see them. The harness moves its adjacent chips to the new alignment at our strobe and keeps one edge value per period, so the model cannot follow this, and `stress_mix` drives edge offsets of 0 to 4 only. The rule is read from the RTL and not tested. |
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
