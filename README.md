@@ -171,7 +171,7 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.7 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5) on the final RTL (`ea6c8a6`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,066 of 927,650 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic | 32.3 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the final RTL (`ea6c8a6`), 73.8% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on the final RTL (`ea6c8a6`), layouts of the layout tables (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on `ea6c8a6`, layouts of the layout tables before the commit control's last change (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the final RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
@@ -207,8 +207,9 @@ Power of each unit from one `make power` on the final RTL (`ea6c8a6`) in the two
 ### Routed power by unit
 
 Power of the routed units from `make pnr-power`, with the activity of the two runs above
-simulated on the final RTL (`ea6c8a6`) and the layouts of the two layout tables below. Later
-commits to `rtl/` change only the bound checkers, which drive no design net. Each unit's routed
+simulated on `ea6c8a6` and the layouts of the two layout tables below as they stood then.
+After that run the commit control and the configuration registers were changed and laid out
+again (`290a1ce`), and the target was not run again, so their rows are of the earlier layouts. Each unit's routed
 netlist is read with its parasitics at the slow corner, its own clock tree included, and its
 power is reported once for every instance of the unit in the top, with that instance's activity
 from each run. Rows are summed over the instances. The clock tree columns are OpenSTA's clock
@@ -456,7 +457,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.3 mW, 73.8% of the 43.7 mW of the 20%-occupancy run, against at most 45% (`make power` on `ea6c8a6`, both runs reported in one run of the target). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of the final RTL (`ea6c8a6`) on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. `make pnr-power` was not run again after the commit control and configuration registers were laid out on `290a1ce`, so those two rows of the routed power table are of the configuration registers' layout on `6c4276b` and the commit control's on `545056c`; the commit control grew from 116 to 205 cells and the configuration registers from 38,386 to 39,804. |
+| Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of `ea6c8a6` on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. `make pnr-power` was not run again after the commit control and configuration registers were laid out on `290a1ce`, so those two rows of the routed power table are of the configuration registers' layout on `6c4276b` and the commit control's on `545056c`; the commit control grew from 116 to 205 cells and the configuration registers from 38,386 to 39,804. |
 | Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the final RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
