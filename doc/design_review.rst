@@ -104,7 +104,7 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - Clock gates per slot bank and per configuration table copy, lane gating, back end gated
        outside RUN.
      - ``make power``, ``make pnr-power``
-     - run. PEDESTAL mode draws 73.8% of the run figure in the synthesized netlist and 81.2% over
+     - run. PEDESTAL mode draws 73.9% of the run figure in the synthesized netlist and 81.2% over
        the routed units, so the 45% target is missed (a known issue)
    * - 12
      - A scrub rewrite and a commit copy hit one register in the same cycle and the scrub

@@ -150,10 +150,9 @@ Only what was measured is listed, with the target or test that measured it. The 
 figures come from `make test` (the test named in the last column); the synthesis figures from
 `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
 coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
-and the long runs from `make long` on the same RTL. The synthesis and the netlist tests (`make
-netlist-test`) were run on the final RTL (`290a1ce`). The power of the synthesized netlist (`make
-power`) was run on `ea6c8a6`, before the commit's search for crossing `B` was given its limit,
-which changed the commit control alone (92 of the 905,701 cells). Later commits to `rtl/` change
+and the long runs from `make long` on the same RTL. The synthesis, the netlist tests (`make
+netlist-test`) and the power of the synthesized netlist (`make power`) were run on the final RTL
+(`290a1ce`). Later commits to `rtl/` change
 only the bound checkers, which drive no design net. The layout tables name the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
@@ -169,8 +168,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (205 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,719 of 2,730), 98.1% of branches (781 of 796), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
-| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.7 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.5) on the final RTL (`ea6c8a6`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,066 of 927,650 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
-| Power, PEDESTAL mode with no triggers over the same traffic | 32.3 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the final RTL (`ea6c8a6`), 73.8% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.8 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.6) on the final RTL (`290a1ce`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,079 of 924,626 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
+| Power, PEDESTAL mode with no triggers over the same traffic | 32.4 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the final RTL (`290a1ce`), 73.9% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on `ea6c8a6`, layouts of the layout tables before the commit control's last change (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the final RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
@@ -182,27 +181,27 @@ only the bound checkers, which drive no design net. The layout tables name the R
 
 ### Power by unit
 
-Power of each unit from one `make power` on the final RTL (`ea6c8a6`) in the two runs above
+Power of each unit from one `make power` on the final RTL (`290a1ce`) in the two runs above
 (synthesized netlist, slow corner, ideal clocks). "Other" is the top level's own cells and nets.
 
 | Unit | 20%-occupancy run (mW) | PEDESTAL mode (mW) |
 |---|---|---|
-| channel bank | 2.565 | 2.565 |
-| configuration | 0.155 | 0.155 |
-| derandomizer | 0.163 | 0.055 |
+| channel bank | 2.561 | 2.561 |
+| configuration | 0.163 | 0.163 |
+| derandomizer | 0.164 | 0.057 |
 | derandomizer, macros | 2.434 | 1.547 |
 | event builder | 0.233 | 0.058 |
-| input capture | 1.515 | 1.515 |
-| lane | 21.077 | 21.001 |
-| latency buffer | 0.736 | 0.098 |
+| input capture | 1.565 | 1.565 |
+| lane | 21.101 | 21.025 |
+| latency buffer | 0.734 | 0.098 |
 | latency buffer, macros | 11.971 | 3.094 |
-| link framer | 0.697 | 0.022 |
-| neighbour keep | 0.608 | 0.598 |
-| other | 1.185 | 1.178 |
+| link framer | 0.689 | 0.022 |
+| neighbour keep | 0.608 | 0.597 |
+| other | 1.189 | 1.182 |
 | self-test | 0.012 | 0.012 |
-| trigger and timing | 0.383 | 0.378 |
-| total | 43.726 | 32.274 |
-| PEDESTAL mode against the run | | 73.8% |
+| trigger and timing | 0.382 | 0.378 |
+| total | 43.796 | 32.356 |
+| PEDESTAL mode against the run | | 73.9% |
 
 ### Routed power by unit
 
@@ -456,7 +455,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.3 mW, 73.8% of the 43.7 mW of the 20%-occupancy run, against at most 45% (`make power` on `ea6c8a6`, both runs reported in one run of the target). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
+| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.4 mW, 73.9% of the 43.8 mW of the 20%-occupancy run, against at most 45% (`make power` on the final RTL, `290a1ce`, both runs reported in one run of the target). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
 | Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of `ea6c8a6` on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. `make pnr-power` was not run again after the commit control and configuration registers were laid out on `290a1ce`, so those two rows of the routed power table are of the configuration registers' layout on `6c4276b` and the commit control's on `545056c`; the commit control grew from 116 to 205 cells and the configuration registers from 38,386 to 39,804. |
 | Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the final RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
@@ -470,7 +469,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column is written as 167 cover points in the bound checkers, and `make coverage` counts each from the coverage data. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
 | Time of CI | `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
-| Synthesis and power of the synthesized netlist | `make synth` and `make netlist-test` were run on the final RTL (`290a1ce`) and `make power` on `ea6c8a6`, whose only difference is the commit control's limit on its search for `B`. The power rows are therefore of a netlist 92 cells short of the final one. The synthesized netlist meets setup before repair with 11.4 ps at its worst end in the link walker, whose RTL is unchanged and which gave 81.1 ps of margin elsewhere on `ea6c8a6`, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
+| Synthesis and power of the synthesized netlist | `make synth`, `make netlist-test` and `make power` were run on the final RTL (`290a1ce`). The synthesized netlist meets setup before repair with 11.4 ps at its worst end in the link walker, whose RTL did not change since `ea6c8a6`, where the same target gave 81.1 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
