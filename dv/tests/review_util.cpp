@@ -99,6 +99,17 @@ void run_to(Bench& bench, int64_t crossing) {
   while (bench.captured() < crossing) bench.step();
 }
 
+void still_samples(Bench& bench) {
+  bench.adc.noise_rms = 0.01;
+  bench.adc.drift_amplitude = 0;
+  for (int c = 0; c < bench.params.channels; c++) bench.adc.baseline[size_t(c)] = 300 + 5 * c;
+}
+
+void raise_samples(Bench& bench, int64_t from, int64_t to) {
+  for (int64_t t = from; t <= to; t++)
+    for (int c = 0; c < bench.params.channels; c++) bench.adc.forced[{c, t}] = uint16_t(300 + 5 * c + 6);
+}
+
 Model model_now(Bench& bench) {
   Model model = bench.model;
   model.crossings.resize(size_t(bench.captured() + 1));

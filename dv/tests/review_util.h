@@ -30,6 +30,11 @@ std::vector<int> lane_slots(const Params& params, int lane);  // channel indices
 double pedestal_counts(Bench& bench, int channel);
 void set_edges(Bench& bench, int64_t crossing, uint8_t left, uint8_t right);
 void run_to(Bench& bench, int64_t crossing);  // until that crossing is captured
+
+// Samples of channel c standing at 300 + 5 * c counts with almost no noise, and six counts
+// above that, below threshold, on every channel from crossing from to crossing to
+void still_samples(Bench& bench);
+void raise_samples(Bench& bench, int64_t from, int64_t to);
 Model model_now(Bench& bench);                 // the model run on the record so far
 void expect_undrawn(const Bench& bench, int64_t crossing, const std::string& what);  // samples still to come
 

@@ -14,6 +14,7 @@ using dky::Bench;
 using dky::RunSetup;
 namespace reg = dky::reg;
 namespace review = dky::review;
+using review::run_to;
 
 void start(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
   bench.reset();
@@ -23,10 +24,6 @@ void start(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint
   dky::set_mode(bench, dky::MODE_PEDESTAL);
   bench.run_crossings(setup.pedestal_crossings);
   dky::set_mode(bench, dky::MODE_RUN);
-}
-
-void run_to(Bench& bench, int64_t crossing) {
-  while (bench.captured() < crossing) bench.step();
 }
 
 void command_at(Bench& bench, int64_t crossing, bool l1a, bool resync, bool bcr = false, bool ecr = false) {
@@ -67,16 +64,13 @@ int64_t off_pause(Bench& bench, int crossings, const std::vector<int>& l1a_offse
 // every update inside or outside a window moves the pedestals differently.
 DKY_TEST(cover_cal_pending) {
   bench.budget = 60000;
-  const dky::Params& params = bench.params;
   RunSetup setup;
   setup.latency = 16;
   setup.orbit_length = 16;
   setup.short_filter = false;
   setup.edges = false;
   setup.pedestal_crossings = 90;
-  bench.adc.noise_rms = 0.01;
-  bench.adc.drift_amplitude = 0;
-  for (int c = 0; c < params.channels; c++) bench.adc.baseline[size_t(c)] = 300 + 5 * c;
+  review::still_samples(bench);
   const int gate = 3;
   start(bench, setup, {{reg::CAL, uint32_t(5 | gate << 8)}});
   bench.run_crossings(10);
@@ -111,8 +105,7 @@ DKY_TEST(cover_cal_pending) {
     const int64_t first = bench.captured() + 4;
     for (int offset : c.cals) bench.scripted[first + offset].cal = true;
     const int last = c.pulses.back() + gate;
-    for (int64_t t = first - 2; t <= first + last + 2; t++)
-      for (int ch = 0; ch < params.channels; ch++) bench.adc.forced[{ch, t}] = uint16_t(300 + 5 * ch + 6);
+    review::raise_samples(bench, first - 2, first + last + 2);
     placed.push_back({&c, first});
     run_to(bench, first + last + 20);
   }

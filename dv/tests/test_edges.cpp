@@ -117,16 +117,13 @@ DKY_TEST(edges_unlocked_commit) {
 // and the second starts a window of its own in place of the rest of the first.
 DKY_TEST(edges_cal_replace) {
   bench.budget = 40000;
-  const dky::Params& params = bench.params;
   RunSetup setup;
   setup.latency = 16;
   setup.orbit_length = 64;
   setup.short_filter = false;
   setup.edges = false;
   setup.pedestal_crossings = 100;
-  bench.adc.noise_rms = 0.01;
-  bench.adc.drift_amplitude = 0;
-  for (int c = 0; c < params.channels; c++) bench.adc.baseline[size_t(c)] = 300 + 5 * c;
+  review::still_samples(bench);
   bench.reset();
   dky::configure(bench, setup);
   review::commit_value(bench, reg::CAL, 3 | 6 << 8);
@@ -146,9 +143,7 @@ DKY_TEST(edges_cal_replace) {
     c.second = c.first + 3 + k;
     bench.scripted[c.first].cal = true;
     bench.scripted[c.second].cal = true;
-    for (int64_t t = c.first; t <= c.second + 14; t++)
-      for (int ch = 0; ch < params.channels; ch++)
-        bench.adc.forced[{ch, t}] = uint16_t(300 + 5 * ch + 6);
+    review::raise_samples(bench, c.first, c.second + 14);
     if (k == 1) c.pulses.insert(c.first + 3);
     c.pulses.insert(c.second + 3);
     for (int64_t t = k == 1 ? c.first + 3 : c.second + 3; t <= c.second + 8; t++) c.gated.insert(t);

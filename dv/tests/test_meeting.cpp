@@ -134,16 +134,13 @@ DKY_TEST(meeting_run_mode) {
 // that every update inside or outside a gate window moves the pedestals differently.
 DKY_TEST(meeting_cal) {
   bench.budget = 60000;
-  const dky::Params& params = bench.params;
   RunSetup setup;
   setup.latency = 16;
   setup.orbit_length = 16;
   setup.short_filter = false;
   setup.edges = false;
   setup.pedestal_crossings = 80;
-  bench.adc.noise_rms = 0.01;
-  bench.adc.drift_amplitude = 0;
-  for (int c = 0; c < params.channels; c++) bench.adc.baseline[size_t(c)] = 300 + 5 * c;
+  review::still_samples(bench);
   bench.reset();
   dky::configure(bench, setup);
   review::commit_value(bench, reg::CAL, 2 | 4 << 8);
@@ -151,11 +148,6 @@ DKY_TEST(meeting_cal) {
   dky::set_mode(bench, dky::MODE_PEDESTAL);
   bench.run_crossings(setup.pedestal_crossings);
 
-  auto raise = [&](int64_t from, int64_t to) {
-    for (int64_t t = from; t <= to; t++)
-      for (int c = 0; c < params.channels; c++)
-        bench.adc.forced[{c, t}] = uint16_t(300 + 5 * c + 6);
-  };
   auto cal_at = [&](int64_t t) {
     if (t <= bench.captured() + 1)
       throw dky::Failure("CAL at crossing " + std::to_string(t) + " placed too late, crossing " + std::to_string(bench.captured()) + " captured");
@@ -178,7 +170,7 @@ DKY_TEST(meeting_cal) {
     bench.write(reg::CAL, value);
     const int64_t b = review::commit_ahead(bench, 10);
     review::expect_undrawn(bench, b - raised_before, "raised samples");
-    raise(b - raised_before, b + 16);
+    review::raise_samples(bench, b - raised_before, b + 16);
     return b;
   };
   auto settle = [&](int64_t b) {
