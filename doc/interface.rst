@@ -216,9 +216,12 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   5 of ``P(n + 1)``.
 - The words of crossing ``n - 6`` presented before the strobe are written, the others are not.
   Because the fill counts restart, no event ever reads them.
+- The physics slots of a skipped crossing are neither presented nor processed, cut or not, so
+  for them the rules above apply in processed crossings only.
 
 Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
-orbit number and a run mode, fixed at its capture cycle.
+orbit number and a run mode, fixed at its capture cycle, and so is whether it is skipped (see
+Pedestal runs).
 
 Channel slots
 ~~~~~~~~~~~~~
@@ -267,14 +270,14 @@ realigning strobe cuts it (see Phase lock). They are zero while unlocked.
 
 The run mode that governs the edge outputs is that of crossing ``t``, whose bits they carry, and
 not that of ``t + 3``, whose period it is. They carry zeros for a crossing ``t`` whose run mode
-is OFF, and ``H(t)`` for any other crossing, also in a period ``P(t + 3)`` whose own crossing is
-OFF. Crossings before crossing 0 count as OFF, so ``P(0)`` to ``P(2)`` carry zeros. When the run
+is OFF or that is skipped, and ``H(t)`` for any other crossing, also in a period ``P(t + 3)``
+whose own crossing is OFF or skipped. Crossings before crossing 0 count as OFF, so ``P(0)`` to ``P(2)`` carry zeros. When the run
 mode goes to OFF at crossing ``m``, ``H(m - 3)`` still goes out in ``P(m)`` and ``H(m - 2)`` in
 ``P(m + 1)``, and ``H(m - 1)`` is 0 because its look-ahead crossing is OFF (see Hit finder).
 When it leaves OFF at crossing ``m``, ``P(m + 2)`` carries the zeros of ``m - 1``, and ``H(m)``
-goes out in ``P(m + 3)``. A change between PEDESTAL and RUN does not touch the edge outputs.
-An adjacent chip therefore reads, for each crossing, the bits that this chip formed for the same
-crossing.
+goes out in ``P(m + 3)``. A change between PEDESTAL and RUN does not touch the edge outputs
+beyond the rules for skipped crossings. An adjacent chip therefore reads, for each crossing, the
+bits that this chip formed for the same crossing.
 
 The selects for ``H(t)`` are read in the last cycle of ``P(t+2)``. When a realigning strobe
 falls at phase 0 of ``P(B + 2)`` of a commit (see Staging and commit), that cycle comes before
@@ -284,7 +287,14 @@ the new edge selects are in place, so ``H(B)`` goes out with the selects active 
 ``edge_left_in`` and ``edge_right_in`` are sampled by the rising edge at the end of the phase-5
 cycle of ``P(t+3)`` and are taken as the adjacent chips' bits for crossing ``t``. A period that
 a realigning strobe cuts before its phase-5 cycle takes no sample, and the bits of that crossing
-are 0. The left chip's ``edge_right_out`` is wired to this chip's ``edge_left_in``, and so on.
+are 0. The edge inputs of a skipped crossing are not taken either, and count as 0. The left
+chip's ``edge_right_out`` is wired to this chip's ``edge_left_in``, and so on.
+
+Adjacent chips must share the run mode, ``PEDESTAL.DECIM`` and the BCIDs, so that they skip the
+same crossings. A chip in a decimated pedestal run beside one in RUN sends zeros for its skipped
+crossings and for every crossing whose next crossing it skips (see Hit finder), and ignores the
+other chip's bits of its skipped crossings, so the chip in RUN loses the keep of cluster tails
+seeded on the decimated chip's edge channels.
 
 Budget: the adjacent chip launches at the start of its own ``P(t+3)``. With its strobe ``d``
 cycles later than ours (``d`` may be negative) and a board delay of ``b`` cycles, its bits are
@@ -295,7 +305,8 @@ constraints give the edge ports matching minimum and maximum delays.
 Lane arithmetic
 ---------------
 
-Every slot is processed once per crossing in the run modes PEDESTAL and RUN. The values below
+Every slot is processed once per crossing in the run modes PEDESTAL and RUN, except the physics
+slots of skipped crossings (see Pedestal runs). The values below
 are integers. ``>>>`` is an arithmetic (floor) right shift, and ``clamp(v, lo, hi)`` limits
 ``v`` to the range.
 
@@ -317,7 +328,9 @@ outside a replay.
 
 The sample, ``sat`` and ``pu`` form the 16-bit record ``{x[13:0], sat, pu}``. The pile-up state
 (``since`` and the previous sample) advances with every crossing that the slot is presented
-after lock, in every run mode, masked or not. A realigning strobe at phase ``p`` of ``P(n)``
+after lock, in every run mode, masked or not. A physics slot is not presented in a skipped
+crossing, so in a pedestal run ``rise`` compares the samples of two processed crossings and
+``since`` counts processed crossings. A realigning strobe at phase ``p`` of ``P(n)``
 presents slots 0 to ``p - 1`` of crossing ``n`` and never presents slots ``p`` to 10 of ``n``
 (see Phase lock). Slots 0 to ``p - 1`` therefore advance with ``n`` although their records are
 dropped, and slots ``p`` to 10 do not: their sample of ``n + 1`` is compared with that of
@@ -345,8 +358,12 @@ of the pole ``b`` and no offset remains. When ``g * (1 - a) = 1 - b`` the DC gai
 baseline passes unchanged. Reset coefficients are ``a = 0``, ``b = 0``, ``g = 1.0`` (0x0400),
 which pass ``x`` through.
 
-*Prime*: on the first sample of an acquisition (see Acquisition) the filter is primed instead:
-``y = x << 8``, ``x1 := x``, ``y1 := y``.
+*Prime*: on the first sample of an acquisition (see Acquisition), and at a return to RUN (see
+Pedestal runs), the filter is primed instead: ``y = x << 8``, ``x1 := x``, ``y1 := y``.
+
+*Bypass*: in a crossing whose run mode is PEDESTAL a physics slot bypasses the filter. Its
+output is ``y = x << 8`` and ``x1`` and ``y1`` keep their values, also when the sample would
+prime the filter. Shadow slots never bypass the filter.
 
 The filter's white-noise gain is the root sum of squares of its impulse response. For the
 coefficient sets used in the tests:
@@ -425,7 +442,8 @@ and ``RN`` keep their values) when any of these holds:
 4. the slot was masked for crossing ``t``;
 5. crossing ``t`` lies in a calibration gate window;
 6. decimation skips crossing ``t``: with ``m = PEDESTAL.DECIM``, an update happens only when the
-   low ``m`` bits of ``BCID(t)`` are zero;
+   low ``m`` bits of ``BCID(t)`` are zero (in a pedestal run the physics slots of such a
+   crossing are not processed at all, see Pedestal runs);
 7. the run mode of crossing ``t`` is OFF (nothing is processed).
 
 Acquisition
@@ -435,7 +453,10 @@ A slot starts an acquisition at crossing ``c`` when the run mode of ``c`` is not
 of ``c - 1`` was OFF (this includes the first crossing after lock, since the mode before it
 counts as OFF) and the slot's lane is not gated for ``c``, or when the slot is unmasked for ``c``
 and was masked for ``c - 1``. The slots of a gated lane keep their state, and ungating the lane
-always comes with an unmask, which starts an acquisition.
+always comes with an unmask, which starts an acquisition. A physics slot is not presented in a
+skipped crossing, so for it ``c - 1`` stands for its previous presented crossing, and a start
+that would fall on a skipped crossing falls on the slot's next presented crossing. A skipped
+crossing makes no update and counts in none of the steps below.
 
 1. From ``c`` on, the first crossing ``t_p`` whose sample is unmasked and not saturated primes
    the filter.
@@ -538,8 +559,10 @@ Then, with ``D`` from the previous section:
 - ``H(q, t) = hit(q, t)`` and the slot is not acquiring for ``t``.
 
 ``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing, and their reset
-values are zero. When crossing ``t + 1`` is not processed (its run mode is OFF), ``hit(q, t)``
-and ``peak(q, t)`` are 0, because the look-ahead sample does not exist. The hit counter of the
+values are zero. When the slot is not processed in crossing ``t + 1`` (its run mode is OFF, or
+it is skipped and the slot is a physics slot), ``hit(q, t)`` and ``peak(q, t)`` are 0, because
+the look-ahead sample does not exist. A skipped crossing has no ``over``, ``hit``, ``peak`` or
+``H`` bit in its physics slots. The hit counter of the
 channel (16 bits, saturating) counts one for every ``peak(q, t)`` while the slot is not
 acquiring. For slot ``s`` of a lane, the count of ``peak(q, t)`` lands at the rising edge that
 ends the cycle ``s + 10`` cycles after the first cycle of ``P(t + 1)``.
@@ -584,8 +607,10 @@ Keep and gate
 - ``gate(q, t) = S(q, t-2) OR ... OR S(q, t+2) OR over(q, t-2) OR ... OR over(q, t+2)``
   (items 1 and 2 of Gating).
 
-``keep(t)`` is stored with crossing ``t`` in the latency buffer at ``D_KEEP = 6``, and ``gate(t)``
-reaches the pedestal update at ``D_GATE = 7``. Both delays are fixed.
+In a skipped crossing ``S`` and ``over`` are 0 in every physics slot, and they count as 0 in
+the windows of the crossings around it. ``keep(t)`` is stored with crossing ``t`` in the latency
+buffer at ``D_KEEP = 6``, and ``gate(t)`` reaches the pedestal update at ``D_GATE = 7``. Both
+delays are fixed.
 
 Shadow slots never set a physics ``S``, never drive an edge output and are never shipped, so
 the shadow test cannot change a physics result.
@@ -600,10 +625,10 @@ is corrected and counted in ``LB_CORRECTED``. A double error is passed as read, 
 ``LB_UNCORRECTABLE``, sets the sticky ``LB_UNCORRECTABLE`` bit and ``alarm``, and sets the
 ECC-uncorrectable status of the frame.
 
-Lane ``l`` *writes* crossing ``t`` when the run mode of ``t`` is not OFF, the lane is not gated
-for ``t`` (at least one of its used slots unmasked), and the back end is active for crossing
-``t + 6``. The write decision is taken in the capture cycle of crossing ``t + 6``. The back end is
-active for that crossing when its run mode is RUN, or when at least one event is outstanding in
+Lane ``l`` *writes* crossing ``t`` when the run mode of ``t`` is not OFF, ``t`` is not skipped,
+the lane is not gated for ``t`` (at least one of its used slots unmasked), and the back end is
+active for crossing ``t + 6``. The write decision is taken in the capture cycle of crossing
+``t + 6``. The back end is active for that crossing when its run mode is RUN, or when at least one event is outstanding in
 its capture cycle. An event counts there when it was accepted at an earlier crossing and the
 link had not taken its last word before the capture cycle, so a last word taken in the capture
 cycle itself still counts. A lane's *fill count* is the number of consecutive crossings it has
@@ -842,7 +867,7 @@ in cycle ``w`` and on every later one.
      - idle once nothing is outstanding
      - rejected
    * - PEDESTAL
-     - run, pedestals track
+     - run, pedestals track; physics slots skip crossings at ``DECIM`` and bypass the filter
      - idle once nothing is outstanding
      - rejected
    * - RUN
@@ -861,6 +886,96 @@ whose crossings were all written ships as usual. Leaving OFF starts an acquisiti
 of every lane that is not gated.
 
 Lanes whose used slots are all masked, and unused slots, are clock-gated and do nothing.
+
+Pedestal runs
+-------------
+
+A pedestal run tracks pedestals and noise without beam, in PEDESTAL mode with no L1A. Its
+physics slots are processed in one crossing of every ``2^DECIM`` and bypass the pole-zero
+filter, so the lanes do a fraction of their RUN work. Pedestal runs are specified with
+``PEDESTAL.DECIM = 3`` and ``PEDESTAL.K`` from 4 to 8, and the power and accuracy targets of a
+pedestal run apply to that configuration. We chose the value from the PEDESTAL-mode power by
+unit before decimation: the lanes, channel banks, input capture and neighbour OR, whose work
+scales with the slots processed, drew about 80% of it, so their share has to fall by well over
+half, and at ``DECIM = 3`` the physics slots are processed in one crossing of eight. A larger
+value would lengthen the pedestal's lag, which is ``2^(K + DECIM)`` crossings, with no target
+that needs it.
+
+Skipped crossings
+~~~~~~~~~~~~~~~~~
+
+A crossing ``t`` is *skipped* when its run mode is PEDESTAL and ``BCID(t) mod 2^m`` is not zero,
+where ``m`` is the ``PEDESTAL.DECIM`` in place in its capture cycle, which is the value active
+for crossing ``t - 1`` (for crossing ``B`` of a commit the old value, as for every value formed
+in the capture cycle, see Staging and commit). Every other crossing is *processed*. In RUN and
+OFF no crossing is skipped, and ``DECIM`` only gates updates (item 6 of Gating).
+
+In a skipped crossing every physics slot is handled as an unused slot:
+
+- it is not presented (see Capture), so its pile-up state does not advance;
+- it has no ``over``, ``hit``, ``peak``, ``H`` or ``S`` bit, and in every window over crossings
+  (the look-ahead of the hit finder, ``keep`` and ``gate``) the crossing counts as one in which
+  these bits are 0;
+- it makes no pedestal or noise update, and the crossing counts in no step of Acquisition;
+- its hit counter does not count;
+- the edge outputs carry zeros for the crossing, and its edge inputs are not taken;
+- no lane writes the crossing to the latency buffer, so the fill counts restart after it.
+
+Shadow slots are never skipped and never bypass the filter, so the self-test is processed and
+judged the same way in PEDESTAL and in RUN. Gating item 6 still applies to their updates.
+
+Because the look-ahead of a processed crossing is a skipped one whenever ``DECIM`` is 1 or more
+(except where a BCR, RESYNC or mode change makes two processed crossings follow each other), the
+physics slots of a decimated pedestal run form no hit bits. Their hit counters do not count, no
+physics ``S`` bit is set from this chip's hits, and the edge outputs carry zeros. The updates of
+a decimated run are therefore frozen only on what its processed crossings see: the slot's own
+``over`` bits, the ``S`` bits from edge inputs of processed crossings, saturation, mask and the
+calibration gate windows. A pulse that falls between processed crossings is not seen at all.
+A decimated run is meant for running without beam. With ``DECIM = 0`` nothing is skipped, and a
+pedestal run differs from RUN only by the filter bypass and the idle back end.
+
+``CH_NOISE`` reads the noise of the raw samples in a pedestal run, because the filter is
+bypassed, and the noise of the filter output in RUN, which is larger by the filter's noise gain
+(see Pole-zero filter).
+
+Return to RUN
+~~~~~~~~~~~~~
+
+A physics slot *returns* at crossing ``t_r`` when the run mode of ``t_r`` is RUN, the slot is
+presented in ``t_r`` and the slot's previous presented crossing had run mode PEDESTAL. At its
+return:
+
+- the filter is primed with the sample of ``t_r``, whatever its mask and saturation;
+- the accumulator ``A`` and its remainder ``R`` are kept;
+- the update of ``t_r`` sets ``N := NOISE_DEFAULT`` and ``RN := 8``, whether it is applied or
+  skipped by the rules of Gating, and ``A`` and ``R`` follow those rules as usual;
+- the next 64 applied updates of the slot update ``N`` and ``RN`` with ``k = 4``, while ``A``
+  and ``R`` take ``PEDESTAL.K`` as usual. This *noise restart* neither suppresses ``H`` nor
+  counts as acquiring.
+
+A change between PEDESTAL and RUN starts no acquisition, and a change from RUN to PEDESTAL
+restarts nothing. When the update of ``t_r`` belongs to an acquisition (steps 2 and 3 of
+Acquisition apply to it), it follows Acquisition, whose load sets the noise anyway, and the
+noise restart does not take place. A later acquisition start ends a noise restart in progress,
+and a later return starts it again from its first update. A slot of a gated lane processes
+nothing and does not return. A return whose sample a realignment drops (slots 0 to ``p - 1`` of
+crossing ``n``, see Phase lock) is taken by the slot's next presented crossing, as an
+acquisition prime is. When the update of ``t_r`` is one that a realignment does not make (see
+Updates around a realignment), the noise restart is taken by the slot's next update that is
+made, as the load of an acquisition is.
+
+During the pedestal run ``A`` tracks the raw baseline ``P``. After the return the filtered
+baseline is ``G * P`` with the quantized DC gain ``G = g * (1 - a) / (1 - b)`` (``a``, ``b`` and
+``g`` as fractions, see Pole-zero filter), and the rounding of the recursion adds at most
+``(1 + g) * 2^-9 / (1 - b)`` counts. ``D`` therefore steps at the return by at most
+
+::
+
+    |G - 1| * P + (1 + g) * 2^-9 / (1 - b)    counts
+
+and the pedestal follows the step at the rate of ``PEDESTAL.K``. With ``g`` rounded to the
+nearest U6.10 value of ``(1 - b) / (1 - a)``, ``|G - 1|`` is at most ``2^-11 / g``. For the three
+coefficient sets of Pole-zero filter ``G`` is exactly one and the step is under 0.04 counts.
 
 Configuration
 -------------
@@ -1093,7 +1208,7 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
      - ``PEDESTAL``
      - RW
      - staged
-     - ``[3:0]`` K (8), ``[6:4]`` DECIM (0)
+     - ``[3:0]`` K (8), ``[6:4]`` DECIM (0); see Gating and Pedestal runs
    * - 0x0068
      - ``NOISE_DEFAULT``
      - RW
@@ -1331,7 +1446,7 @@ Reads of staged registers, global and per-channel, return the staged value.
      - ``CH_NOISE``
      - RO
      -
-     - ``[15:0]`` noise estimate ``N`` (0)
+     - ``[15:0]`` noise estimate ``N`` (0), of the raw samples in a pedestal run
    * - 0x3000 + 0x8
      - ``CH_HIT_COUNT``
      - RW

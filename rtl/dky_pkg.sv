@@ -142,6 +142,7 @@ package dky_pkg;
     run_mode_e            mode;
     logic                 cal_gate;
     logic                 back_end_active;
+    logic                 skip;  // physics slots not processed, decimated pedestal run
   } xing_info_t;
 
   // LANE INPUT
@@ -153,6 +154,8 @@ package dky_pkg;
     logic                pileup;
     logic                masked;
     logic                acquire_start;
+    logic                bypass;   // physics slot in PEDESTAL mode, filter passes x
+    logic                restart;  // first RUN sample after the slot's PEDESTAL ones
   } lane_sample_t;
 
   typedef struct packed {
@@ -200,6 +203,7 @@ package dky_pkg;
     logic [SPACING_W-1:0]   min_spacing;
     logic [CAL_DELAY_W-1:0] cal_delay;
     logic [CAL_GATE_W-1:0]  cal_gate_len;
+    logic [DECIM_W-1:0]     ped_decim;  // copy for the skip decision at capture
   } trig_cfg_t;
 
   // LATENCY BUFFER PORTS
