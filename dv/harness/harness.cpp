@@ -207,6 +207,7 @@ void Bench::generate(int64_t crossing) {
     if (i < map.rows && random.chance(edge_probability)) input.edge_left |= uint8_t(1 << i);
     if (i < map.rows && random.chance(edge_probability)) input.edge_right |= uint8_t(1 << i);
   }
+  if (adjacent_quiet && adjacent_quiet(crossing)) input.edge_left = input.edge_right = 0;
   model.crossings.push_back(input);
 }
 

@@ -153,6 +153,11 @@ class Bench {
   int left_offset = 0, right_offset = 0;  // strobe offset in cycles
   double edge_probability = 0;
 
+  // Crossings for which both adjacent chips send zeros, such as those that a chip in a
+  // decimated pedestal run skips or whose next crossing it skips. Given from the test's own
+  // schedule of run modes and BCIDs, and asked once per crossing when its samples are drawn.
+  std::function<bool(int64_t)> adjacent_quiet;
+
   // APB master
   ApbResult write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
   ApbResult read(uint32_t address);

@@ -1,0 +1,844 @@
+// Directed tests of decimated pedestal runs and the return to RUN, against the model.
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "review_util.h"
+
+namespace {
+
+using dky::Bench;
+using dky::RunSetup;
+namespace reg = dky::reg;
+namespace review = dky::review;
+using review::run_to;
+
+constexpr int DECIM = 3;
+constexpr int STEP = 1 << DECIM;
+constexpr int K = 4;
+constexpr int ORBIT = 64;
+constexpr int LATENCY = 20;
+constexpr int PILEUP = 40 | 4 << 16;  // STEP 40, WINDOW 4
+
+// CHANNELS AND SAMPLES
+int at(const Bench& bench, int row, int column) { return row * bench.map.columns + column; }
+
+// Rows whose last column holds a channel (the partial build's last row is short)
+int full_rows(const Bench& bench) {
+  int rows = 0;
+  while (rows < bench.map.rows && at(bench, rows, bench.map.columns - 1) < bench.params.channels) rows++;
+  return rows;
+}
+
+long base(const Bench& bench, int channel) { return std::lround(bench.adc.baseline[size_t(channel)]); }
+
+void force(Bench& bench, int channel, int64_t crossing, int counts) {
+  review::expect_undrawn(bench, crossing, "sample of channel " + std::to_string(channel));
+  bench.adc.forced[{channel, crossing}] = uint16_t(std::clamp<long>(base(bench, channel) + counts, 0, 16383));
+}
+
+void saturate(Bench& bench, int channel, int64_t from, int64_t to) {
+  for (int64_t t = from; t <= to; t++) {
+    review::expect_undrawn(bench, t, "saturated sample");
+    bench.adc.forced[{channel, t}] = 16383;
+  }
+}
+
+std::string name(const Bench& bench, int channel) {
+  const int slot = bench.params.slot_of_index(channel);
+  return "channel " + std::to_string(channel) + " (slot " + std::to_string(slot / bench.params.lanes()) +
+         " of lane " + std::to_string(slot % bench.params.lanes()) + ")";
+}
+
+// BCIDS AND SKIPPED CROSSINGS
+// BCID of crossings 0 to last from the BCR and RESYNC commands scripted so far, with no
+// commit of ORBIT_LEN or BCID_PRESET while locked
+std::vector<uint32_t> schedule(const Bench& bench, int preset, int64_t last) {
+  std::vector<uint32_t> bcid(size_t(last + 1), 0);
+  for (int64_t n = 1; n <= last; n++) {
+    const auto found = bench.scripted.find(n);
+    const bool set = found != bench.scripted.end() && (found->second.bcr || found->second.resync);
+    const uint32_t natural = bcid[size_t(n - 1)] + 1 >= uint32_t(bench.orbit_length) ? 0 : bcid[size_t(n - 1)] + 1;
+    bcid[size_t(n)] = set ? uint32_t(preset) : natural;
+  }
+  return bcid;
+}
+
+// First crossing after the one given whose BCID is a multiple of 2^DECIM
+int64_t next_processed(const Bench& bench, int64_t after, int preset = 0) {
+  const std::vector<uint32_t> bcid = schedule(bench, preset, after + 4 * bench.orbit_length);
+  for (int64_t t = after + 1; t < int64_t(bcid.size()); t++)
+    if (bcid[size_t(t)] % STEP == 0) return t;
+  throw dky::Failure("no processed crossing after " + std::to_string(after));
+}
+
+// The rule of Skipped crossings on the model's run modes, BCIDs and the DECIM in place at
+// each capture, which is the value active for the crossing before
+bool skipped(const dky::Model& model, int64_t t) {
+  if (t < 0 || size_t(t) >= model.mode.size() || model.mode[size_t(t)] != dky::MODE_PEDESTAL) return false;
+  const int decim = model.config_at(t - 1).ped_decim;
+  return (model.bcid[size_t(t)] & ((1u << decim) - 1)) != 0;
+}
+
+// The model's results for the physics slots against the rules of skipped crossings: no hit,
+// S, update or counted peak in a skipped crossing, no hit bit in one whose next crossing is
+// skipped, and zero edge outputs for both
+int check_skip_rules(Bench& bench, const dky::Model& model, int64_t from, int64_t to, const std::string& what) {
+  const dky::Params& params = bench.params;
+  const int64_t last = std::min<int64_t>(to, int64_t(model.mode.size()) - 2);
+  int skips = 0, violations = 0;
+  auto report = [&](int64_t t, const std::string& message) {
+    if (++violations <= 6) bench.error(what + ", crossing " + std::to_string(t) + ": the model " + message);
+  };
+  std::vector<std::set<int64_t>> peaks(size_t(params.slots()));
+  for (int q = 0; q < params.slots(); q++)
+    peaks[size_t(q)].insert(model.counted_peaks[size_t(q)].begin(), model.counted_peaks[size_t(q)].end());
+  for (int64_t t = from; t <= last; t++) {
+    const bool skip = skipped(model, t), next_skip = skipped(model, t + 1);
+    skips += skip;
+    if (!skip && !next_skip) continue;
+    if (model.edge_left_out[size_t(t)] || model.edge_right_out[size_t(t)])
+      report(t, std::string("drives edge bits for a crossing ") + (skip ? "that is skipped" : "whose next is skipped"));
+    for (int q = 0; q < params.channels; q++) {
+      const int slot = params.slot_of_index(q);
+      if (model.hit[size_t(t)][size_t(slot)]) report(t, "gives " + name(bench, q) + " a hit bit");
+      if (peaks[size_t(slot)].count(t)) report(t, "counts a peak of " + name(bench, q));
+      if (!skip) continue;
+      if (model.spatial[size_t(t)][size_t(slot)]) report(t, "gives " + name(bench, q) + " an S bit");
+      if (model.updated[size_t(t)][size_t(slot)]) report(t, "updates the pedestal of " + name(bench, q));
+    }
+  }
+  if (violations > 6) bench.error(what + ": " + std::to_string(violations) + " results of the model break the rules");
+  std::printf("%s: crossings %lld to %lld, %d skipped, %d results against the rules\n", what.c_str(), (long long)from,
+              (long long)last, skips, violations);
+  return skips;
+}
+
+// LANE VALUES WHILE THE SLOTS STAND STILL
+// Lane-resident values have no change edge of their own, so they are read while the slots make
+// no update: from one period after the update of crossing from - 1 is prepared until the update
+// of to + 1 is prepared. The values come from the model run on the record up to the update of
+// from - 1, and at the end of the test the full model must make no update of those slots in
+// from to to.
+struct StillRead {
+  int channel;
+  int64_t from, to;
+  std::string what;
+};
+
+class StillReads {
+ public:
+  dky::Model read(Bench& bench, const std::vector<int>& channels, int64_t from, int64_t to, const std::string& what) {
+    run_to(bench, from + 8);
+    bench.steps(2);
+    const uint64_t closes = bench.capture_cycle(to + 8) + 6;
+    dky::Model model = bench.model;
+    model.crossings.resize(size_t(from + 5));
+    model.run();
+    const dky::Config last = model.config_at(from + 4);
+    for (int channel : channels) {
+      const int slot = bench.params.slot_of_index(channel);
+      const dky::PedestalState& want = model.pedestal[size_t(slot)];
+      const uint32_t status = uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(bench.params, slot).mask) << 1;
+      const uint32_t pedestal = review::read(bench, reg::lane_value(channel, reg::CH_PEDESTAL));
+      const uint32_t noise = review::read(bench, reg::lane_value(channel, reg::CH_NOISE));
+      const uint32_t seen_status = review::read(bench, reg::lane_value(channel, reg::CH_STATUS));
+      if (bench.cycle - 3 >= closes)
+        throw dky::Failure(what + ": the reads of " + name(bench, channel) + " ran past crossing " +
+                           std::to_string(to + 8) + ", phase 5");
+      const std::string at = what + ": " + name(bench, channel) + " after the update of crossing " +
+                             std::to_string(from - 1);
+      if (pedestal != (uint32_t(want.accumulator) & 0xFFFFFF))
+        bench.error(at + ": CH_PEDESTAL reads " + review::hex(pedestal) + ", the model gives " +
+                    review::hex(uint32_t(want.accumulator)));
+      if (noise != (uint32_t(want.noise) & 0xFFFF))
+        bench.error(at + ": CH_NOISE reads " + review::hex(noise) + ", the model gives " + review::hex(uint32_t(want.noise)));
+      if (seen_status != status)
+        bench.error(at + ": CH_STATUS reads " + review::hex(seen_status) + ", the model gives " + review::hex(status));
+      reads_.push_back({channel, from, to, what});
+    }
+    return model;
+  }
+
+  void check(Bench& bench) const {
+    const dky::Model& model = bench.model;
+    for (const StillRead& r : reads_) {
+      const int slot = bench.params.slot_of_index(r.channel);
+      for (int64_t t = r.from; t <= r.to; t++)
+        if (model.updated[size_t(t)][size_t(slot)])
+          bench.error(r.what + ": the model updates " + name(bench, r.channel) + " at crossing " + std::to_string(t) +
+                      ", inside the window read as still");
+    }
+    std::printf("lane values read while still: %zu channels\n", reads_.size());
+  }
+
+ private:
+  std::vector<StillRead> reads_;
+};
+
+// RUN MODE AT A CROSSING
+// A RUN_MODE write that ends in the capture cycle of the crossing, which then takes the mode
+class ModeWriter {
+ public:
+  void probe(Bench& bench, int current) { waits_ = bench.write(reg::RUN_MODE, uint32_t(current)).waits; }
+
+  void at(Bench& bench, int64_t crossing, int mode, int current) {
+    const dky::ApbResult result = review::access_in_cycle(bench, bench.capture_cycle(crossing), reg::RUN_MODE, true,
+                                                          uint32_t(mode), uint32_t(current), waits_);
+    waits_ = result.waits;
+    aimed_.push_back({crossing, mode});
+  }
+
+  void check(Bench& bench) const {
+    for (const auto& [crossing, mode] : aimed_)
+      if (bench.model.mode[size_t(crossing)] != mode)
+        bench.error("crossing " + std::to_string(crossing) + " has run mode " +
+                    std::to_string(bench.model.mode[size_t(crossing)]) + ", aimed at " + std::to_string(mode));
+  }
+
+ private:
+  int waits_ = -1;
+  std::vector<std::pair<int64_t, int>> aimed_;
+};
+
+// START
+// Reset, the setup with the extra staged values, PEDESTAL.K and DECIM 0, and PEDESTAL from
+// crossing 1. Once the slots have acquired, DECIM 3 is committed, which takes effect at the
+// next BCID 0.
+void start_decimated(Bench& bench, const RunSetup& setup, const std::vector<std::pair<uint32_t, uint32_t>>& extra,
+                     int k = K) {
+  bench.reset();
+  dky::configure(bench, setup);
+  for (const auto& [address, value] : extra) bench.write(address, value);
+  bench.write(reg::PEDESTAL, uint32_t(k));
+  bench.commit();
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  bench.run_crossings(80);
+  review::commit_value(bench, reg::PEDESTAL, uint32_t(k | DECIM << 4));
+}
+
+// Lane-resident values of every channel, shadow channels included, with the run mode OFF
+void lane_readback(Bench& bench) {
+  const dky::Model& model = bench.model;
+  const dky::Params& params = bench.params;
+  const dky::Config last = model.config_at(int64_t(model.crossings.size()) - 1);
+  std::vector<int> indices;
+  for (int c = 0; c < params.channels; c++) indices.push_back(c);
+  for (int j = 0; j < 4; j++) indices.push_back(128 + j);
+  int mismatches = 0;
+  for (int index : indices) {
+    const int slot = params.slot_of_index(index);
+    const uint32_t want[4] = {
+        uint32_t(model.pedestal[size_t(slot)].accumulator) & 0xFFFFFF,
+        uint32_t(model.pedestal[size_t(slot)].noise) & 0xFFFF,
+        model.hit_count[size_t(slot)],
+        uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(params, slot).mask) << 1,
+    };
+    const uint32_t offsets[4] = {reg::CH_PEDESTAL, reg::CH_NOISE, reg::CH_HIT_COUNT, reg::CH_STATUS};
+    const char* names[4] = {"CH_PEDESTAL", "CH_NOISE", "CH_HIT_COUNT", "CH_STATUS"};
+    for (int i = 0; i < 4; i++) {
+      const uint32_t seen = review::read(bench, reg::lane_value(index, offsets[i]));
+      if (seen != want[i] && ++mismatches <= 8)
+        bench.error(name(bench, index) + ": " + names[i] + " reads " + review::hex(seen) + ", expected " +
+                    review::hex(want[i]));
+    }
+  }
+  if (mismatches > 8) bench.error(std::to_string(mismatches) + " lane-resident values differ from the model");
+}
+
+}  // namespace
+
+// FULL-SCALE AND CALIBRATION PULSES IN A DECIMATED RUN
+// The lanes leave OFF into a pedestal run at DECIM 3 with the short filter, so the slots start
+// to acquire at the first processed crossing and count only processed crossings. A full-scale
+// pulse then peaks on a processed crossing in two channels and between two processed crossings
+// in two others, and a CAL opens a gate window over a processed crossing, with a 300-count
+// pulse on two more channels. Filtered on processed crossings alone, such tails leave the
+// pedestal far below the baseline. Bypassed, the pedestal stays on the baseline, which the
+// model's values before the return must show. The run then returns to RUN with L1As and seeds.
+DKY_TEST(pedrun_pulses) {
+  bench.budget = 80000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  setup.pileup = PILEUP;
+  bench.adc.drift_amplitude = 0;
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.write(reg::PEDESTAL, K | DECIM << 4);
+  bench.write(reg::CAL, 12 | 4 << 8);
+  bench.commit();
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+
+  // Acquisition from crossing 1, a skipped crossing, over 64 processed crossings
+  run_to(bench, 1 + STEP * 64 + 3 * STEP);
+  StillReads still;
+  const std::vector<int> on_processed = {at(bench, 1, 1), at(bench, 3, 2)};
+  const std::vector<int> between = {at(bench, 1, 2), at(bench, 3, 3)};
+  const std::vector<int> calibrated = {at(bench, 2, 1), at(bench, 2, 2)};
+  const int quiet = at(bench, 0, 3);
+  const int64_t acquired = next_processed(bench, bench.captured());
+  still.read(bench, {on_processed[0], between[0], quiet}, acquired + 1, acquired + STEP - 1, "after acquisition");
+
+  // Full-scale pulses, and the CAL whose window covers processed crossing window + 1
+  const int64_t peak = next_processed(bench, bench.captured() + 3);
+  for (int c : on_processed) bench.adc.add_pulse(c, peak - 1, 20000);
+  for (int c : between) bench.adc.add_pulse(c, peak + 2, 20000);
+  const int64_t window = next_processed(bench, peak + 3 * STEP) - 1;
+  bench.scripted[window - 12].cal = true;
+  for (int c : calibrated) bench.adc.add_pulse(c, window, 300);
+  still.read(bench, {on_processed[0], between[0]}, peak + 1, peak + STEP - 1, "full-scale peak on a processed crossing");
+  still.read(bench, {between[1], on_processed[1]}, peak + STEP + 1, peak + 2 * STEP - 1,
+             "full-scale tail on a processed crossing");
+  still.read(bench, {calibrated[0], quiet}, window + 2, window + STEP, "calibration window");
+
+  // Long after the tails, the pedestal stands on the baseline before the return
+  run_to(bench, peak + 240);
+  const int64_t last_processed = next_processed(bench, bench.captured());
+  const dky::Model before = still.read(bench, {on_processed[0], between[0], calibrated[0]}, last_processed + 1,
+                                       last_processed + STEP - 1, "before the return");
+  for (int c : {on_processed[0], on_processed[1], between[0], between[1], calibrated[0], calibrated[1]}) {
+    const double pedestal = double(before.pedestal[size_t(bench.params.slot_of_index(c))].accumulator) / 1024.0;
+    if (std::fabs(pedestal - bench.adc.baseline[size_t(c)]) > 2.0)
+      bench.error(name(bench, c) + ": the model's pedestal " + std::to_string(pedestal) + " before the return is off the "
+                  "baseline " + std::to_string(bench.adc.baseline[size_t(c)]));
+  }
+
+  // RUN with seeds and an L1A every five crossings, the first in the return crossing
+  bench.adc.seed_probability = 0.004;
+  ModeWriter mode;
+  mode.probe(bench, dky::MODE_PEDESTAL);
+  const int64_t back = bench.captured() + 3;
+  for (int64_t t = back - 1; t < back + 160; t += 5) review::l1a_at(bench, t);
+  mode.at(bench, back, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  run_to(bench, back + 170);
+  bench.adc.seed_probability = 0;
+  review::finish(bench, LATENCY);
+  dky::check_readback(bench);
+  mode.check(bench);
+  still.check(bench);
+
+  // The model against the rules: skips, gated updates of the processed crossing in the window,
+  // and pulse channels not kept on every RUN crossing, as a pedestal far below the baseline would
+  const dky::Model& model = bench.model;
+  check_skip_rules(bench, model, 0, back - 1, "pedestal run");
+  for (int c = 0; c < bench.params.channels; c++)
+    if (model.updated[size_t(window + 1)][size_t(bench.params.slot_of_index(c))])
+      bench.error("the model updates " + name(bench, c) + " at crossing " + std::to_string(window + 1) +
+                  ", inside the calibration window");
+  for (int c : on_processed) {
+    int kept = 0;
+    for (int64_t t = back + 20; t < back + 160; t++) kept += model.keep[size_t(t)][size_t(bench.params.slot_of_index(c))];
+    if (kept > 70) bench.error(name(bench, c) + " kept in " + std::to_string(kept) + " of 140 RUN crossings");
+  }
+}
+
+// ISOLATED PULSES IN A DECIMATED RUN
+// DECIM 3 with a minimum time over threshold of 2 and hits on any over-threshold sample. A pulse
+// over threshold on one processed crossing only gates the channel's own update there and gives
+// no hit. A neighbour's pulse on a processed crossing gates nothing around it, because no hit
+// bit forms. A pulse over threshold on skipped crossings alone is not seen at all. A BCR and a
+// RESYNC after a processed crossing make two processed crossings follow each other: a pulse over
+// threshold on the first of them, and on the processed crossing before it or on the second,
+// then makes a hit whose S bit gates the neighbours on both, and counts its peak.
+DKY_TEST(pedrun_isolated) {
+  bench.budget = 60000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  setup.peak_only = false;
+  start_decimated(bench, setup, {{reg::HIT_OPTIONS, 2 << 4}});
+  StillReads still;
+
+  // One processed crossing over threshold
+  const int lone = at(bench, 1, 2);
+  int64_t p = next_processed(bench, bench.captured() + 3);
+  for (int64_t t = p - 1; t <= p + 1; t++) force(bench, lone, t, 150);
+  still.read(bench, {lone}, p + 1, p + STEP - 1, "over on one processed crossing");
+  const int64_t lone_at = p;
+
+  // A neighbour's pulse on a processed crossing, with this channel six counts up
+  const int pulsed = at(bench, 2, 2), beside = at(bench, 2, 3);
+  p = next_processed(bench, bench.captured() + 3);
+  for (int64_t t = p - 1; t <= p + 1; t++) force(bench, pulsed, t, 150);
+  force(bench, beside, p, 6);
+  still.read(bench, {beside, pulsed}, p + 1, p + STEP - 1, "neighbour over on a processed crossing");
+  const int64_t beside_at = p;
+
+  // Over threshold on skipped crossings only
+  const int unseen = at(bench, 1, 3);
+  p = next_processed(bench, bench.captured() + 3);
+  for (int64_t t = p + 1; t < p + STEP; t++) force(bench, unseen, t, 400);
+  still.read(bench, {unseen}, p + STEP + 1, p + 2 * STEP - 1, "over on skipped crossings");
+  const int64_t unseen_at = p;
+
+  // BCR after a processed crossing: over on three processed crossings, the middle one peaking
+  const int edge = at(bench, 2, 0), edge_beside = at(bench, 2, 1);
+  p = next_processed(bench, bench.captured() + 3 * STEP);
+  bench.scripted[p + 1].bcr = true;
+  review::l1a_at(bench, p + 1);
+  force(bench, edge, p - STEP, 100);
+  force(bench, edge, p, 200);
+  force(bench, edge, p + 1, 100);
+  force(bench, edge_beside, p, 6);
+  force(bench, edge_beside, p + 1, 6);
+  const int64_t bcr_at = p;
+  still.read(bench, {edge, edge_beside}, p + 2, p + STEP, "hit before a BCR");
+
+  // RESYNC after a processed crossing: over on the pair only
+  const int resync_edge = at(bench, 1, 0);
+  p = next_processed(bench, bench.captured() + 3);
+  bench.scripted[p + 1].resync = true;
+  review::l1a_at(bench, p);
+  force(bench, resync_edge, p, 200);
+  force(bench, resync_edge, p + 1, 100);
+  const int64_t resync_at = p;
+  still.read(bench, {resync_edge}, p + 2, p + STEP, "hit before a RESYNC");
+
+  run_to(bench, bench.captured() + 2 * STEP);
+  review::stop_and_check(bench);
+  dky::check_counters(bench);
+  dky::check_readback(bench);
+  still.check(bench);
+
+  // The model against the rules
+  const dky::Model& model = bench.model;
+  const dky::Params& params = bench.params;
+  auto slot = [&](int c) { return size_t(params.slot_of_index(c)); };
+  check_skip_rules(bench, model, 0, bench.captured(), "isolated pulses");
+  if (model.updated[size_t(lone_at)][slot(lone)] || !model.gated[size_t(lone_at)][slot(lone)])
+    bench.error("the model does not gate the update of " + name(bench, lone) + " on its own over bit");
+  if (!model.updated[size_t(beside_at)][slot(beside)] || model.updated[size_t(beside_at)][slot(pulsed)])
+    bench.error("the model gates " + name(bench, beside) + " on a neighbour without a hit, or updates the pulsed one");
+  for (int64_t t = unseen_at; t <= unseen_at + 2 * STEP; t += STEP)
+    if (!model.updated[size_t(t)][slot(unseen)])
+      bench.error("the model gates " + name(bench, unseen) + " at processed crossing " + std::to_string(t));
+  for (int64_t t : {bcr_at, resync_at}) {
+    const int c = t == bcr_at ? edge : resync_edge;
+    if (skipped(model, t) || skipped(model, t + 1))
+      bench.error("crossings " + std::to_string(t) + " and " + std::to_string(t + 1) + " are not both processed");
+    if (!model.hit[size_t(t)][slot(c)]) bench.error("the model gives " + name(bench, c) + " no hit at " + std::to_string(t));
+    if (model.hit[size_t(t + 1)][slot(c)])
+      bench.error("the model gives " + name(bench, c) + " a hit at " + std::to_string(t + 1) + ", before a skipped crossing");
+    const int row = c / bench.map.columns;
+    if (!(model.edge_left_out[size_t(t)] >> row & 1))
+      bench.error("the model sends no left edge bit for the hit at " + std::to_string(t));
+  }
+  for (int64_t t : {bcr_at, bcr_at + 1})
+    if (model.updated[size_t(t)][slot(edge_beside)])
+      bench.error("the model updates " + name(bench, edge_beside) + " at " + std::to_string(t) + " beside a hit");
+  if (model.hit_count[slot(edge)] != 1 || model.hit_count[slot(resync_edge)] != 1)
+    bench.error("the model does not count one peak on each channel of a processed pair");
+}
+
+// EDGE BITS OF DECIMATED CHIPS
+// First both adjacent chips run decimated like this chip, so they send bits only for a crossing
+// they process whose next crossing they also process. BCRs after processed crossings make such
+// pairs, and spikes on this chip's edge channels fall on lone processed crossings, whose hit
+// bits and edge outputs are zero, and on the first crossing of a pair, which goes out. Then the
+// adjacent chips run in RUN with bits on every crossing while this chip stays decimated: its
+// edge outputs stay zero and its updates are gated by the adjacent bits of processed crossings
+// only. The pair returns to RUN at the end with L1As.
+DKY_TEST(pedrun_edges) {
+  bench.budget = 80000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  start_decimated(bench, setup, {});
+  const dky::Params& params = bench.params;
+  const int rows = full_rows(bench), columns = bench.map.columns;
+
+  // Both chips decimated, with pairs from BCRs every three orbits' worth of processed crossings
+  const int64_t first = bench.captured() + 4;
+  std::set<int64_t> pairs;
+  for (int i = 0; i < 6; i++) {
+    const int64_t p = next_processed(bench, first + 20 * i);
+    bench.scripted[p + 1].bcr = true;
+    pairs.insert(p);
+  }
+  const std::vector<uint32_t> bcid = schedule(bench, 0, first + 200);
+  const int64_t both_end = *pairs.rbegin() + 3 * STEP;
+  auto processed = [&bcid](int64_t t) { return size_t(t) < bcid.size() && bcid[size_t(t)] % STEP == 0; };
+  bench.adjacent_quiet = [&, both_end](int64_t t) { return t >= both_end || !(processed(t) && processed(t + 1)); };
+  bench.edge_probability = 0.5;
+  for (int64_t p : pairs) {
+    const int row = int(p / STEP) % rows;
+    force(bench, at(bench, row, 0), p, 300);
+    force(bench, at(bench, row, columns - 1), p, 300);
+    const int64_t lone = next_processed(bench, p + 1);
+    force(bench, at(bench, (row + 1) % rows, 0), lone, 300);
+    force(bench, at(bench, (row + 1) % rows, columns - 1), lone, 300);
+  }
+  run_to(bench, both_end);
+
+  // Adjacent chips in RUN, this chip still decimated, spikes on its edge channels
+  bench.adjacent_quiet = nullptr;
+  bench.edge_probability = 0.25;
+  const int64_t mixed = bench.captured() + 4;
+  for (int i = 0; i < 8; i++) {
+    const int64_t p = next_processed(bench, mixed + STEP * i);
+    force(bench, at(bench, i % rows, 0), p, 300);
+    force(bench, at(bench, (i + 2) % rows, columns - 1), p, 300);
+  }
+  const int64_t mixed_end = mixed + 12 * STEP;
+  run_to(bench, mixed_end);
+
+  // Both in RUN with L1As
+  dky::set_mode(bench, dky::MODE_RUN);
+  const int64_t back = bench.captured() + 1;
+  for (int64_t t = back + 2; t < back + 80; t += 4) review::l1a_at(bench, t);
+  run_to(bench, back + 90);
+  bench.edge_probability = 0;
+  review::finish(bench, LATENCY);
+  dky::check_readback(bench);
+
+  // The model against the rules
+  const dky::Model& model = bench.model;
+  check_skip_rules(bench, model, first, mixed_end, "edge bits");
+  int sent = 0;
+  for (int64_t p : pairs) {
+    if (skipped(model, p) || skipped(model, p + 1)) bench.error("crossing " + std::to_string(p) + " is not the first of a processed pair");
+    sent += model.edge_left_out[size_t(p)] != 0 && model.edge_right_out[size_t(p)] != 0;
+  }
+  if (sent != int(pairs.size()))
+    bench.error("the model sends edge bits for " + std::to_string(sent) + " of " + std::to_string(pairs.size()) + " processed pairs");
+
+  // Gating of the edge channels in the mixed part by the adjacent bits of processed crossings
+  int edge_gated = 0, spared = 0, wrong = 0;
+  for (int64_t t = mixed + 2; t < mixed_end - 2; t++) {
+    if (skipped(model, t)) continue;
+    for (int c = 0; c < params.channels; c++) {
+      const int column = c % columns;
+      if (column != 0 && column != columns - 1) continue;
+      const int q = params.slot_of_index(c);
+      bool want = false, nearby = false;
+      for (int64_t u = t - 2; u <= t + 2; u++) {
+        const dky::CrossingInput& in = model.crossings[size_t(u)];
+        bool bit = false;
+        for (int e = 0; e < params.neighbors; e++) {
+          const int entry = bench.map.entries[size_t(c)][size_t(e)];
+          if (entry >= 0xE0 && entry <= 0xE7) bit = bit || (in.edge_left >> (entry - 0xE0) & 1);
+          if (entry >= 0xE8 && entry <= 0xEF) bit = bit || (in.edge_right >> (entry - 0xE8) & 1);
+        }
+        if (skipped(model, u)) nearby = nearby || bit;
+        else want = want || bit || model.hit[size_t(u)][size_t(q)];
+      }
+      const bool own = model.hit[size_t(t)][size_t(q)] || model.samples[size_t(t)][size_t(q)] > base(bench, c) + 20;
+      if (own) continue;
+      if (bool(model.gated[size_t(t)][size_t(q)]) != want && ++wrong <= 6)
+        bench.error("crossing " + std::to_string(t) + ": the model " + (want ? "does not gate " : "gates ") + name(bench, c) +
+                    " against the adjacent bits of processed crossings");
+      edge_gated += want;
+      spared += !want && nearby;
+    }
+  }
+  std::printf("mixed pair: %d updates gated by adjacent bits, %d left ungated beside bits of skipped crossings\n",
+              edge_gated, spared);
+  if (edge_gated == 0 || spared == 0) bench.error("the mixed part gave no case of one kind");
+}
+
+// RUN MODE CHANGES AROUND A DECIMATED RUN
+// The lanes leave OFF into a pedestal run at DECIM 3 and return to RUN while the slots still
+// acquire, so the acquisition goes on at every crossing and the noise does not restart. After a
+// RUN stretch the run mode goes to PEDESTAL with two events held by a stalled link and L1As on
+// the crossings around the change. The baselines then rise by 8 counts, which the pedestal
+// partly follows, and a filter that did not restart at the return would step far from it. The second
+// return has L1As around it, and three channels saturate for six crossings at its start, after
+// 12 updates and after the 64 updates of the noise restart, so that CH_NOISE stands still to be
+// read. A third return, 20 crossings after a short pedestal stretch, restarts the noise again.
+DKY_TEST(pedrun_modes) {
+  constexpr uint32_t NOISE_DEFAULT = 6000;
+  constexpr int RUN_K = 6;
+  bench.budget = 90000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  setup.pileup = PILEUP;
+  bench.adc.drift_amplitude = 0;
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.write(reg::PEDESTAL, RUN_K | DECIM << 4);
+  bench.write(reg::NOISE_DEFAULT, NOISE_DEFAULT);
+  bench.commit();
+  bench.start_strobes();
+  ModeWriter mode;
+  mode.probe(bench, dky::MODE_OFF);
+  StillReads still;
+  std::vector<int64_t> returns;
+
+  // Return while acquiring, with a channel saturated at the return
+  const int first_held = at(bench, 1, 1);
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  const int64_t r1 = 201;
+  saturate(bench, first_held, r1, r1 + 5);
+  for (int64_t t : {r1 - 1, r1, r1 + 1}) review::l1a_at(bench, t);
+  mode.at(bench, r1, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  returns.push_back(r1);
+  const dky::Model acquiring = still.read(bench, {first_held}, r1 + 1, r1 + 5, "return while acquiring");
+
+  // RUN, then PEDESTAL with two events held
+  bench.adc.seed_probability = 0.004;
+  run_to(bench, r1 + 90);
+  bench.ready_pattern = dky::READY_STALLED;
+  const int64_t p1 = bench.captured() + 14;
+  for (int64_t t : {p1 - 3, p1 - 1, p1, p1 + 1}) review::l1a_at(bench, t);
+  mode.at(bench, p1, dky::MODE_PEDESTAL, dky::MODE_RUN);
+  bench.adc.seed_probability = 0;
+  run_to(bench, p1 + 30);
+  if (review::read(bench, reg::OUTSTANDING) < 2) bench.error("the two held events were not outstanding");
+  bench.ready_pattern = dky::READY_ALWAYS;
+  for (int c = 0; c < bench.params.channels; c++) bench.adc.baseline[size_t(c)] += 8;
+
+  // Second return, saturations for the reads of CH_NOISE
+  const std::vector<int> held = {at(bench, 1, 2), at(bench, 2, 1), at(bench, 3, 3)};
+  const int64_t r2 = p1 + 200;
+  const std::vector<int64_t> freeze = {r2, r2 + 12, r2 + 70};
+  for (size_t i = 0; i < held.size(); i++) saturate(bench, held[i], freeze[i], freeze[i] + 5);
+  for (int64_t t : {r2 - 1, r2, r2 + 1, r2 + 4}) review::l1a_at(bench, t);
+  mode.at(bench, r2, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  returns.push_back(r2);
+  bench.adc.seed_probability = 0.004;
+  std::vector<dky::Model> noise_models;
+  for (size_t i = 0; i < held.size(); i++)
+    noise_models.push_back(
+        still.read(bench, {held[i]}, freeze[i] + (i == 0), freeze[i] + 5, "noise restart, read " + std::to_string(i)));
+  for (int64_t t = r2 + 8; t < r2 + 90; t += 6) review::l1a_at(bench, t);
+  run_to(bench, r2 + 92);
+
+  // Short pedestal stretch and a third return
+  const int64_t p2 = bench.captured() + 14;
+  mode.at(bench, p2, dky::MODE_PEDESTAL, dky::MODE_RUN);
+  const int64_t r3 = p2 + 20;
+  const int third_held = at(bench, 2, 2);
+  saturate(bench, third_held, r3 + 1, r3 + 6);
+  for (int64_t t : {r3 - 1, r3, r3 + 2}) review::l1a_at(bench, t);
+  mode.at(bench, r3, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  returns.push_back(r3);
+  const dky::Model third = still.read(bench, {third_held}, r3 + 1, r3 + 6, "third return");
+  for (int64_t t = r3 + 8; t < r3 + 60; t += 7) review::l1a_at(bench, t);
+  run_to(bench, r3 + 70);
+  bench.adc.seed_probability = 0;
+  review::finish(bench, LATENCY);
+  dky::check_readback(bench);
+  mode.check(bench);
+  still.check(bench);
+
+  // The model against the rules: skips in the pedestal stretches, no noise restart at a return
+  // inside an acquisition, N = NOISE_DEFAULT after the update of a return whatever its gating
+  const dky::Model& model = bench.model;
+  check_skip_rules(bench, model, 0, r1 - 1, "first pedestal stretch");
+  check_skip_rules(bench, model, p1, r2 - 1, "second pedestal stretch");
+  const size_t first_slot = size_t(bench.params.slot_of_index(first_held));
+  if (!acquiring.acquiring_now[first_slot] || acquiring.pedestal[first_slot].noise == NOISE_DEFAULT)
+    bench.error("the model restarts the noise of " + name(bench, first_held) + " at a return inside its acquisition");
+  if (noise_models[0].pedestal[size_t(bench.params.slot_of_index(held[0]))].noise != NOISE_DEFAULT)
+    bench.error("the model does not set NOISE_DEFAULT at the skipped update of the return of " + name(bench, held[0]));
+  if (third.pedestal[size_t(bench.params.slot_of_index(third_held))].noise != NOISE_DEFAULT)
+    bench.error("the model does not set NOISE_DEFAULT at the update of the third return of " + name(bench, third_held));
+  for (int64_t r : returns) {
+    int64_t before = r - 1;
+    while (before > 0 && skipped(model, before)) before--;
+    for (int c = 0; c < bench.params.channels; c++) {
+      const size_t q = size_t(bench.params.slot_of_index(c));
+      if (model.acquiring[size_t(r)][q] && !model.acquiring[size_t(before)][q])
+        bench.error("the model starts an acquisition of " + name(bench, c) + " at the return " + std::to_string(r));
+    }
+  }
+}
+
+// REALIGNMENT IN A DECIMATED RUN
+// Realigning strobes in a pedestal run at DECIM 3: at phase 3 of the period of a processed
+// crossing, at phase 7 of the period before one, whose update of n - 7 the cut leaves unmade,
+// and at phase 0 between processed crossings. Then a return to RUN at the cut crossing itself,
+// which the slots take at the next crossing, and two returns whose update the cut of a later
+// strobe leaves unmade in some slots, so that the noise restart starts with their next update.
+DKY_TEST(pedrun_realign) {
+  bench.budget = 80000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  setup.pileup = PILEUP;
+  bench.edge_probability = 0.05;
+  start_decimated(bench, setup, {{reg::NOISE_DEFAULT, 6000}});
+  ModeWriter mode;
+  mode.probe(bench, dky::MODE_PEDESTAL);
+  StillReads still;
+  std::vector<int> sample_channels;
+  for (int s = 0; s < 11; s++) {
+    const int index = bench.params.index_of_slot(s * bench.params.lanes() + s % bench.params.lanes());
+    if (index >= 0 && index < bench.params.channels) sample_channels.push_back(index);
+  }
+  int cuts = 0;
+
+  // Cuts in the pedestal run: n processed, n + 1 processed, neither
+  for (const auto& [phase, offset] : std::vector<std::pair<int, int>>{{3, 0}, {7, 1}, {0, 4}}) {
+    while ((bench.captured() + 3 + offset) % STEP != 0) bench.run_crossings(1);
+    const int64_t n = bench.realign(phase) - 1;
+    run_to(bench, n + 1);
+    cuts++;
+    const int64_t p = next_processed(bench, n + 1);
+    const std::string what = "cut at phase " + std::to_string(phase) + (offset == 0 ? " of a processed crossing" : offset == 1 ? " before a processed crossing" : " between processed crossings");
+    std::vector<int> some(sample_channels.begin(), sample_channels.begin() + std::min<size_t>(3, sample_channels.size()));
+    if (phase == 3) some.assign(sample_channels.end() - std::min<size_t>(3, sample_channels.size()), sample_channels.end());
+    still.read(bench, some, p + 1, p + STEP - 1, what);
+    bench.run_crossings(10);
+  }
+
+  // Return to RUN at the cut crossing
+  const int64_t n = bench.realign(4) - 1;
+  review::l1a_at(bench, n + 2);
+  mode.at(bench, n, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  cuts++;
+  run_to(bench, n + 40);
+
+  // Returns whose update a later cut leaves unmade
+  for (const auto& [phase, lead] : std::vector<std::pair<int, int>>{{2, 7}, {1, 8}}) {
+    const int64_t p = bench.captured() + 14;
+    mode.at(bench, p, dky::MODE_PEDESTAL, dky::MODE_RUN);
+    run_to(bench, p + 30);
+    const int64_t r = bench.captured() + 14;
+    for (int64_t t = r + 2; t < r + 40; t += 5) review::l1a_at(bench, t);
+    mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    while (bench.captured() + 3 < r + lead) bench.step();
+    if (bench.realign(phase) - 1 != r + lead) throw dky::Failure("the cut missed the crossing after the return");
+    cuts++;
+    run_to(bench, r + 50);
+  }
+  bench.edge_probability = 0;
+  dky::drain_and_stop(bench, LATENCY);
+  dky::check_against_model(bench);
+  dky::check_counters(bench);
+  lane_readback(bench);
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
+  mode.check(bench);
+  still.check(bench);
+  check_skip_rules(bench, bench.model, 0, bench.captured(), "realignments");
+}
+
+// COMMITS IN A DECIMATED RUN
+// With ORBIT_LEN 99 and BCID_PRESET 23, commits of DECIM 0 to 3 and 3 to 1 in PEDESTAL, and of
+// 1 to 3 in RUN, where DECIM only gates updates. Then BCRs every 60 crossings keep the BCID from
+// 0, so a commit takes B at F + 198, which the test places on a skipped crossing. The first such
+// commit unmasks one channel and the whole of a gated lane, so their acquisitions start on the
+// next processed crossing. The second takes DECIM back to 0 and leaves B itself skipped.
+DKY_TEST(pedrun_commit) {
+  constexpr int PRESET = 23;
+  bench.budget = 100000;
+  const dky::Params& params = bench.params;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = 99;
+  setup.pileup = PILEUP;
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.write(reg::BCID_PRESET, PRESET);
+  bench.write(reg::PEDESTAL, K);
+  bench.commit();
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  bench.run_crossings(80);
+  std::vector<std::pair<int64_t, int>> commits;  // crossing B and DECIM from B
+  auto commit_decim = [&](int decim) {
+    bench.write(reg::PEDESTAL, uint32_t(K | decim << 4));
+    const int64_t b = review::commit_ahead(bench, 2);
+    review::wait_commit(bench);
+    commits.push_back({b, decim});
+  };
+  commit_decim(3);
+  bench.run_crossings(40);
+  commit_decim(1);
+  bench.run_crossings(30);
+  dky::set_mode(bench, dky::MODE_RUN);
+  bench.adc.seed_probability = 0.004;
+  for (int64_t t = bench.captured() + 30; t < bench.captured() + 200; t += 7) review::l1a_at(bench, t);
+  commit_decim(3);
+  bench.run_crossings(40);
+  bench.adc.seed_probability = 0;
+  dky::set_mode(bench, dky::MODE_PEDESTAL);
+  review::drain(bench);
+
+  // Mask one channel and every used slot of lane 1, which gates the lane
+  const int lone = at(bench, 2, 2);
+  std::vector<int> masked = review::lane_slots(params, 1);
+  masked.push_back(lone);
+  for (int c : masked) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+  const int64_t masked_at = review::commit_ahead(bench, 2);
+  review::wait_commit(bench);
+
+  // BCRs from here on every 60 crossings
+  const int64_t first_bcr = bench.captured() + 10;
+  for (int64_t t = first_bcr; t < first_bcr + 1200; t += 60) bench.scripted[t].bcr = true;
+  run_to(bench, first_bcr + 5);
+
+  // Fallback commits with B on a skipped crossing
+  StillReads still;
+  std::vector<int64_t> fallbacks;
+  auto fallback = [&](const std::string& what) {
+    for (;;) {
+      bench.wait_phase(2);
+      const std::vector<uint32_t> bcid = schedule(bench, PRESET, bench.captured() + 2 * 99 + 20);
+      const int64_t f = bench.captured() + 1;
+      if (bcid[size_t(f + 198)] % STEP != 0) break;
+      bench.run_crossings(1);
+    }
+    bench.write(reg::COMMIT, 1);
+    int64_t f = 0;
+    while (bench.capture_cycle(f) < bench.commit_cycle + 1) f++;
+    const int64_t b = f + 198;
+    const std::vector<uint32_t> bcid = schedule(bench, PRESET, b + 1);
+    if (bcid[size_t(b)] % STEP == 0) bench.error(what + ": B = " + std::to_string(b) + " is not a skipped crossing");
+    std::printf("%s: COMMIT in cycle %llu, B = %lld at BCID %u\n", what.c_str(), (unsigned long long)bench.commit_cycle,
+                (long long)b, bcid[size_t(b)]);
+    fallbacks.push_back(b);
+    return b;
+  };
+  for (int c : masked) bench.write(reg::channel(c, reg::CH_CTRL), 0);
+  const int64_t unmasked_at = fallback("unmask on a skipped crossing");
+  const int64_t start = next_processed(bench, unmasked_at, PRESET);
+  still.read(bench, {masked.front(), lone}, start + 1, next_processed(bench, start, PRESET) - 1, "first load after the unmask");
+  review::wait_commit(bench);
+
+  bench.write(reg::PEDESTAL, K);
+  const int64_t decim_at = fallback("DECIM 0 from a skipped crossing");
+  commits.push_back({decim_at, 0});
+  review::wait_commit(bench);
+  run_to(bench, decim_at + 20);
+  review::stop_and_check(bench);
+  dky::check_counters(bench);
+  dky::check_readback(bench);
+  still.check(bench);
+
+  // The model against the rules
+  const dky::Model& model = bench.model;
+  const std::vector<int64_t> model_commits = model.commit_crossings();
+  for (const auto& [b, decim] : commits)
+    if (std::find(model_commits.begin(), model_commits.end(), b) == model_commits.end())
+      bench.error("the model has no commit at crossing " + std::to_string(b));
+  for (int64_t b : fallbacks)
+    if (!skipped(model, b)) bench.error("the model processes crossing B = " + std::to_string(b) + " of a fallback commit");
+  if (skipped(model, decim_at + 1)) bench.error("the model skips the crossing after B of DECIM 0");
+  check_skip_rules(bench, model, 0, bench.captured(), "commits");
+  for (int c : {masked.front(), lone}) {
+    const size_t q = size_t(params.slot_of_index(c));
+    for (int64_t t = unmasked_at; t < start; t++)
+      if (model.updated[size_t(t)][q]) bench.error("the model updates " + name(bench, c) + " before its first presented crossing");
+    if (!model.updated[size_t(start)][q] || model.accumulator_history[q][size_t(start)] != int64_t(model.samples[size_t(start)][q]) << 10)
+      bench.error("the model does not load " + name(bench, c) + " with the sample of crossing " + std::to_string(start));
+  }
+  for (const auto& [b, decim] : commits) {
+    if (model.mode[size_t(b)] != dky::MODE_RUN) continue;
+    for (int64_t t = b; t < b + 30; t++)
+      if (model.updated[size_t(t)][0] != ((model.bcid[size_t(t)] & ((1u << decim) - 1)) == 0) && !model.gated[size_t(t)][0] &&
+          !model.acquiring[size_t(t)][0])
+        bench.error("crossing " + std::to_string(t) + " in RUN: the model's update of slot 0 does not follow DECIM " +
+                    std::to_string(decim));
+  }
+  std::printf("commits at %zu crossings, the unmask taken at %lld, masked at %lld\n", commits.size(), (long long)start,
+              (long long)masked_at);
+}
