@@ -190,16 +190,18 @@ int64_t filter_step(FilterState& state, int x, int a, int b, int g) {
   return y;
 }
 
-void pedestal_update(PedestalState& state, int64_t y_scaled, int k) {
-  const int64_t mask = (int64_t(1) << k) - 1;
+void pedestal_update(PedestalState& state, int64_t y_scaled, int k) { pedestal_update(state, y_scaled, k, k); }
+
+// The noise restart takes N with its own weight
+void pedestal_update(PedestalState& state, int64_t y_scaled, int k, int noise_k) {
   const int64_t e = y_scaled - state.accumulator;
   const int64_t u = e + state.remainder;
   state.accumulator += u >> k;
-  state.remainder = u & mask;
+  state.remainder = u & ((int64_t(1) << k) - 1);
   const int64_t m = std::min<int64_t>(e < 0 ? -e : e, 65535);
   const int64_t un = (m - state.noise) + state.noise_remainder;
-  state.noise += un >> k;
-  state.noise_remainder = un & mask;
+  state.noise += un >> noise_k;
+  state.noise_remainder = un & ((int64_t(1) << noise_k) - 1);
 }
 
 void pedestal_load(PedestalState& state, int64_t y_scaled, int noise_default) {

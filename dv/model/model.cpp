@@ -109,6 +109,7 @@ void Model::timing_pass() {
   active_.assign(1, {0, decode_config(params_, staged)});
   config_of_.assign(count, 0);
   mode.assign(count, MODE_OFF);
+  skipped.assign(count, 0);
   decision.assign(count, L1A_NONE);
   bcid.assign(count, 0);
   orbit.assign(count, 0);
@@ -244,9 +245,12 @@ void Model::timing_pass() {
     const Config& config = active_.back().second;
     mode[n] = run_mode;
 
-    // Calibration, with the settings held in the capture cycle, those of the crossing before.
-    // A pulse inside an earlier window starts a window of its own in place of the rest.
+    // Calibration and the skip, with the settings held in the capture cycle, those of the
+    // crossing before. A pulse inside an earlier window starts a window of its own in place of
+    // the rest.
     const Config& held = n > 0 ? active_[size_t(config_of_[n - 1])].second : capture_zero;
+    const uint32_t decimation = (1u << held.ped_decim) - 1;
+    skipped[n] = mode[n] == MODE_PEDESTAL && (bcid[n] & decimation) != 0;
     if (strobe && in.cal) {
       cal_pending = true;
       cal_pulse = int64_t(n) + held.cal_delay;
@@ -328,7 +332,7 @@ void Model::timing_pass() {
           const int slot = s * lanes + l;
           if (params_.index_of_slot(slot) >= 0 && !written.of_slot(params_, slot).mask) lane_gated = false;
         }
-        const bool writes_now = mode[t] != MODE_OFF && !lane_gated && back_end[n];
+        const bool writes_now = mode[t] != MODE_OFF && !skipped[t] && !lane_gated && back_end[n];
         wrote[t][size_t(l)] = writes_now;
         fill[size_t(l)] = writes_now && int64_t(t) >= fill_from ? fill[size_t(l)] + 1 : 0;
       }
@@ -339,6 +343,18 @@ void Model::timing_pass() {
   while (next_write < writes.size()) apply(writes[next_write++]);
   commit_waiting_ = commit_pending;
   commit_waiting_cycle_ = commit_cycle;
+}
+
+// SLOTS IN PEDESTAL RUNS
+bool Model::processed(int64_t crossing, int slot) const {
+  if (crossing < 0 || size_t(crossing) >= mode.size() || mode[size_t(crossing)] == MODE_OFF) return false;
+  const int index = params_.index_of_slot(slot);
+  return index >= 0 && !(skipped[size_t(crossing)] && index < 128);
+}
+
+bool Model::bypassed(int64_t crossing, int slot) const {
+  const int index = params_.index_of_slot(slot);
+  return processed(crossing, slot) && index < 128 && mode[size_t(crossing)] == MODE_PEDESTAL;
 }
 
 // LANE ARITHMETIC, HIT FINDER AND NEIGHBOUR KEEP
@@ -358,6 +374,15 @@ struct SlotState {
   int64_t machine_start = -1;
   bool machine_done = true;
   int fast = 0, over_run = 0;
+
+  // Mode and mask of the slot's previous presented crossing, OFF before the first
+  int prev_mode = MODE_OFF;
+  bool prev_masked = false;
+
+  // Return to RUN: a prime that waits for a sample that is not dropped, the noise set that
+  // waits for an update that is made, and the applied updates left with noise k = 4
+  bool return_pending = false, noise_set_pending = false;
+  int restart_left = 0;
 };
 
 template <typename T>
@@ -374,6 +399,8 @@ void Model::lane_pass() {
   counted_peaks.assign(size_t(slots), {});
   acquiring_now.assign(size_t(slots), false);
   accumulator_history.assign(size_t(slots), std::vector<int64_t>(count, 0));
+  noise_history.assign(size_t(slots), std::vector<int32_t>(count, 0));
+  restart_now.assign(size_t(slots), 0);
 
   auto grid8 = [&] { return Grid<uint8_t>(count, std::vector<uint8_t>(size_t(slots), 0)); };
   Grid<uint16_t> sample(count, std::vector<uint16_t>(size_t(slots), 0));
@@ -388,6 +415,8 @@ void Model::lane_pass() {
   keep = grid8();
   gated = grid8();
   updated = grid8();
+  returned = grid8();
+  noise_restart = grid8();
   edge_left_out.assign(count, 0);
   edge_right_out.assign(count, 0);
 
@@ -428,14 +457,31 @@ void Model::lane_pass() {
   for (int64_t b : commit_crossings())
     if (b >= 1 && size_t(b) + 3 < count && realign_phase[size_t(b) + 3] == 0) select_from[size_t(b)] = b - 1;
 
+  // Slot values after the update of crossing t, also when it changed nothing
+  auto record = [&](size_t t, int q) {
+    const SlotState& slot = state[size_t(q)];
+    const PedestalState& ped = pedestal[size_t(q)];
+    accumulator_history[size_t(q)][t] = ped.accumulator;
+    noise_history[size_t(q)][t] = int32_t(ped.noise);
+    noise_restart[t][size_t(q)] = slot.noise_set_pending ? RESTART_WAITING : uint8_t(slot.restart_left);
+  };
+
   // Pedestal update of crossing t, in P(t+7)
   auto update = [&](size_t t) {
-    if (mode[t] == MODE_OFF) return;
     const Config config = config_at(int64_t(t));
     for (int q = 0; q < slots; q++) {
-      if (params_.index_of_slot(q) < 0) continue;
+      const int index = params_.index_of_slot(q);
+      if (index < 0) continue;
       SlotState& slot = state[size_t(q)];
       PedestalState& ped = pedestal[size_t(q)];
+      if (mode[t] == MODE_OFF || (skipped[t] && index < 128)) {
+        record(t, q);
+        continue;
+      }
+
+      // An acquisition start ends a noise restart in progress. A return whose update belongs
+      // to an acquisition restarts nothing, because the load sets the noise. We read an update
+      // as belonging to one from the start on, also before the load and while a reload waits.
       if (slot.next_start < slot.starts.size() && slot.starts[slot.next_start] == int64_t(t)) {
         slot.next_start++;
         slot.acquire = ACQ_WAIT_LOAD;
@@ -443,18 +489,25 @@ void Model::lane_pass() {
         slot.machine_done = false;
         slot.fast = 0;
         slot.over_run = 0;
+        slot.noise_set_pending = false;
+        slot.restart_left = 0;
+      }
+      if (returned[t][size_t(q)] && slot.acquire == ACQ_NONE) {
+        slot.noise_set_pending = true;
+        slot.restart_left = 0;
       }
       const bool clean = !masked[t][size_t(q)] && !sat[t][size_t(q)] && !dropped[t][size_t(q)];
       const int64_t y = y_scaled[t][size_t(q)];
 
       // An update that is not made changes nothing, unless it was the load of an acquisition:
-      // the next clean update that is made then loads, as after 16 over-threshold skips
+      // the next clean update that is made then loads, as after 16 over-threshold skips. A
+      // noise set that it carried goes to the next update that is made, whatever its sample.
       const bool prime_load = slot.acquire == ACQ_WAIT_LOAD && prime[t][size_t(q)];
       const bool load = prime_load || (slot.acquire == ACQ_RELOAD && clean);
       const bool close = update_close[t][size_t(q)] && t > 0 && updated[t - 1][size_t(q)] && !load;
       if (update_cut[t][size_t(q)] || close) {
         if (prime_load) slot.acquire = ACQ_RELOAD;
-        accumulator_history[size_t(q)][t] = ped.accumulator;
+        record(t, q);
         continue;
       }
       switch (slot.acquire) {
@@ -493,17 +546,30 @@ void Model::lane_pass() {
           break;
         case ACQ_NONE: {
           const int decim = (1 << config.ped_decim) - 1;
-          if (!clean || cal_gate_[t] || (bcid[t] & uint32_t(decim)) != 0) break;
-          if (gate[t][size_t(q)]) {
+          const int k = std::clamp(config.ped_k, 4, 12);
+          bool apply = clean && !cal_gate_[t] && (bcid[t] & uint32_t(decim)) == 0;
+          if (apply && gate[t][size_t(q)]) {
             gated[t][size_t(q)] = 1;
-            break;
+            apply = false;
           }
-          pedestal_update(ped, y, std::clamp(config.ped_k, 4, 12));
-          updated[t][size_t(q)] = 1;
+          if (apply) {
+            pedestal_update(ped, y, k, slot.restart_left > 0 ? 4 : k);
+            updated[t][size_t(q)] = 1;
+          }
+
+          // The update of the return sets the noise whether it is applied or skipped
+          if (slot.noise_set_pending) {
+            ped.noise = config.noise_default;
+            ped.noise_remainder = 8;
+            slot.noise_set_pending = false;
+            slot.restart_left = 64;
+          } else if (apply && slot.restart_left > 0) {
+            slot.restart_left--;
+          }
           break;
         }
       }
-      accumulator_history[size_t(q)][t] = ped.accumulator;
+      record(t, q);
     }
   };
 
@@ -516,7 +582,7 @@ void Model::lane_pass() {
     // Crossing n: capture, filter, over-threshold
     if (n < count) {
       const Config config = config_at(int64_t(n));
-      const bool processed = mode[n] != MODE_OFF;
+      const bool running = mode[n] != MODE_OFF;
       // Leaving OFF starts no acquisition in a gated lane
       std::vector<uint8_t> lane_gated(size_t(params_.lanes()), 1);
       for (int q = 0; q < slots; q++)
@@ -538,6 +604,13 @@ void Model::lane_pass() {
           x = selftest.stimulus(config, int64_t(n), index - 128);
         }
         sample[n][size_t(q)] = uint16_t(x);
+        masked[n][size_t(q)] = ch.mask;
+
+        // A physics slot of a skipped crossing is not presented and forms nothing
+        if (skipped[n] && index < 128) {
+          acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+          continue;
+        }
         if (!unpresented[n][size_t(q)]) {
           const bool rise = x - slot.prev_x > config.pileup_step;
           pileup[n][size_t(q)] = rise && slot.since + 1 <= config.pileup_window;
@@ -545,31 +618,53 @@ void Model::lane_pass() {
           slot.prev_x = x;
         }
         sat[n][size_t(q)] = x >= config.sat_level;
-        masked[n][size_t(q)] = ch.mask;
-        if (!processed) continue;
+        const int before_mode = slot.prev_mode;
+        const bool before_masked = slot.prev_masked;
+        slot.prev_mode = mode[n];
+        slot.prev_masked = ch.mask;
 
-        const bool leaving_off = (n == 0 || mode[n - 1] == MODE_OFF) && !lane_gated[size_t(q % params_.lanes())];
-        const bool start = leaving_off || (n > 0 && !ch.mask && masked[n - 1][size_t(q)]);
+        // A return carried past a dropped sample is taken only by a sample in RUN
+        if (mode[n] != MODE_RUN) slot.return_pending = false;
+        if (!running) continue;
+
+        // Acquisition start and return against the slot's previous presented crossing
+        const bool lane_on = !lane_gated[size_t(q % params_.lanes())];
+        const bool leaving_off = before_mode == MODE_OFF && lane_on;
+        const bool start = leaving_off || (!ch.mask && before_masked);
         if (start) {
           slot.wait_prime = true;
           slot.last_start = int64_t(n);
           slot.starts.push_back(int64_t(n));
         }
+        if (index < 128 && mode[n] == MODE_RUN && before_mode == MODE_PEDESTAL && lane_on) slot.return_pending = true;
 
         // A dropped slot keeps its filter state and any prime it waits for
         if (dropped[n][size_t(q)]) {
           acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
           continue;
         }
+
+        // Physics slots bypass the filter in PEDESTAL, and an acquisition prime there leaves
+        // the filter state alone. The return primes whatever the mask and saturation.
+        const bool bypass = index < 128 && mode[n] == MODE_PEDESTAL;
+        const bool acquisition_prime = slot.wait_prime && !ch.mask && !sat[n][size_t(q)];
         int64_t y;
-        if (slot.wait_prime && !ch.mask && !sat[n][size_t(q)]) {
+        if (bypass) {
+          y = int64_t(x) << 8;
+        } else if (acquisition_prime || slot.return_pending) {
           y = int64_t(x) << 8;
           slot.filter.x1 = x;
           slot.filter.y1 = y;
-          slot.wait_prime = false;
-          prime[n][size_t(q)] = 1;
         } else {
           y = filter_step(slot.filter, x, ch.coef_a, ch.coef_b, ch.coef_g);
+        }
+        if (acquisition_prime) {
+          slot.wait_prime = false;
+          prime[n][size_t(q)] = 1;
+        }
+        if (slot.return_pending) {
+          slot.return_pending = false;
+          returned[n][size_t(q)] = 1;
         }
         const PedestalState& ped = pedestal[size_t(q)];
         y_scaled[n][size_t(q)] = y << 2;
@@ -591,8 +686,8 @@ void Model::lane_pass() {
     if (n >= 1 && n - 1 < count && mode[n - 1] != MODE_OFF) {
       const size_t t = n - 1;
       const Config config = config_at(int64_t(t));
-      const bool next_processed = n < count && mode[n] != MODE_OFF;
       for (int q = 0; q < slots; q++) {
+        const bool next_processed = n < count && processed(int64_t(n), q);
         if (params_.index_of_slot(q) < 0 || !over[t][size_t(q)] || !next_processed || lookahead_lost[t][size_t(q)]) continue;
         const int64_t d = d_value[t][size_t(q)];
         const bool next_over = next_processed && over[n][size_t(q)];
@@ -604,17 +699,18 @@ void Model::lane_pass() {
         hit[t][size_t(q)] = found && !hit_cut[t][size_t(q)];
         if (peak) counted_peaks[size_t(q)].push_back(int64_t(t));
       }
+      const bool edges_taken = !edges_lost[t] && !skipped[t];
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
-        if (index < 0) continue;
+        if (index < 0 || (skipped[t] && index < 128)) continue;
         uint8_t s = hit[t][size_t(q)];
         const ChannelConfig& ch = config.of_slot(params_, q);
         for (int i = 0; i < params_.neighbors; i++) {
           const int entry = ch.neighbors[i];
           if (index < 128) {
             if (entry < channels) s |= hit[t][size_t(entry)];
-            else if (entry >= 0xE0 && entry <= 0xE7 && !edges_lost[t]) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
-            else if (entry >= 0xE8 && entry <= 0xEF && !edges_lost[t]) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
+            else if (entry >= 0xE0 && entry <= 0xE7 && edges_taken) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
+            else if (entry >= 0xE8 && entry <= 0xEF && edges_taken) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
           } else if (entry >= 128 && entry < 132) {
             s |= hit[t][size_t(params_.slot_of_index(entry))];
           }
@@ -634,7 +730,7 @@ void Model::lane_pass() {
       const size_t t = n - 2;
       const bool keep_all = config_at(int64_t(t)).keep_all;
       for (int q = 0; q < slots; q++) {
-        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || dropped[t][size_t(q)] || mode[t] == MODE_OFF) continue;
+        if (params_.index_of_slot(q) < 0 || masked[t][size_t(q)] || dropped[t][size_t(q)] || !processed(int64_t(t), q)) continue;
         keep[t][size_t(q)] = s_at(int64_t(t) - 1, q) | s_at(int64_t(t), q) | s_at(int64_t(t) + 1, q) | keep_all;
       }
     }
@@ -648,10 +744,16 @@ void Model::lane_pass() {
     }
   }
 
+  // The updates of the last crossings come after the end of the record
+  for (size_t t = count >= 5 ? count - 5 : 0; t < count; t++)
+    for (int q = 0; q < slots; q++)
+      if (params_.index_of_slot(q) >= 0) record(t, q);
+
   for (int q = 0; q < slots; q++) {
     const SlotState& slot = state[size_t(q)];
     hit_count[size_t(q)] = hit_count_at(q, UINT64_MAX);
     acquiring_now[size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+    restart_now[size_t(q)] = slot.noise_set_pending ? RESTART_WAITING : uint8_t(slot.restart_left);
   }
   samples = std::move(sample);
   saturated = std::move(sat);

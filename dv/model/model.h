@@ -142,6 +142,7 @@ struct PedestalState {
   int64_t accumulator = 0, remainder = 0, noise = 0, noise_remainder = 0;
 };
 void pedestal_update(PedestalState& state, int64_t y_scaled, int k);
+void pedestal_update(PedestalState& state, int64_t y_scaled, int k, int noise_k);
 void pedestal_load(PedestalState& state, int64_t y_scaled, int noise_default);
 
 // Double-precision filter and pedestal for bounding the fixed-point error
@@ -186,6 +187,7 @@ class Model {
   std::vector<std::vector<uint8_t>> saturated, pileups;
   std::vector<std::vector<uint8_t>> acquiring;  // [crossing][slot]
   std::vector<int> realign_phase;  // [crossing] phase of P(n - 1) at which a strobe realigned, else -1
+  std::vector<uint8_t> skipped;    // [crossing] PEDESTAL with BCID off the DECIM of its capture cycle
   std::vector<std::vector<uint8_t>> dropped;  // [crossing][slot] cut by a realignment
   std::vector<uint32_t> event_count;  // [crossing] event counter after its fast commands
   std::vector<uint8_t> back_end;      // [crossing] back end active
@@ -201,6 +203,22 @@ class Model {
   uint32_t hit_count_at(int slot, uint64_t cycle) const;   // as held in that cycle
   std::vector<bool> acquiring_now;
   std::vector<std::vector<int64_t>> accumulator_history;  // [slot] value after update of each crossing
+
+  // PEDESTAL RUNS AND THE RETURN TO RUN
+  // A physics slot of a skipped crossing is not presented: it has no record, no bits and no
+  // update. returned marks the sample that primes the filter at a slot's return to RUN, that
+  // of the return crossing or, when a realignment drops it, of the slot's next presented
+  // crossing, and the noise restart starts with the update of the same crossing.
+  // noise_restart holds, after the update of a crossing, the applied updates that still take N
+  // with k = 4: 64 right after the update that sets NOISE_DEFAULT, 0 outside a restart, and
+  // RESTART_WAITING while the noise set waits for an update that is made.
+  static constexpr uint8_t RESTART_WAITING = 65;
+  std::vector<std::vector<uint8_t>> returned;       // [crossing][slot]
+  std::vector<std::vector<uint8_t>> noise_restart;  // [crossing][slot]
+  std::vector<std::vector<int32_t>> noise_history;  // [slot] N after the update of each crossing
+  std::vector<uint8_t> restart_now;                 // [slot] noise_restart after the last update
+  bool processed(int64_t crossing, int slot) const;  // run mode not OFF and not skipped
+  bool bypassed(int64_t crossing, int slot) const;   // physics slot in a processed PEDESTAL crossing
 
   // Items of the accepted events per lane, and the range of DR_HIGH_WATER in cycle x after a
   // COUNTER_CLEAR that ends in cycle c. The largest lane occupancy of each cycle comes from the

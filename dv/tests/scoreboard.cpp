@@ -59,7 +59,7 @@ std::vector<int> needed_channels(const Model& model, const Event& event) {
     if (!event.lane_covered[size_t(q % params.lanes())] || at_t0.of_slot(params, q).mask) continue;
     bool hit = at_t0.keep_all;
     for (int64_t t = event.t0 - 1; t <= event.t0 + 1; t++) {
-      if (model.mode[size_t(t)] == MODE_OFF) continue;
+      if (model.mode[size_t(t)] == MODE_OFF || model.skipped[size_t(t)]) continue;
       const auto& hits = model.hit[size_t(t)];
       const CrossingInput& in = model.crossings[size_t(t)];
       hit = hit || hits[size_t(q)];

@@ -235,6 +235,138 @@ void scripted_triggers(Bench& bench) {
   }
 }
 
+// DECIMATED PEDESTAL RUN ON A SCRIPTED RECORDING
+// DECIM = 3 with an orbit of 52 crossings, so BCIDs 0, 8, .. 48 are processed. Channel 0 has the
+// short filter, which a bypassed step of 10 counts does not reach. A pulse at a skipped crossing
+// is not seen, a pulse at a processed crossing has no look-ahead, and a BCR that makes the
+// crossing after BCID 0 another BCID 0 gives it one.
+void decimated_run(Bench& bench) {
+  namespace reg = dky::reg;
+  dky::Params params;
+  dky::Model model(params);
+  const int orbit = 52, step = 600, skipped_pulse = 601, processed_pulse = 612, bcr = 625;
+  model.writes.push_back({1, reg::ORBIT_LEN, uint32_t(orbit), 0xF});
+  model.writes.push_back({1, reg::PEDESTAL, 4 | 3 << 4, 0xF});
+  model.writes.push_back({1, reg::channel(0, reg::CH_COEF_A), 57344, 0xF});
+  model.writes.push_back({1, reg::channel(0, reg::CH_COEF_B), 32768, 0xF});
+  model.writes.push_back({1, reg::channel(0, reg::CH_COEF_G), 4096, 0xF});
+  model.writes.push_back({2, reg::COMMIT, 1, 0xF});
+  model.writes.push_back({3, reg::RUN_MODE, dky::MODE_PEDESTAL, 0xF});
+  for (int n = 0; n < 700; n++) {
+    dky::CrossingInput input;
+    input.capture_cycle = 100 + 11 * uint64_t(n);
+    input.samples.assign(size_t(params.channels), 400);
+    if (n >= step) input.samples[0] = 410;
+    if (n == skipped_pulse) input.samples[2] = 700;
+    if (n == processed_pulse) input.samples[3] = 700;
+    if (n == bcr - 1) input.samples[4] = 700;
+    input.bcr = n == bcr;
+    input.edge_left = 0xFF;
+    model.crossings.push_back(input);
+  }
+  model.run();
+
+  auto bcid = [&](int n) { return n < bcr ? n % orbit : (n - bcr) % orbit; };
+  int skip_errors = 0, update_errors = 0, hits = 0;
+  for (int n = 0; n < 700; n++) {
+    const bool skip = bcid(n) % 8 != 0;
+    if (bool(model.skipped[size_t(n)]) != skip && ++skip_errors <= 3)
+      bench.error("decimated run: crossing " + std::to_string(n) + " skipped " + std::to_string(model.skipped[size_t(n)]));
+    for (int q = 0; q < params.channels; q++) {
+      if (skip && (model.updated[size_t(n)][size_t(q)] || model.spatial[size_t(n)][size_t(q)] || model.keep[size_t(n)][size_t(q)]) &&
+          ++update_errors <= 3)
+        bench.error("decimated run: channel " + std::to_string(q) + " formed something in skipped crossing " + std::to_string(n));
+      hits += model.hit[size_t(n)][size_t(q)];
+    }
+    if (skip && (model.edge_left_out[size_t(n)] || model.edge_right_out[size_t(n)])) bench.error("decimated run: edge bits of a skipped crossing");
+  }
+
+  // Acquisition from crossing 0 ends with the 64th processed crossing after it
+  int processed = 0, last_fast = 0;
+  for (int n = 1; processed < 64; n++)
+    if (bcid(n) % 8 == 0) processed++, last_fast = n;
+  check_equal(bench, model.acquiring[size_t(last_fast + 7)][0], 1, "decimated run: acquiring before the 64th fast update");
+  check_equal(bench, model.acquiring[size_t(last_fast + 8)][0], 0, "decimated run: acquiring after the 64th fast update");
+
+  // The step is bypassed: D = 10 counts, under the threshold, so the update of crossing 604 is
+  // applied from A = 400 << 10 and R = 8
+  check_equal(bench, model.accumulator_history[0][603], 400 << 10, "decimated run: pedestal before the step");
+  check_equal(bench, model.updated[604][0], 1, "decimated run: update after the bypassed step");
+  check_equal(bench, model.accumulator_history[0][604], (400 << 10) + (((10 << 10) + 8) >> 4), "decimated run: pedestal after the step");
+
+  // The pulse at a skipped crossing leaves the next processed update alone. The one at a
+  // processed crossing gates its own update and forms no hit, because its look-ahead is skipped.
+  check_equal(bench, model.updated[604][2], 1, "decimated run: update after a pulse at a skipped crossing");
+  check_equal(bench, model.gated[size_t(processed_pulse)][3], 1, "decimated run: pulse at a processed crossing gated");
+  check_equal(bench, model.hit[size_t(processed_pulse)][3], 0, "decimated run: hit with a skipped look-ahead");
+  check_equal(bench, model.hit_count[3], 0, "decimated run: hit counter without look-ahead");
+
+  // After the BCR two processed crossings follow each other, so BCID 0 before it has a hit
+  check_equal(bench, model.skipped[size_t(bcr)], 0, "decimated run: crossing of the BCR");
+  check_equal(bench, model.hit[size_t(bcr - 1)][4], 1, "decimated run: hit before the BCR");
+  check_equal(bench, model.hit_count[4], 1, "decimated run: hit counter before the BCR");
+  check_equal(bench, hits, 1, "decimated run: hit bits in the whole run");
+}
+
+// RETURN TO RUN ON A SCRIPTED RECORDING
+// A decimated run (K = 8, DECIM = 3, orbit of 64) goes to RUN at crossing 704, BCID 0, which
+// is also crossing B of a commit that unmasks channel 1. Channel 0 has the short filter, which
+// the return must prime, and returns with a noise restart. Channel 1 starts an acquisition
+// there, so its return restarts no noise. DECIM still gates the updates in RUN.
+void return_to_run(Bench& bench) {
+  namespace reg = dky::reg;
+  dky::Params params;
+  dky::Model model(params);
+  const int orbit = 64, back = 704, count = 1230;
+  auto capture = [](int n) { return 100 + 11 * uint64_t(n); };
+  model.writes.push_back({1, reg::ORBIT_LEN, uint32_t(orbit), 0xF});
+  model.writes.push_back({1, reg::PEDESTAL, 8 | 3 << 4, 0xF});
+  model.writes.push_back({1, reg::channel(1, reg::CH_CTRL), 1, 0xF});
+  model.writes.push_back({1, reg::channel(0, reg::CH_COEF_A), 57344, 0xF});
+  model.writes.push_back({1, reg::channel(0, reg::CH_COEF_B), 32768, 0xF});
+  model.writes.push_back({1, reg::channel(0, reg::CH_COEF_G), 4096, 0xF});
+  model.writes.push_back({2, reg::COMMIT, 1, 0xF});
+  model.writes.push_back({3, reg::RUN_MODE, dky::MODE_PEDESTAL, 0xF});
+  model.writes.push_back({capture(650) - 1, reg::channel(1, reg::CH_CTRL), 0, 0xF});
+  model.writes.push_back({capture(650), reg::COMMIT, 1, 0xF});
+  model.writes.push_back({capture(back) - 3, reg::RUN_MODE, dky::MODE_RUN, 0xF});
+  for (int n = 0; n < count; n++) {
+    dky::CrossingInput input;
+    input.capture_cycle = capture(n);
+    input.samples.assign(size_t(params.channels), 400);
+    model.crossings.push_back(input);
+  }
+  model.run();
+
+  int returns = 0;
+  for (int n = 0; n < count; n++) returns += model.returned[size_t(n)][0];
+  check_equal(bench, model.commit_crossings().empty() ? -1 : model.commit_crossings().back(), back, "return: crossing B");
+  check_equal(bench, model.returned[size_t(back)][0], 1, "return: channel 0 returns");
+  check_equal(bench, returns, 1, "return: returns of channel 0");
+  check_equal(bench, model.returned[size_t(back)][size_t(params.slot_of_index(128))], 0, "return: shadow slot");
+
+  // Primed, so D = 0: the update of the return is applied and the noise set
+  check_equal(bench, model.updated[size_t(back)][0], 1, "return: update of the return applied");
+  check_equal(bench, model.accumulator_history[0][size_t(back)], 400 << 10, "return: pedestal at the return");
+  check_equal(bench, model.noise_history[0][size_t(back)], 1024, "return: noise set at the return");
+  check_equal(bench, model.noise_restart[size_t(back)][0], 64, "return: restart count at the return");
+
+  // Updates at BCID 0 mod 8 only, N with k = 4 from N = 1024 and RN = 8 with e = 0
+  check_equal(bench, model.noise_restart[size_t(back + 7)][0], 64, "return: restart count before the next applied update");
+  check_equal(bench, model.noise_history[0][size_t(back + 8)], 960, "return: first noise update");
+  check_equal(bench, model.noise_history[0][size_t(back + 16)], 900, "return: second noise update");
+  check_equal(bench, model.noise_restart[size_t(back + 8 * 64 - 1)][0], 1, "return: one restart update left");
+  check_equal(bench, model.noise_restart[size_t(back + 8 * 64)][0], 0, "return: restart over after 64 updates");
+  check_equal(bench, model.acquiring[size_t(back + 8)][0], 0, "return: the restart is not acquiring");
+
+  // The unmask starts an acquisition at the return, whose load sets the noise
+  check_equal(bench, model.returned[size_t(back)][1], 1, "return: channel 1 primed at the return");
+  check_equal(bench, model.acquiring[size_t(back)][1], 1, "return: channel 1 acquiring");
+  check_equal(bench, model.noise_restart[size_t(back)][1], 0, "return: channel 1 restarts no noise");
+  check_equal(bench, model.noise_history[1][size_t(back)], 1024, "return: channel 1 loads the noise");
+  check_equal(bench, model.accumulator_history[1][size_t(back)], 400 << 10, "return: channel 1 loads the pedestal");
+}
+
 }  // namespace
 
 // MODEL SELF-TEST
@@ -245,4 +377,6 @@ DKY_TEST(model_selftest) {
   precision(bench);
   scripted_event(bench);
   scripted_triggers(bench);
+  decimated_run(bench);
+  return_to_run(bench);
 }
