@@ -65,6 +65,10 @@ padding and CRC of each.
 
 The adjacent chips drive their bits for crossing ``t`` for 11 cycles from the start of their
 own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip.
+A test can also name the crossings for which both adjacent chips send zeros, as chips in a
+decimated pedestal run do for the crossings they skip and for those whose next crossing they
+skip. The bits drawn for such a crossing are replaced by zeros, so the random draws of the run
+stay the same.
 
 Cluster model
 ~~~~~~~~~~~~~
@@ -673,6 +677,74 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - ``alarm`` in the cycles around ``STICKY`` writes that keep both bits, clear bit 2 alone
        and clear bit 3, and ``STATUS`` before and after, against the model
+   * - Full-scale and calibration pulses in a decimated pedestal run, then RUN
+     - ``pedrun_pulses``
+     - written
+     - ``DECIM`` 3, ``K`` 4 and the short filter set; leaving OFF on a skipped crossing, so the
+       acquisition starts on the first processed one and counts processed crossings only;
+       full-scale pulses peaking on a processed crossing and between two; a CAL whose window
+       covers a processed crossing, with a 300-count pulse on two channels; the pedestal of
+       every pulsed channel within 2 counts of its baseline before the return; RUN with seeds
+       and an L1A every five crossings from the crossing before the return on
+
+       Counted by the test, which compares frames, counters, every lane-resident value and the
+       values read between processed crossings with the model, and the model's results with
+       the rules of skipped crossings.
+   * - Updates of a decimated run frozen only by what its processed crossings see
+     - ``pedrun_isolated``
+     - written
+     - ``MIN_TOT`` 2 without peak-only; a pulse over threshold on one processed crossing only,
+       which gates the channel's own update and gives no hit; a neighbour over threshold on a
+       processed crossing, which gates nothing; a pulse over threshold on skipped crossings
+       only; a BCR and a RESYNC after a processed crossing, so that two processed crossings
+       follow each other, with a hit on the first of them on a left edge channel, its edge
+       bit, its counted peak and the gated updates of a neighbour on both; L1As rejected in
+       PEDESTAL
+
+       Counted by the test, as in ``pedrun_pulses``.
+   * - Edge bits of decimated chips
+     - ``pedrun_edges``
+     - written
+     - both adjacent chips decimated like this chip, with bits only for the first crossing of
+       a processed pair, and spikes on this chip's edge channels on lone processed crossings
+       (zero edge outputs) and on the first crossing of a pair (sent); then the adjacent chips
+       in RUN with bits on every crossing, and the gating of every edge channel by the
+       adjacent bits of processed crossings alone, with a count of updates left ungated beside
+       bits of skipped crossings; then both in RUN with L1As
+
+       Counted by the test, which also fails when the mixed part gives no update of either
+       kind.
+   * - Run-mode changes around a decimated run and the return to RUN
+     - ``pedrun_modes``
+     - written
+     - a return while acquiring, with no noise restart; PEDESTAL with two events held by a
+       stalled link and L1As on the crossings around the change; baselines 8 counts up during
+       the pedestal run; a return with L1As around it and ``CH_NOISE`` read at the return of a
+       saturated sample (``NOISE_DEFAULT``), after 11 restart updates and after the restart;
+       a third return 20 crossings after a short pedestal stretch; no acquisition started by a
+       return
+
+       Counted by the test, as in ``pedrun_pulses``.
+   * - Realignment in a decimated run and across a return to RUN
+     - ``pedrun_realign``
+     - written
+     - cuts at phase 3 of the period of a processed crossing, at phase 7 before one and at
+       phase 0 between them, each followed by a read between processed crossings; a return to
+       RUN at the cut crossing; returns seven and eight crossings before a cut at phases 2 and
+       1, whose updates of the return crossing are not made in slots 0 to 5 and 7 to 10
+
+       Counted by the test, which compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
+   * - Commits of ``DECIM``, unmask and lane ungating in a decimated run
+     - ``pedrun_commit``
+     - written
+     - ``DECIM`` 0 to 3 and 3 to 1 in PEDESTAL and 1 to 3 in RUN, where it only gates
+       updates; with ``ORBIT_LEN`` 99, ``BCID_PRESET`` 23 and a BCR every 60 crossings, two
+       commits whose ``B`` is ``F + 198`` on a skipped crossing: one that unmasks a channel and
+       every slot of a gated lane, whose acquisitions load with the sample of the next
+       processed crossing, and one back to ``DECIM`` 0, whose ``B`` stays skipped
+
+       Counted by the test, as in ``pedrun_pulses``.
 
 Line and branch coverage
 ------------------------
@@ -1301,7 +1373,12 @@ item is prefetched, so ``edges_high_water`` checks the bounds only with a standi
 header word) and with empty lanes.
 
 The lane-resident values other than ``CH_HIT_COUNT`` have no change edge in the specification,
-so no test places a read of ``CH_PEDESTAL``, ``CH_NOISE`` or ``CH_STATUS`` around one.
+so no test places a read of ``CH_PEDESTAL``, ``CH_NOISE`` or ``CH_STATUS`` around one. The
+pedestal-run tests read them while a slot makes no update, between two processed crossings of a
+decimated run or while its samples are saturated. The reads start a period after the update of
+the crossing before that stretch is prepared, and the test fails when they run past the
+preparation of the update after it. The values expected there come from the model run on the
+record up to that update.
 
 ``edges_scrub_load`` and ``edges_scrub_upset`` find the scrub visits of a group from two
 repairs of an upset copy, and the second upset waits two cycles after the first repair.

@@ -122,12 +122,13 @@ int check_skip_rules(Bench& bench, const dky::Model& model, int64_t from, int64_
 // Lane-resident values have no change edge of their own, so they are read while the slots make
 // no update: from one period after the update of crossing from - 1 is prepared until the update
 // of to + 1 is prepared. The values come from the model run on the record up to the update of
-// from - 1, and at the end of the test the full model must make no update of those slots in
-// from to to.
+// from - 1. At the end of the test the full model must make no update of those slots in from to
+// to, and only then are the values read compared, so that the model's errors come first.
 struct StillRead {
   int channel;
   int64_t from, to;
   std::string what;
+  uint32_t seen[3], want[3];
 };
 
 class StillReads {
@@ -143,23 +144,17 @@ class StillReads {
     for (int channel : channels) {
       const int slot = bench.params.slot_of_index(channel);
       const dky::PedestalState& want = model.pedestal[size_t(slot)];
-      const uint32_t status = uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(bench.params, slot).mask) << 1;
-      const uint32_t pedestal = review::read(bench, reg::lane_value(channel, reg::CH_PEDESTAL));
-      const uint32_t noise = review::read(bench, reg::lane_value(channel, reg::CH_NOISE));
-      const uint32_t seen_status = review::read(bench, reg::lane_value(channel, reg::CH_STATUS));
+      StillRead r{channel, from, to, what, {}, {}};
+      r.want[0] = uint32_t(want.accumulator) & 0xFFFFFF;
+      r.want[1] = uint32_t(want.noise) & 0xFFFF;
+      r.want[2] = uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(bench.params, slot).mask) << 1;
+      r.seen[0] = review::read(bench, reg::lane_value(channel, reg::CH_PEDESTAL));
+      r.seen[1] = review::read(bench, reg::lane_value(channel, reg::CH_NOISE));
+      r.seen[2] = review::read(bench, reg::lane_value(channel, reg::CH_STATUS));
       if (bench.cycle - 3 >= closes)
         throw dky::Failure(what + ": the reads of " + name(bench, channel) + " ran past crossing " +
                            std::to_string(to + 8) + ", phase 5");
-      const std::string at = what + ": " + name(bench, channel) + " after the update of crossing " +
-                             std::to_string(from - 1);
-      if (pedestal != (uint32_t(want.accumulator) & 0xFFFFFF))
-        bench.error(at + ": CH_PEDESTAL reads " + review::hex(pedestal) + ", the model gives " +
-                    review::hex(uint32_t(want.accumulator)));
-      if (noise != (uint32_t(want.noise) & 0xFFFF))
-        bench.error(at + ": CH_NOISE reads " + review::hex(noise) + ", the model gives " + review::hex(uint32_t(want.noise)));
-      if (seen_status != status)
-        bench.error(at + ": CH_STATUS reads " + review::hex(seen_status) + ", the model gives " + review::hex(status));
-      reads_.push_back({channel, from, to, what});
+      reads_.push_back(r);
     }
     return model;
   }
@@ -173,7 +168,18 @@ class StillReads {
           bench.error(r.what + ": the model updates " + name(bench, r.channel) + " at crossing " + std::to_string(t) +
                       ", inside the window read as still");
     }
-    std::printf("lane values read while still: %zu channels\n", reads_.size());
+    int differ = 0;
+    for (const StillRead& r : reads_) {
+      const char* names[3] = {"CH_PEDESTAL", "CH_NOISE", "CH_STATUS"};
+      for (int i = 0; i < 3; i++) {
+        if (r.seen[i] == r.want[i]) continue;
+        differ++;
+        bench.error(r.what + ": " + name(bench, r.channel) + " after the update of crossing " +
+                    std::to_string(r.from - 1) + ": " + names[i] + " reads " + review::hex(r.seen[i]) +
+                    ", the model gives " + review::hex(r.want[i]));
+      }
+    }
+    std::printf("lane values read while still: %zu channels, %d values differ from the model\n", reads_.size(), differ);
   }
 
  private:
@@ -220,6 +226,26 @@ void start_decimated(Bench& bench, const RunSetup& setup, const std::vector<std:
   dky::set_mode(bench, dky::MODE_PEDESTAL);
   bench.run_crossings(80);
   review::commit_value(bench, reg::PEDESTAL, uint32_t(k | DECIM << 4));
+}
+
+// END OF A RUN
+// No more L1As, every frame out and the lanes OFF, then the model on the whole record. The
+// rules are checked on the model before the design is compared with it, so that the first
+// errors printed are those of the model.
+const dky::Model& end_run(Bench& bench) {
+  dky::drain_and_stop(bench, LATENCY);
+  bench.model.crossings.resize(size_t(bench.captured() + 1));
+  bench.model.run();
+  return bench.model;
+}
+
+void lane_readback(Bench& bench);
+
+void compare(Bench& bench, bool realigned = false) {
+  dky::check_against_model(bench);
+  dky::check_counters(bench);
+  if (realigned) lane_readback(bench);
+  else dky::check_readback(bench);
 }
 
 // Lane-resident values of every channel, shadow channels included, with the run mode OFF
@@ -319,14 +345,11 @@ DKY_TEST(pedrun_pulses) {
   mode.at(bench, back, dky::MODE_RUN, dky::MODE_PEDESTAL);
   run_to(bench, back + 170);
   bench.adc.seed_probability = 0;
-  review::finish(bench, LATENCY);
-  dky::check_readback(bench);
-  mode.check(bench);
-  still.check(bench);
 
   // The model against the rules: skips, gated updates of the processed crossing in the window,
   // and pulse channels not kept on every RUN crossing, as a pedestal far below the baseline would
-  const dky::Model& model = bench.model;
+  const dky::Model& model = end_run(bench);
+  mode.check(bench);
   check_skip_rules(bench, model, 0, back - 1, "pedestal run");
   for (int c = 0; c < bench.params.channels; c++)
     if (model.updated[size_t(window + 1)][size_t(bench.params.slot_of_index(c))])
@@ -337,6 +360,8 @@ DKY_TEST(pedrun_pulses) {
     for (int64_t t = back + 20; t < back + 160; t++) kept += model.keep[size_t(t)][size_t(bench.params.slot_of_index(c))];
     if (kept > 70) bench.error(name(bench, c) + " kept in " + std::to_string(kept) + " of 140 RUN crossings");
   }
+  still.check(bench);
+  compare(bench);
 }
 
 // ISOLATED PULSES IN A DECIMATED RUN
@@ -402,13 +427,9 @@ DKY_TEST(pedrun_isolated) {
   still.read(bench, {resync_edge}, p + 2, p + STEP, "hit before a RESYNC");
 
   run_to(bench, bench.captured() + 2 * STEP);
-  review::stop_and_check(bench);
-  dky::check_counters(bench);
-  dky::check_readback(bench);
-  still.check(bench);
 
   // The model against the rules
-  const dky::Model& model = bench.model;
+  const dky::Model& model = end_run(bench);
   const dky::Params& params = bench.params;
   auto slot = [&](int c) { return size_t(params.slot_of_index(c)); };
   check_skip_rules(bench, model, 0, bench.captured(), "isolated pulses");
@@ -435,6 +456,8 @@ DKY_TEST(pedrun_isolated) {
       bench.error("the model updates " + name(bench, edge_beside) + " at " + std::to_string(t) + " beside a hit");
   if (model.hit_count[slot(edge)] != 1 || model.hit_count[slot(resync_edge)] != 1)
     bench.error("the model does not count one peak on each channel of a processed pair");
+  still.check(bench);
+  compare(bench);
 }
 
 // EDGE BITS OF DECIMATED CHIPS
@@ -487,6 +510,9 @@ DKY_TEST(pedrun_edges) {
     force(bench, at(bench, (i + 2) % rows, columns - 1), p, 300);
   }
   const int64_t mixed_end = mixed + 12 * STEP;
+  StillReads still;
+  const int64_t read_after = next_processed(bench, mixed + 9 * STEP);
+  still.read(bench, {at(bench, 0, 0), at(bench, 1, columns - 1)}, read_after + 1, read_after + STEP - 1, "mixed pair");
   run_to(bench, mixed_end);
 
   // Both in RUN with L1As
@@ -495,11 +521,9 @@ DKY_TEST(pedrun_edges) {
   for (int64_t t = back + 2; t < back + 80; t += 4) review::l1a_at(bench, t);
   run_to(bench, back + 90);
   bench.edge_probability = 0;
-  review::finish(bench, LATENCY);
-  dky::check_readback(bench);
 
   // The model against the rules
-  const dky::Model& model = bench.model;
+  const dky::Model& model = end_run(bench);
   check_skip_rules(bench, model, first, mixed_end, "edge bits");
   int sent = 0;
   for (int64_t p : pairs) {
@@ -541,6 +565,8 @@ DKY_TEST(pedrun_edges) {
   std::printf("mixed pair: %d updates gated by adjacent bits, %d left ungated beside bits of skipped crossings\n",
               edge_gated, spared);
   if (edge_gated == 0 || spared == 0) bench.error("the mixed part gave no case of one kind");
+  still.check(bench);
+  compare(bench);
 }
 
 // RUN MODE CHANGES AROUND A DECIMATED RUN
@@ -596,7 +622,7 @@ DKY_TEST(pedrun_modes) {
   for (int c = 0; c < bench.params.channels; c++) bench.adc.baseline[size_t(c)] += 8;
 
   // Second return, saturations for the reads of CH_NOISE
-  const std::vector<int> held = {at(bench, 1, 2), at(bench, 2, 1), at(bench, 3, 3)};
+  const std::vector<int> held = {at(bench, 1, 2), at(bench, 3, 0), at(bench, 3, 3)};
   const int64_t r2 = p1 + 200;
   const std::vector<int64_t> freeze = {r2, r2 + 12, r2 + 70};
   for (size_t i = 0; i < held.size(); i++) saturate(bench, held[i], freeze[i], freeze[i] + 5);
@@ -624,14 +650,11 @@ DKY_TEST(pedrun_modes) {
   for (int64_t t = r3 + 8; t < r3 + 60; t += 7) review::l1a_at(bench, t);
   run_to(bench, r3 + 70);
   bench.adc.seed_probability = 0;
-  review::finish(bench, LATENCY);
-  dky::check_readback(bench);
-  mode.check(bench);
-  still.check(bench);
 
   // The model against the rules: skips in the pedestal stretches, no noise restart at a return
   // inside an acquisition, N = NOISE_DEFAULT after the update of a return whatever its gating
-  const dky::Model& model = bench.model;
+  const dky::Model& model = end_run(bench);
+  mode.check(bench);
   check_skip_rules(bench, model, 0, r1 - 1, "first pedestal stretch");
   check_skip_rules(bench, model, p1, r2 - 1, "second pedestal stretch");
   const size_t first_slot = size_t(bench.params.slot_of_index(first_held));
@@ -639,6 +662,8 @@ DKY_TEST(pedrun_modes) {
     bench.error("the model restarts the noise of " + name(bench, first_held) + " at a return inside its acquisition");
   if (noise_models[0].pedestal[size_t(bench.params.slot_of_index(held[0]))].noise != NOISE_DEFAULT)
     bench.error("the model does not set NOISE_DEFAULT at the skipped update of the return of " + name(bench, held[0]));
+  if (noise_models[1].pedestal[size_t(bench.params.slot_of_index(held[1]))].noise == NOISE_DEFAULT)
+    bench.error("stimulus: the model applies none of the first 11 restart updates of " + name(bench, held[1]));
   if (third.pedestal[size_t(bench.params.slot_of_index(third_held))].noise != NOISE_DEFAULT)
     bench.error("the model does not set NOISE_DEFAULT at the update of the third return of " + name(bench, third_held));
   for (int64_t r : returns) {
@@ -650,6 +675,8 @@ DKY_TEST(pedrun_modes) {
         bench.error("the model starts an acquisition of " + name(bench, c) + " at the return " + std::to_string(r));
     }
   }
+  still.check(bench);
+  compare(bench);
 }
 
 // REALIGNMENT IN A DECIMATED RUN
@@ -711,14 +738,12 @@ DKY_TEST(pedrun_realign) {
     run_to(bench, r + 50);
   }
   bench.edge_probability = 0;
-  dky::drain_and_stop(bench, LATENCY);
-  dky::check_against_model(bench);
-  dky::check_counters(bench);
-  lane_readback(bench);
-  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
+  const dky::Model& model = end_run(bench);
   mode.check(bench);
+  check_skip_rules(bench, model, 0, bench.captured(), "realignments");
   still.check(bench);
-  check_skip_rules(bench, bench.model, 0, bench.captured(), "realignments");
+  compare(bench, true);
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
 }
 
 // COMMITS IN A DECIMATED RUN
@@ -798,24 +823,28 @@ DKY_TEST(pedrun_commit) {
     fallbacks.push_back(b);
     return b;
   };
+  auto wait_fallback = [&] {
+    const uint64_t longest = 11 * uint64_t(2 * 99 + 10) + 8;
+    while (review::read(bench, reg::COMMIT) & 1) {
+      if (bench.cycle - 2 > bench.commit_cycle + longest)
+        throw dky::Failure("commit written in cycle " + std::to_string(bench.commit_cycle) + " still pending");
+      bench.run_crossings(1);
+    }
+  };
   for (int c : masked) bench.write(reg::channel(c, reg::CH_CTRL), 0);
   const int64_t unmasked_at = fallback("unmask on a skipped crossing");
   const int64_t start = next_processed(bench, unmasked_at, PRESET);
   still.read(bench, {masked.front(), lone}, start + 1, next_processed(bench, start, PRESET) - 1, "first load after the unmask");
-  review::wait_commit(bench);
+  wait_fallback();
 
   bench.write(reg::PEDESTAL, K);
   const int64_t decim_at = fallback("DECIM 0 from a skipped crossing");
   commits.push_back({decim_at, 0});
-  review::wait_commit(bench);
+  wait_fallback();
   run_to(bench, decim_at + 20);
-  review::stop_and_check(bench);
-  dky::check_counters(bench);
-  dky::check_readback(bench);
-  still.check(bench);
 
   // The model against the rules
-  const dky::Model& model = bench.model;
+  const dky::Model& model = end_run(bench);
   const std::vector<int64_t> model_commits = model.commit_crossings();
   for (const auto& [b, decim] : commits)
     if (std::find(model_commits.begin(), model_commits.end(), b) == model_commits.end())
@@ -841,4 +870,6 @@ DKY_TEST(pedrun_commit) {
   }
   std::printf("commits at %zu crossings, the unmask taken at %lld, masked at %lld\n", commits.size(), (long long)start,
               (long long)masked_at);
+  still.check(bench);
+  compare(bench);
 }
