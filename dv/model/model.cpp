@@ -375,9 +375,12 @@ struct SlotState {
   bool machine_done = true;
   int fast = 0, over_run = 0;
 
-  // Mode and mask of the slot's previous presented crossing, OFF before the first
+  // Mode and mask of the slot's previous crossing, which for a physics slot is the previous
+  // one not skipped. The return looks back to the previous presented crossing, which also
+  // passes over the crossing of a realignment that never presented the slot.
   int prev_mode = MODE_OFF;
   bool prev_masked = false;
+  int presented_mode = MODE_OFF;
 
   // Return to RUN: a prime that waits for a sample that is not dropped, the noise set that
   // waits for an update that is made, and the applied updates left with noise k = 4
@@ -618,13 +621,15 @@ void Model::lane_pass() {
           slot.prev_x = x;
         }
         sat[n][size_t(q)] = x >= config.sat_level;
-        const int before_mode = slot.prev_mode;
+        const bool presented = !unpresented[n][size_t(q)];
+        const int before_mode = slot.prev_mode, before_presented = slot.presented_mode;
         const bool before_masked = slot.prev_masked;
         slot.prev_mode = mode[n];
         slot.prev_masked = ch.mask;
+        if (presented) slot.presented_mode = mode[n];
 
         // A return carried past a dropped sample is taken only by a sample in RUN
-        if (mode[n] != MODE_RUN) slot.return_pending = false;
+        if (presented && mode[n] != MODE_RUN) slot.return_pending = false;
         if (!running) continue;
 
         // Acquisition start and return against the slot's previous presented crossing
@@ -636,7 +641,8 @@ void Model::lane_pass() {
           slot.last_start = int64_t(n);
           slot.starts.push_back(int64_t(n));
         }
-        if (index < 128 && mode[n] == MODE_RUN && before_mode == MODE_PEDESTAL && lane_on) slot.return_pending = true;
+        if (index < 128 && presented && mode[n] == MODE_RUN && before_presented == MODE_PEDESTAL && lane_on)
+          slot.return_pending = true;
 
         // A dropped slot keeps its filter state and any prime it waits for
         if (dropped[n][size_t(q)]) {

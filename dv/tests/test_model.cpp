@@ -367,6 +367,38 @@ void return_to_run(Bench& bench) {
   check_equal(bench, model.accumulator_history[1][size_t(back)], 400 << 10, "return: channel 1 loads the pedestal");
 }
 
+// RETURN AT A REALIGNMENT
+// The lanes go from PEDESTAL to RUN at crossing n = 200, whose period a strobe at phase 3 cuts.
+// Slots 0 to 2 are presented in n and dropped, slots 3 to 10 are never presented in n, so every
+// physics slot returns with its sample of n + 1, and the update of n + 1 sets the noise.
+void return_at_realignment(Bench& bench) {
+  namespace reg = dky::reg;
+  dky::Params params;
+  dky::Model model(params);
+  const int n = 200, phase = 3;
+  auto capture = [&](int crossing) {
+    return 100 + 11 * uint64_t(crossing) - (crossing > n ? uint64_t(10 - phase) : 0);
+  };
+  model.writes.push_back({1, reg::RUN_MODE, dky::MODE_PEDESTAL, 0xF});
+  model.writes.push_back({capture(n) - 3, reg::RUN_MODE, dky::MODE_RUN, 0xF});
+  for (int t = 0; t < 260; t++) {
+    dky::CrossingInput input;
+    input.capture_cycle = capture(t);
+    input.samples.assign(size_t(params.channels), 400);
+    model.crossings.push_back(input);
+  }
+  model.run();
+
+  check_equal(bench, model.realign_phase[n + 1], phase, "realigned return: phase of the cut");
+  int wrong = 0;
+  for (int q = 0; q < params.channels; q++) {
+    const bool right = !model.returned[n][size_t(q)] && model.returned[n + 1][size_t(q)] &&
+                       model.noise_history[size_t(q)][n + 1] == 1024 && model.noise_restart[n + 1][size_t(q)] == 64;
+    if (!right && ++wrong <= 3) bench.error("realigned return: channel " + std::to_string(q) + " does not return at n + 1");
+  }
+  check_equal(bench, model.returned[n + 1][size_t(params.slot_of_index(128))], 0, "realigned return: shadow slot");
+}
+
 }  // namespace
 
 // MODEL SELF-TEST
@@ -379,4 +411,5 @@ DKY_TEST(model_selftest) {
   scripted_triggers(bench);
   decimated_run(bench);
   return_to_run(bench);
+  return_at_realignment(bench);
 }
