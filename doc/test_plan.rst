@@ -719,10 +719,11 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - a return while acquiring, with no noise restart; PEDESTAL with two events held by a
        stalled link and L1As on the crossings around the change; baselines 8 counts up during
-       the pedestal run; a return with L1As around it and ``CH_NOISE`` read at the return of a
-       saturated sample (``NOISE_DEFAULT``), after 11 restart updates and after the restart;
-       a third return 20 crossings after a short pedestal stretch; no acquisition started by a
-       return
+       the pedestal run; a return at ``DECIM`` 3 with L1As around it, ``CH_NOISE`` read after
+       the update of a saturated return crossing (``NOISE_DEFAULT``) and after the third
+       restart update, with updates in RUN on every eighth crossing only; a third return on
+       crossing ``B`` of a commit of ``DECIM`` 0, with ``CH_NOISE`` read after its update, 19
+       updates later and past the 64 updates of the restart; no acquisition started by a return
 
        Counted by the test, as in ``pedrun_pulses``.
    * - Realignment in a decimated run and across a return to RUN

@@ -574,10 +574,13 @@ DKY_TEST(pedrun_edges) {
 // acquire, so the acquisition goes on at every crossing and the noise does not restart. After a
 // RUN stretch the run mode goes to PEDESTAL with two events held by a stalled link and L1As on
 // the crossings around the change. The baselines then rise by 8 counts, which the pedestal
-// partly follows, and a filter that did not restart at the return would step far from it. The second
-// return has L1As around it, and three channels saturate for six crossings at its start, after
-// 12 updates and after the 64 updates of the noise restart, so that CH_NOISE stands still to be
-// read. A third return, 20 crossings after a short pedestal stretch, restarts the noise again.
+// partly follows, and a filter that did not restart at the return would step far from it. The
+// second return keeps DECIM 3, which in RUN lets only every eighth crossing update, so CH_NOISE
+// stands still between those updates to be read after the third of them. One channel saturates
+// at the return, whose update sets NOISE_DEFAULT all the same. After a short pedestal stretch
+// the third return falls on crossing B of a commit of DECIM 0, and channels saturated for six
+// crossings at its start, after 19 updates and past the 64 updates of the noise restart give
+// CH_NOISE a still window.
 DKY_TEST(pedrun_modes) {
   constexpr uint32_t NOISE_DEFAULT = 6000;
   constexpr int RUN_K = 6;
@@ -621,59 +624,72 @@ DKY_TEST(pedrun_modes) {
   bench.ready_pattern = dky::READY_ALWAYS;
   for (int c = 0; c < bench.params.channels; c++) bench.adc.baseline[size_t(c)] += 8;
 
-  // Second return, saturations for the reads of CH_NOISE
-  const std::vector<int> held = {at(bench, 1, 2), at(bench, 3, 0), at(bench, 3, 3)};
+  // Second return at DECIM 3
+  const int saturated_return = at(bench, 1, 2), decimated_read = at(bench, 3, 0);
   const int64_t r2 = p1 + 200;
-  const std::vector<int64_t> freeze = {r2, r2 + 12, r2 + 70};
-  for (size_t i = 0; i < held.size(); i++) saturate(bench, held[i], freeze[i], freeze[i] + 5);
+  saturate(bench, saturated_return, r2, r2 + 5);
   for (int64_t t : {r2 - 1, r2, r2 + 1, r2 + 4}) review::l1a_at(bench, t);
+  for (int64_t t = r2 + 8; t < r2 + 90; t += 6) review::l1a_at(bench, t);
   mode.at(bench, r2, dky::MODE_RUN, dky::MODE_PEDESTAL);
   returns.push_back(r2);
   bench.adc.seed_probability = 0.004;
-  std::vector<dky::Model> noise_models;
-  for (size_t i = 0; i < held.size(); i++)
-    noise_models.push_back(
-        still.read(bench, {held[i]}, freeze[i] + (i == 0), freeze[i] + 5, "noise restart, read " + std::to_string(i)));
-  for (int64_t t = r2 + 8; t < r2 + 90; t += 6) review::l1a_at(bench, t);
+  const dky::Model at_return = still.read(bench, {saturated_return}, r2 + 1, r2 + 5, "saturated return");
+  int64_t third_update = r2;
+  for (int i = 0; i < 3; i++) third_update = next_processed(bench, third_update);
+  const dky::Model decimated =
+      still.read(bench, {decimated_read}, third_update + 1, third_update + STEP - 1, "third update of the restart at DECIM 3");
   run_to(bench, r2 + 92);
 
-  // Short pedestal stretch and a third return
+  // Short pedestal stretch, and a third return at crossing B of a commit of DECIM 0
   const int64_t p2 = bench.captured() + 14;
   mode.at(bench, p2, dky::MODE_PEDESTAL, dky::MODE_RUN);
-  const int64_t r3 = p2 + 20;
+  bench.write(reg::PEDESTAL, RUN_K);
+  const int64_t r3 = review::commit_ahead(bench, 4);
   const int third_held = at(bench, 2, 2);
+  const std::vector<int> late = {at(bench, 3, 3), at(bench, 1, 2)};
   saturate(bench, third_held, r3 + 1, r3 + 6);
+  saturate(bench, late[0], r3 + 20, r3 + 25);
+  saturate(bench, late[1], r3 + 70, r3 + 75);
   for (int64_t t : {r3 - 1, r3, r3 + 2}) review::l1a_at(bench, t);
+  for (int64_t t = r3 + 8; t < r3 + 80; t += 7) review::l1a_at(bench, t);
   mode.at(bench, r3, dky::MODE_RUN, dky::MODE_PEDESTAL);
   returns.push_back(r3);
   const dky::Model third = still.read(bench, {third_held}, r3 + 1, r3 + 6, "third return");
-  for (int64_t t = r3 + 8; t < r3 + 60; t += 7) review::l1a_at(bench, t);
-  run_to(bench, r3 + 70);
+  still.read(bench, {late[0]}, r3 + 20, r3 + 25, "19 updates into the restart");
+  still.read(bench, {late[1]}, r3 + 70, r3 + 75, "past the restart");
+  run_to(bench, r3 + 80);
   bench.adc.seed_probability = 0;
 
   // The model against the rules: skips in the pedestal stretches, no noise restart at a return
-  // inside an acquisition, N = NOISE_DEFAULT after the update of a return whatever its gating
+  // inside an acquisition, N = NOISE_DEFAULT after the update of a return whatever its gating,
+  // updates in RUN at DECIM 3 on every eighth crossing only, and no acquisition from a return
   const dky::Model& model = end_run(bench);
+  const dky::Params& params = bench.params;
+  auto slot = [&](int c) { return size_t(params.slot_of_index(c)); };
   mode.check(bench);
   check_skip_rules(bench, model, 0, r1 - 1, "first pedestal stretch");
   check_skip_rules(bench, model, p1, r2 - 1, "second pedestal stretch");
-  const size_t first_slot = size_t(bench.params.slot_of_index(first_held));
-  if (!acquiring.acquiring_now[first_slot] || acquiring.pedestal[first_slot].noise == NOISE_DEFAULT)
+  check_skip_rules(bench, model, p2, r3 - 1, "third pedestal stretch");
+  if (model.commit_crossings().empty() || model.commit_crossings().back() != r3)
+    bench.error("the model does not take the commit of DECIM 0 at the third return " + std::to_string(r3));
+  if (!acquiring.acquiring_now[slot(first_held)] || acquiring.pedestal[slot(first_held)].noise == NOISE_DEFAULT)
     bench.error("the model restarts the noise of " + name(bench, first_held) + " at a return inside its acquisition");
-  if (noise_models[0].pedestal[size_t(bench.params.slot_of_index(held[0]))].noise != NOISE_DEFAULT)
-    bench.error("the model does not set NOISE_DEFAULT at the skipped update of the return of " + name(bench, held[0]));
-  if (noise_models[1].pedestal[size_t(bench.params.slot_of_index(held[1]))].noise == NOISE_DEFAULT)
-    bench.error("stimulus: the model applies none of the first 11 restart updates of " + name(bench, held[1]));
-  if (third.pedestal[size_t(bench.params.slot_of_index(third_held))].noise != NOISE_DEFAULT)
+  if (at_return.pedestal[slot(saturated_return)].noise != NOISE_DEFAULT)
+    bench.error("the model does not set NOISE_DEFAULT at the skipped update of the return of " + name(bench, saturated_return));
+  if (decimated.pedestal[slot(decimated_read)].noise == NOISE_DEFAULT)
+    bench.error("stimulus: the model applies none of the first three restart updates of " + name(bench, decimated_read));
+  if (third.pedestal[slot(third_held)].noise != NOISE_DEFAULT)
     bench.error("the model does not set NOISE_DEFAULT at the update of the third return of " + name(bench, third_held));
+  for (int64_t t = r2; t < p2; t++)
+    for (int c = 0; c < params.channels; c++)
+      if (model.updated[size_t(t)][slot(c)] && !model.acquiring[size_t(t)][slot(c)] && model.bcid[size_t(t)] % STEP != 0)
+        bench.error("the model updates " + name(bench, c) + " in RUN at BCID " + std::to_string(model.bcid[size_t(t)]));
   for (int64_t r : returns) {
     int64_t before = r - 1;
     while (before > 0 && skipped(model, before)) before--;
-    for (int c = 0; c < bench.params.channels; c++) {
-      const size_t q = size_t(bench.params.slot_of_index(c));
-      if (model.acquiring[size_t(r)][q] && !model.acquiring[size_t(before)][q])
+    for (int c = 0; c < params.channels; c++)
+      if (model.acquiring[size_t(r)][slot(c)] && !model.acquiring[size_t(before)][slot(c)])
         bench.error("the model starts an acquisition of " + name(bench, c) + " at the return " + std::to_string(r));
-    }
   }
   still.check(bench);
   compare(bench);
