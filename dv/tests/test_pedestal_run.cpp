@@ -859,6 +859,10 @@ DKY_TEST(pedrun_commit) {
   wait_fallback();
   run_to(bench, decim_at + 20);
 
+  // No BCR after the record that the model sees, because the readback still runs crossings
+  for (auto& [crossing, input] : bench.scripted)
+    if (crossing > bench.captured()) input.bcr = false;
+
   // The model against the rules
   const dky::Model& model = end_run(bench);
   const std::vector<int64_t> model_commits = model.commit_crossings();
