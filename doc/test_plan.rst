@@ -683,9 +683,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``DECIM`` 3, ``K`` 4 and the short filter set; leaving OFF on a skipped crossing, so the
        acquisition starts on the first processed one and counts processed crossings only;
        full-scale pulses peaking on a processed crossing and between two; a CAL whose window
-       covers a processed crossing, with a 300-count pulse on two channels; the pedestal of
-       every pulsed channel within 2 counts of its baseline before the return; RUN with seeds
-       and an L1A every five crossings from the crossing before the return on
+       covers a processed crossing, with a 300-count pulse on two channels; shadow slots with
+       the short filter set and a small replay every orbit; the pedestal of every pulsed
+       channel within 2 counts of its baseline before the return; RUN seven crossings after a
+       processed crossing, with seeds and an L1A every five crossings from the crossing before
+       the return on; a channel that rises on that processed crossing and again at the return,
+       shipped with its pile-up flag in a window of three crossings from the return
 
        Counted by the test, which compares frames, counters, every lane-resident value and the
        values read between processed crossings with the model, and the model's results with
@@ -718,7 +721,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - ``pedrun_modes``
      - written
      - a return while acquiring, with no noise restart; PEDESTAL with two events held by a
-       stalled link and L1As on the crossings around the change; baselines 8 counts up during
+       stalled link and L1As on the crossings around the change; RUN again while they are held,
+       with an L1A whose window lies in the pedestal stretch, which is partial and ships
+       nothing because the lanes wrote its processed crossings only; baselines 8 counts up during
        the pedestal run; a return at ``DECIM`` 3 with L1As around it, ``CH_NOISE`` read after
        the update of a saturated return crossing (``NOISE_DEFAULT``) and after the third
        restart update, with updates in RUN on every eighth crossing only; a third return on

@@ -293,11 +293,23 @@ DKY_TEST(pedrun_pulses) {
   setup.latency = LATENCY;
   setup.orbit_length = ORBIT;
   setup.pileup = PILEUP;
+  setup.window = 2;  // W 3 from t0 on
   bench.adc.drift_amplitude = 0;
   bench.reset();
   dky::configure(bench, setup);
   bench.write(reg::PEDESTAL, K | DECIM << 4);
   bench.write(reg::CAL, 12 | 4 << 8);
+
+  // Shadow slots with the short filter and a small replay every orbit, so that a bypass of
+  // theirs would show in their pedestal and noise
+  for (int j = 0; j < 4; j++) {
+    bench.write(reg::channel(128 + j, reg::CH_COEF_A), 57344);
+    bench.write(reg::channel(128 + j, reg::CH_COEF_B), 32768);
+    bench.write(reg::channel(128 + j, reg::CH_COEF_G), 4096);
+  }
+  const int shape[5] = {4, 4, 3, 2, 1};
+  for (int i = 0; i < 5; i++) bench.write(reg::ST_SHAPE + 4 * uint32_t(i), uint32_t(shape[i]));
+  bench.write(reg::ST_CTRL, 1 | 5 << 4);
   bench.commit();
   bench.start_strobes();
   dky::set_mode(bench, dky::MODE_PEDESTAL);
@@ -319,30 +331,39 @@ DKY_TEST(pedrun_pulses) {
   const int64_t window = next_processed(bench, peak + 3 * STEP) - 1;
   bench.scripted[window - 12].cal = true;
   for (int c : calibrated) bench.adc.add_pulse(c, window, 300);
-  still.read(bench, {on_processed[0], between[0]}, peak + 1, peak + STEP - 1, "full-scale peak on a processed crossing");
+  still.read(bench, {on_processed[0], between[0]}, peak + 1, peak + STEP - 1,
+             "full-scale peak on a processed crossing");
   still.read(bench, {between[1], on_processed[1]}, peak + STEP + 1, peak + 2 * STEP - 1,
              "full-scale tail on a processed crossing");
   still.read(bench, {calibrated[0], quiet}, window + 2, window + STEP, "calibration window");
 
-  // Long after the tails, the pedestal stands on the baseline before the return
+  // Long after the tails, the return to RUN seven crossings after a processed one, with seeds
+  // and an L1A every five crossings from the crossing before. A channel rises on that processed
+  // crossing and again at the return, which is pile-up because the count since the first rise
+  // counts processed crossings only. The L1A of t0 at the return ships it.
   run_to(bench, peak + 240);
-  const int64_t last_processed = next_processed(bench, bench.captured());
+  ModeWriter mode;
+  mode.probe(bench, dky::MODE_PEDESTAL);
+  const int pileup_channel = at(bench, 0, 1);
+  const int64_t back = next_processed(bench, bench.captured() + 12) + STEP - 1;
+  const int64_t last_processed = back - (STEP - 1);
+  force(bench, pileup_channel, last_processed, 200);
+  force(bench, pileup_channel, back, 300);
+  for (int64_t t = back - 1; t < back + 160; t += 5) review::l1a_at(bench, t);
+  review::l1a_at(bench, back + LATENCY);
+  bench.adc.seed_probability = 0.004;
+  mode.at(bench, back, dky::MODE_RUN, dky::MODE_PEDESTAL);
+
+  // The pedestal stands on the baseline before the return
   const dky::Model before = still.read(bench, {on_processed[0], between[0], calibrated[0]}, last_processed + 1,
-                                       last_processed + STEP - 1, "before the return");
+                                       back - 1, "before the return");
   for (int c : {on_processed[0], on_processed[1], between[0], between[1], calibrated[0], calibrated[1]}) {
     const double pedestal = double(before.pedestal[size_t(bench.params.slot_of_index(c))].accumulator) / 1024.0;
     if (std::fabs(pedestal - bench.adc.baseline[size_t(c)]) > 2.0)
-      bench.error(name(bench, c) + ": the model's pedestal " + std::to_string(pedestal) + " before the return is off the "
-                  "baseline " + std::to_string(bench.adc.baseline[size_t(c)]));
+      bench.error(name(bench, c) + ": the model's pedestal " + std::to_string(pedestal) +
+                  " before the return is off the baseline " + std::to_string(bench.adc.baseline[size_t(c)]));
   }
 
-  // RUN with seeds and an L1A every five crossings, the first in the return crossing
-  bench.adc.seed_probability = 0.004;
-  ModeWriter mode;
-  mode.probe(bench, dky::MODE_PEDESTAL);
-  const int64_t back = bench.captured() + 3;
-  for (int64_t t = back - 1; t < back + 160; t += 5) review::l1a_at(bench, t);
-  mode.at(bench, back, dky::MODE_RUN, dky::MODE_PEDESTAL);
   run_to(bench, back + 170);
   bench.adc.seed_probability = 0;
 
@@ -357,9 +378,17 @@ DKY_TEST(pedrun_pulses) {
                   ", inside the calibration window");
   for (int c : on_processed) {
     int kept = 0;
-    for (int64_t t = back + 20; t < back + 160; t++) kept += model.keep[size_t(t)][size_t(bench.params.slot_of_index(c))];
+    const size_t q = size_t(bench.params.slot_of_index(c));
+    for (int64_t t = back + 20; t < back + 160; t++) kept += model.keep[size_t(t)][q];
     if (kept > 70) bench.error(name(bench, c) + " kept in " + std::to_string(kept) + " of 140 RUN crossings");
   }
+  bool shipped = false;
+  for (const dky::Event& event : model.events)
+    for (const dky::ShippedChannel& ch : event.shipped)
+      shipped = shipped || (event.t0 == back && ch.channel == pileup_channel && ch.pileup);
+  if (!model.pileups[size_t(back)][size_t(bench.params.slot_of_index(pileup_channel))] || !shipped)
+    bench.error("the model does not flag or ship the pile-up of " + name(bench, pileup_channel) + " at the return");
+  if (model.selftest.replays.empty()) bench.error("stimulus: no shadow replay in the pedestal run");
   still.check(bench);
   compare(bench);
 }
@@ -444,9 +473,11 @@ DKY_TEST(pedrun_isolated) {
     const int c = t == bcr_at ? edge : resync_edge;
     if (skipped(model, t) || skipped(model, t + 1))
       bench.error("crossings " + std::to_string(t) + " and " + std::to_string(t + 1) + " are not both processed");
-    if (!model.hit[size_t(t)][slot(c)]) bench.error("the model gives " + name(bench, c) + " no hit at " + std::to_string(t));
+    if (!model.hit[size_t(t)][slot(c)])
+      bench.error("the model gives " + name(bench, c) + " no hit at " + std::to_string(t));
     if (model.hit[size_t(t + 1)][slot(c)])
-      bench.error("the model gives " + name(bench, c) + " a hit at " + std::to_string(t + 1) + ", before a skipped crossing");
+      bench.error("the model gives " + name(bench, c) + " a hit at " + std::to_string(t + 1) +
+                  ", before a skipped crossing");
     const int row = c / bench.map.columns;
     if (!(model.edge_left_out[size_t(t)] >> row & 1))
       bench.error("the model sends no left edge bit for the hit at " + std::to_string(t));
@@ -527,11 +558,13 @@ DKY_TEST(pedrun_edges) {
   check_skip_rules(bench, model, first, mixed_end, "edge bits");
   int sent = 0;
   for (int64_t p : pairs) {
-    if (skipped(model, p) || skipped(model, p + 1)) bench.error("crossing " + std::to_string(p) + " is not the first of a processed pair");
+    if (skipped(model, p) || skipped(model, p + 1))
+      bench.error("crossing " + std::to_string(p) + " is not the first of a processed pair");
     sent += model.edge_left_out[size_t(p)] != 0 && model.edge_right_out[size_t(p)] != 0;
   }
   if (sent != int(pairs.size()))
-    bench.error("the model sends edge bits for " + std::to_string(sent) + " of " + std::to_string(pairs.size()) + " processed pairs");
+    bench.error("the model sends edge bits for " + std::to_string(sent) + " of " + std::to_string(pairs.size()) +
+                " processed pairs");
 
   // Gating of the edge channels in the mixed part by the adjacent bits of processed crossings
   int edge_gated = 0, spared = 0, wrong = 0;
@@ -556,8 +589,8 @@ DKY_TEST(pedrun_edges) {
       const bool own = model.hit[size_t(t)][size_t(q)] || model.samples[size_t(t)][size_t(q)] > base(bench, c) + 20;
       if (own) continue;
       if (bool(model.gated[size_t(t)][size_t(q)]) != want && ++wrong <= 6)
-        bench.error("crossing " + std::to_string(t) + ": the model " + (want ? "does not gate " : "gates ") + name(bench, c) +
-                    " against the adjacent bits of processed crossings");
+        bench.error("crossing " + std::to_string(t) + ": the model " + (want ? "does not gate " : "gates ") +
+                    name(bench, c) + " against the adjacent bits of processed crossings");
       edge_gated += want;
       spared += !want && nearby;
     }
@@ -573,14 +606,15 @@ DKY_TEST(pedrun_edges) {
 // The lanes leave OFF into a pedestal run at DECIM 3 and return to RUN while the slots still
 // acquire, so the acquisition goes on at every crossing and the noise does not restart. After a
 // RUN stretch the run mode goes to PEDESTAL with two events held by a stalled link and L1As on
-// the crossings around the change. The baselines then rise by 8 counts, which the pedestal
-// partly follows, and a filter that did not restart at the return would step far from it. The
-// second return keeps DECIM 3, which in RUN lets only every eighth crossing update, so CH_NOISE
-// stands still between those updates to be read after the third of them. One channel saturates
-// at the return, whose update sets NOISE_DEFAULT all the same. After a short pedestal stretch
-// the third return falls on crossing B of a commit of DECIM 0, and channels saturated for six
-// crossings at its start, after 19 updates and past the 64 updates of the noise restart give
-// CH_NOISE a still window.
+// the crossings around the change, and back to RUN for 25 crossings while they are held, with
+// an L1A whose window lies in the pedestal stretch. The baselines then rise by 8 counts, which
+// the pedestal partly follows, and a filter that did not restart at the return would step far
+// from it. The next return keeps DECIM 3, which in RUN lets only every eighth crossing update,
+// so CH_NOISE stands still between those updates to be read after the third of them. One
+// channel saturates at the return, whose update sets NOISE_DEFAULT all the same. After a short
+// pedestal stretch the last return falls on crossing B of a commit of DECIM 0, and channels
+// saturated for six crossings at its start, after 19 updates and past the 64 updates of the
+// noise restart give CH_NOISE a still window.
 DKY_TEST(pedrun_modes) {
   constexpr uint32_t NOISE_DEFAULT = 6000;
   constexpr int RUN_K = 6;
@@ -611,7 +645,9 @@ DKY_TEST(pedrun_modes) {
   returns.push_back(r1);
   const dky::Model acquiring = still.read(bench, {first_held}, r1 + 1, r1 + 5, "return while acquiring");
 
-  // RUN, then PEDESTAL with two events held
+  // RUN, then PEDESTAL with two events held. The back end stays active, but the lanes write
+  // the processed crossings only, so after RUN comes back the window of an L1A that reaches
+  // into the pedestal stretch is not covered.
   bench.adc.seed_probability = 0.004;
   run_to(bench, r1 + 90);
   bench.ready_pattern = dky::READY_STALLED;
@@ -619,14 +655,20 @@ DKY_TEST(pedrun_modes) {
   for (int64_t t : {p1 - 3, p1 - 1, p1, p1 + 1}) review::l1a_at(bench, t);
   mode.at(bench, p1, dky::MODE_PEDESTAL, dky::MODE_RUN);
   bench.adc.seed_probability = 0;
-  run_to(bench, p1 + 30);
-  if (review::read(bench, reg::OUTSTANDING) < 2) bench.error("the two held events were not outstanding");
+  const int64_t held_run = p1 + 20, reaching = held_run + 15;
+  review::l1a_at(bench, reaching);
+  mode.at(bench, held_run, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  returns.push_back(held_run);
+  const int64_t p1b = held_run + 25;
+  mode.at(bench, p1b, dky::MODE_PEDESTAL, dky::MODE_RUN);
+  run_to(bench, p1b + 10);
+  if (review::read(bench, reg::OUTSTANDING) < 3) bench.error("the three held events were not outstanding");
   bench.ready_pattern = dky::READY_ALWAYS;
   for (int c = 0; c < bench.params.channels; c++) bench.adc.baseline[size_t(c)] += 8;
 
   // Second return at DECIM 3
   const int saturated_return = at(bench, 1, 2), decimated_read = at(bench, 3, 0);
-  const int64_t r2 = p1 + 200;
+  const int64_t r2 = p1b + 180;
   saturate(bench, saturated_return, r2, r2 + 5);
   for (int64_t t : {r2 - 1, r2, r2 + 1, r2 + 4}) review::l1a_at(bench, t);
   for (int64_t t = r2 + 8; t < r2 + 90; t += 6) review::l1a_at(bench, t);
@@ -637,7 +679,8 @@ DKY_TEST(pedrun_modes) {
   int64_t third_update = r2;
   for (int i = 0; i < 3; i++) third_update = next_processed(bench, third_update);
   const dky::Model decimated =
-      still.read(bench, {decimated_read}, third_update + 1, third_update + STEP - 1, "third update of the restart at DECIM 3");
+      still.read(bench, {decimated_read}, third_update + 1, third_update + STEP - 1,
+                 "third update of the restart at DECIM 3");
   run_to(bench, r2 + 92);
 
   // Short pedestal stretch, and a third return at crossing B of a commit of DECIM 0
@@ -670,19 +713,30 @@ DKY_TEST(pedrun_modes) {
   check_skip_rules(bench, model, 0, r1 - 1, "first pedestal stretch");
   check_skip_rules(bench, model, p1, r2 - 1, "second pedestal stretch");
   check_skip_rules(bench, model, p2, r3 - 1, "third pedestal stretch");
+  bool reached = false;
+  for (const dky::Event& event : model.events)
+    if (event.trigger == reaching)
+      reached = event.partial && event.shipped.empty() &&
+                std::count(event.lane_writing.begin(), event.lane_writing.end(), true) > 0;
+  if (!reached)
+    bench.error("the model ships, does not flag partial or does not write for the L1A at " + std::to_string(reaching) +
+                " whose window lies in the pedestal stretch");
   if (model.commit_crossings().empty() || model.commit_crossings().back() != r3)
     bench.error("the model does not take the commit of DECIM 0 at the third return " + std::to_string(r3));
   if (!acquiring.acquiring_now[slot(first_held)] || acquiring.pedestal[slot(first_held)].noise == NOISE_DEFAULT)
     bench.error("the model restarts the noise of " + name(bench, first_held) + " at a return inside its acquisition");
   if (at_return.pedestal[slot(saturated_return)].noise != NOISE_DEFAULT)
-    bench.error("the model does not set NOISE_DEFAULT at the skipped update of the return of " + name(bench, saturated_return));
+    bench.error("the model does not set NOISE_DEFAULT at the skipped update of the return of " +
+                name(bench, saturated_return));
   if (decimated.pedestal[slot(decimated_read)].noise == NOISE_DEFAULT)
-    bench.error("stimulus: the model applies none of the first three restart updates of " + name(bench, decimated_read));
+    bench.error("stimulus: the model applies none of the first three restart updates of " +
+                name(bench, decimated_read));
   if (third.pedestal[slot(third_held)].noise != NOISE_DEFAULT)
     bench.error("the model does not set NOISE_DEFAULT at the update of the third return of " + name(bench, third_held));
   for (int64_t t = r2; t < p2; t++)
     for (int c = 0; c < params.channels; c++)
-      if (model.updated[size_t(t)][slot(c)] && !model.acquiring[size_t(t)][slot(c)] && model.bcid[size_t(t)] % STEP != 0)
+      if (model.updated[size_t(t)][slot(c)] && !model.acquiring[size_t(t)][slot(c)] &&
+          model.bcid[size_t(t)] % STEP != 0)
         bench.error("the model updates " + name(bench, c) + " in RUN at BCID " + std::to_string(model.bcid[size_t(t)]));
   for (int64_t r : returns) {
     int64_t before = r - 1;
@@ -726,9 +780,15 @@ DKY_TEST(pedrun_realign) {
     run_to(bench, n + 1);
     cuts++;
     const int64_t p = next_processed(bench, n + 1);
-    const std::string what = "cut at phase " + std::to_string(phase) + (offset == 0 ? " of a processed crossing" : offset == 1 ? " before a processed crossing" : " between processed crossings");
-    std::vector<int> some(sample_channels.begin(), sample_channels.begin() + std::min<size_t>(3, sample_channels.size()));
-    if (phase == 3) some.assign(sample_channels.end() - std::min<size_t>(3, sample_channels.size()), sample_channels.end());
+    const char* where = offset == 0 ? " of a processed crossing"
+                        : offset == 1 ? " before a processed crossing"
+                                      : " between processed crossings";
+    const std::string what = "cut at phase " + std::to_string(phase) + where;
+
+    // Slots 0 to 2, and for the cut at phase 3 the last three, whose update of n - 8 it leaves
+    const size_t three = std::min<size_t>(3, sample_channels.size());
+    std::vector<int> some(sample_channels.begin(), sample_channels.begin() + long(three));
+    if (phase == 3) some.assign(sample_channels.end() - long(three), sample_channels.end());
     still.read(bench, some, p + 1, p + STEP - 1, what);
     bench.run_crossings(10);
   }
@@ -850,7 +910,8 @@ DKY_TEST(pedrun_commit) {
   for (int c : masked) bench.write(reg::channel(c, reg::CH_CTRL), 0);
   const int64_t unmasked_at = fallback("unmask on a skipped crossing");
   const int64_t start = next_processed(bench, unmasked_at, PRESET);
-  still.read(bench, {masked.front(), lone}, start + 1, next_processed(bench, start, PRESET) - 1, "first load after the unmask");
+  still.read(bench, {masked.front(), lone}, start + 1, next_processed(bench, start, PRESET) - 1,
+             "first load after the unmask");
   wait_fallback();
 
   bench.write(reg::PEDESTAL, K);
@@ -870,23 +931,28 @@ DKY_TEST(pedrun_commit) {
     if (std::find(model_commits.begin(), model_commits.end(), b) == model_commits.end())
       bench.error("the model has no commit at crossing " + std::to_string(b));
   for (int64_t b : fallbacks)
-    if (!skipped(model, b)) bench.error("the model processes crossing B = " + std::to_string(b) + " of a fallback commit");
+    if (!skipped(model, b))
+      bench.error("the model processes crossing B = " + std::to_string(b) + " of a fallback commit");
   if (skipped(model, decim_at + 1)) bench.error("the model skips the crossing after B of DECIM 0");
   check_skip_rules(bench, model, 0, bench.captured(), "commits");
   for (int c : {masked.front(), lone}) {
     const size_t q = size_t(params.slot_of_index(c));
     for (int64_t t = unmasked_at; t < start; t++)
-      if (model.updated[size_t(t)][q]) bench.error("the model updates " + name(bench, c) + " before its first presented crossing");
-    if (!model.updated[size_t(start)][q] || model.accumulator_history[q][size_t(start)] != int64_t(model.samples[size_t(start)][q]) << 10)
-      bench.error("the model does not load " + name(bench, c) + " with the sample of crossing " + std::to_string(start));
+      if (model.updated[size_t(t)][q])
+        bench.error("the model updates " + name(bench, c) + " before its first presented crossing");
+    const int64_t load = int64_t(model.samples[size_t(start)][q]) << 10;
+    if (!model.updated[size_t(start)][q] || model.accumulator_history[q][size_t(start)] != load)
+      bench.error("the model does not load " + name(bench, c) + " with the sample of crossing " +
+                  std::to_string(start));
   }
   for (const auto& [b, decim] : commits) {
     if (model.mode[size_t(b)] != dky::MODE_RUN) continue;
-    for (int64_t t = b; t < b + 30; t++)
-      if (model.updated[size_t(t)][0] != ((model.bcid[size_t(t)] & ((1u << decim) - 1)) == 0) && !model.gated[size_t(t)][0] &&
-          !model.acquiring[size_t(t)][0])
+    for (int64_t t = b; t < b + 30; t++) {
+      const bool due = (model.bcid[size_t(t)] & ((1u << decim) - 1)) == 0;
+      if (bool(model.updated[size_t(t)][0]) != due && !model.gated[size_t(t)][0] && !model.acquiring[size_t(t)][0])
         bench.error("crossing " + std::to_string(t) + " in RUN: the model's update of slot 0 does not follow DECIM " +
                     std::to_string(decim));
+    }
   }
   std::printf("commits at %zu crossings, the unmask taken at %lld, masked at %lld\n", commits.size(), (long long)start,
               (long long)masked_at);
