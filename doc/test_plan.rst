@@ -700,9 +700,11 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        which gates the channel's own update and gives no hit; a neighbour over threshold on a
        processed crossing, which gates nothing; a pulse over threshold on skipped crossings
        only; a BCR and a RESYNC after a processed crossing, so that two processed crossings
-       follow each other, with a hit on the first of them on a left edge channel, its edge
-       bit, its counted peak and the gated updates of a neighbour on both; L1As rejected in
-       PEDESTAL
+       follow each other, with a hit on the first of them on a left edge channel and its edge
+       bit, and the gated updates of a neighbour on both. Before the BCR the time over
+       threshold reaches 2 on the processed crossing before the pair, and D falls from there,
+       so the hit is no peak and does not count. Before the RESYNC the hit comes from the
+       look-ahead and its peak counts. L1As are rejected in PEDESTAL
 
        Counted by the test, as in ``pedrun_pulses``.
    * - Edge bits of decimated chips
@@ -728,7 +730,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        the update of a saturated return crossing (``NOISE_DEFAULT``) and after the third
        restart update, with updates in RUN on every eighth crossing only; a third return on
        crossing ``B`` of a commit of ``DECIM`` 0, with ``CH_NOISE`` read after its update, 19
-       updates later and past the 64 updates of the restart; no acquisition started by a return
+       updates later and past the 64 updates of the restart; a last return with a pass through
+       OFF ten crossings later, whose acquisition ends the restart; no acquisition started by a
+       return
 
        Counted by the test, as in ``pedrun_pulses``.
    * - Realignment in a decimated run and across a return to RUN

@@ -400,7 +400,7 @@ DKY_TEST(pedrun_pulses) {
 // bit forms. A pulse over threshold on skipped crossings alone is not seen at all. A BCR and a
 // RESYNC after a processed crossing make two processed crossings follow each other: a pulse over
 // threshold on the first of them, and on the processed crossing before it or on the second,
-// then makes a hit whose S bit gates the neighbours on both, and counts its peak.
+// then makes a hit whose S bit gates the neighbours on both.
 DKY_TEST(pedrun_isolated) {
   bench.budget = 60000;
   RunSetup setup;
@@ -432,20 +432,21 @@ DKY_TEST(pedrun_isolated) {
   still.read(bench, {unseen}, p + STEP + 1, p + 2 * STEP - 1, "over on skipped crossings");
   const int64_t unseen_at = p;
 
-  // BCR after a processed crossing: over on three processed crossings, the middle one peaking
+  // BCR after a processed crossing: over on the processed crossing before the pair and on its
+  // first, which hits on its time over threshold of two, counted over the skipped crossings.
+  // It is no peak, because D falls from the processed crossing before.
   const int edge = at(bench, 2, 0), edge_beside = at(bench, 2, 1);
   p = next_processed(bench, bench.captured() + 3 * STEP);
   bench.scripted[p + 1].bcr = true;
   review::l1a_at(bench, p + 1);
-  force(bench, edge, p - STEP, 100);
+  force(bench, edge, p - STEP, 250);
   force(bench, edge, p, 200);
-  force(bench, edge, p + 1, 100);
   force(bench, edge_beside, p, 6);
   force(bench, edge_beside, p + 1, 6);
   const int64_t bcr_at = p;
   still.read(bench, {edge, edge_beside}, p + 2, p + STEP, "hit before a BCR");
 
-  // RESYNC after a processed crossing: over on the pair only
+  // RESYNC after a processed crossing: over on the pair only, a hit by its look-ahead and a peak
   const int resync_edge = at(bench, 1, 0);
   p = next_processed(bench, bench.captured() + 3);
   bench.scripted[p + 1].resync = true;
@@ -485,8 +486,9 @@ DKY_TEST(pedrun_isolated) {
   for (int64_t t : {bcr_at, bcr_at + 1})
     if (model.updated[size_t(t)][slot(edge_beside)])
       bench.error("the model updates " + name(bench, edge_beside) + " at " + std::to_string(t) + " beside a hit");
-  if (model.hit_count[slot(edge)] != 1 || model.hit_count[slot(resync_edge)] != 1)
-    bench.error("the model does not count one peak on each channel of a processed pair");
+  if (model.hit_count[slot(edge)] != 0 || model.hit_count[slot(resync_edge)] != 1)
+    bench.error("the model counts " + std::to_string(model.hit_count[slot(edge)]) + " and " +
+                std::to_string(model.hit_count[slot(resync_edge)]) + " peaks on the pairs, not 0 and 1");
   still.check(bench);
   compare(bench);
 }
@@ -614,7 +616,8 @@ DKY_TEST(pedrun_edges) {
 // channel saturates at the return, whose update sets NOISE_DEFAULT all the same. After a short
 // pedestal stretch the last return falls on crossing B of a commit of DECIM 0, and channels
 // saturated for six crossings at its start, after 19 updates and past the 64 updates of the
-// noise restart give CH_NOISE a still window.
+// noise restart give CH_NOISE a still window. A last return is followed ten crossings later by
+// a pass through OFF, whose acquisition ends the noise restart.
 DKY_TEST(pedrun_modes) {
   constexpr uint32_t NOISE_DEFAULT = 6000;
   constexpr int RUN_K = 6;
@@ -701,6 +704,17 @@ DKY_TEST(pedrun_modes) {
   still.read(bench, {late[0]}, r3 + 20, r3 + 25, "19 updates into the restart");
   still.read(bench, {late[1]}, r3 + 70, r3 + 75, "past the restart");
   run_to(bench, r3 + 80);
+
+  // A last return, and an acquisition from OFF ten crossings into its restart, which ends it
+  const int64_t p3 = bench.captured() + 14;
+  mode.at(bench, p3, dky::MODE_PEDESTAL, dky::MODE_RUN);
+  const int64_t r4 = p3 + 10;
+  mode.at(bench, r4, dky::MODE_RUN, dky::MODE_PEDESTAL);
+  returns.push_back(r4);
+  const int64_t off = r4 + 10;
+  mode.at(bench, off, dky::MODE_OFF, dky::MODE_RUN);
+  mode.at(bench, off + 2, dky::MODE_RUN, dky::MODE_OFF);
+  run_to(bench, off + 2 + 64 + 30);
   bench.adc.seed_probability = 0;
 
   // The model against the rules: skips in the pedestal stretches, no noise restart at a return
@@ -733,6 +747,10 @@ DKY_TEST(pedrun_modes) {
                 name(bench, decimated_read));
   if (third.pedestal[slot(third_held)].noise != NOISE_DEFAULT)
     bench.error("the model does not set NOISE_DEFAULT at the update of the third return of " + name(bench, third_held));
+  for (int c = 0; c < params.channels; c++)
+    if (model.noise_restart[size_t(r4)][slot(c)] != 64 || model.noise_restart[size_t(off + 2)][slot(c)] != 0)
+      bench.error("the model's noise restart of " + name(bench, c) + " does not start at " + std::to_string(r4) +
+                  " or end with the acquisition at " + std::to_string(off + 2));
   for (int64_t t = r2; t < p2; t++)
     for (int c = 0; c < params.channels; c++)
       if (model.updated[size_t(t)][slot(c)] && !model.acquiring[size_t(t)][slot(c)] &&
