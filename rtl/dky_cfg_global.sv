@@ -121,6 +121,7 @@ module dky_cfg_global
     trig.min_spacing = words[STAGED_TRIGGER][SPACING_W-1:0];
     trig.cal_delay = words[STAGED_CAL][7:0];
     trig.cal_gate_len = words[STAGED_CAL][11:8];
+    trig.ped_decim = words[STAGED_PEDESTAL][6:4];
     return trig;
   endfunction
 

@@ -45,6 +45,13 @@ module dky_cfg_global_checker
         && $stable(cfg_tt_trig))
   );
 
+
+  // The capture-time copy of DECIM and the pedestal copy agree once a commit ends
+  decim_copies_agree: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_glb_commit_done |=> cfg_tt_trig.ped_decim == cfg_all_global.ped_decim
+  );
+
 endmodule
 
 bind dky_cfg_global dky_cfg_global_checker #(
