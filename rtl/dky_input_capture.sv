@@ -14,6 +14,7 @@ module dky_input_capture
   input  logic                                      pl_ic_start,
   input  logic                                      pl_ic_locked,
   input  xing_info_t                                tt_ic_xing,
+  input  logic                                      tt_ic_capture_skip,
   input  lane_global_cfg_t                          cfg_ic_global,
   input  logic [NUM_SHADOW-1:0][SAMPLE_W-1:0]       st_ic_shadow_sample,
   input  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]  lane_ic_mask,
@@ -48,13 +49,26 @@ module dky_input_capture
     return used;
   endfunction
 
-  // CAPTURE CLOCK
-  // Registers loaded only at the capture cycle take a clock only then
+  // CAPTURE CLOCKS
+  // Registers loaded only at the capture cycle take a clock only then. The
+  // physics samples of a skipped crossing are never presented, so the capture
+  // register keeps its clock shut for that crossing.
+  logic crossing_clk;
+  logic capture_clock_enable;
   logic capture_clk;
+
+  dky_clock_gate u_crossing_gate (
+    .clk       (clk),
+    .cg_enable (pl_ic_capture),
+    .test_mode (test_mode),
+    .gated_clk (crossing_clk)
+  );
+
+  assign capture_clock_enable = pl_ic_capture && !tt_ic_capture_skip;
 
   dky_clock_gate u_capture_gate (
     .clk       (clk),
-    .cg_enable (pl_ic_capture),
+    .cg_enable (capture_clock_enable),
     .test_mode (test_mode),
     .gated_clk (capture_clk)
   );
@@ -65,15 +79,19 @@ module dky_input_capture
   always_ff @(posedge capture_clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_sample <= '0;
-    end else if (pl_ic_capture) begin
+    end else if (capture_clock_enable) begin
       capture_sample <= adc_sample;
     end
   end
 
   // CROSSING MODE
   logic mode_live;
+  logic mode_pedestal;
+  logic mode_run;
 
   assign mode_live = tt_ic_xing.mode != MODE_OFF;
+  assign mode_pedestal = tt_ic_xing.mode == MODE_PEDESTAL;
+  assign mode_run = tt_ic_xing.mode == MODE_RUN;
 
   // A realigning capture ends the period early. Its slot would reach the lane
   // in phase 0 of the new period, out of order, so it is dropped.
@@ -85,16 +103,19 @@ module dky_input_capture
   // Pile-up state views for the checker
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]               state_clock_enable;
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] state_sample_prev;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]               state_pedestal_prev;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam logic [SLOTS_PER_LANE-1:0] USED = used_slots(lane);
 
     logic [SLOTS_PER_LANE-1:0]               phase_slot;
+    logic [SLOTS_PER_LANE-1:0]               slot_physics;
     logic [SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] slot_sample;
     logic [SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] sample_prev;
     logic [SLOTS_PER_LANE-1:0][SINCE_W-1:0]  since;
     logic [SLOTS_PER_LANE-1:0]               mask_prev;
     logic [SLOTS_PER_LANE-1:0]               live_prev;
+    logic [SLOTS_PER_LANE-1:0]               pedestal_prev;
 
     // Select stage, phase s
     // One slot index per lane, kept so that synthesis does not merge them
@@ -107,13 +128,19 @@ module dky_input_capture
     logic                            sel_mask_prev_s0;
     logic                            sel_live_s0;
     logic                            sel_first_s0;
+    logic                            sel_bypass_s0;
+    logic                            sel_restart_s0;
+    logic                            sel_pedestal_s0;
 
     logic [SAMPLE_W-1:0]             mux_sample;
     logic [SAMPLE_W-1:0]             mux_sample_prev;
     logic [SINCE_W-1:0]              mux_since;
     logic                            mux_mask_prev;
     logic                            mux_live_prev;
+    logic                            mux_pedestal_prev;
     logic                            mux_used;
+    logic                            mux_physics;
+    logic                            mux_present;
 
     // Presentation stage, phase s + 1
     logic out_masked_s1;
@@ -121,6 +148,7 @@ module dky_input_capture
     logic out_rise_s1;
     logic out_pileup_s1;
     logic out_start_s1;
+    logic out_gated_s1;
     logic work_now;
     logic [WORK_HISTORY-1:0] work_history;
 
@@ -131,10 +159,13 @@ module dky_input_capture
 
       if (slot_is_physics(lane, slot)) begin : g_physics
         assign slot_sample[slot] = capture_sample[GSLOT];
+        assign slot_physics[slot] = 1'b1;
       end else if (slot_is_shadow(lane, slot)) begin : g_shadow
         assign slot_sample[slot] = st_ic_shadow_sample[GSLOT-SHADOW_FIRST];
+        assign slot_physics[slot] = 1'b0;
       end else begin : g_unused
         assign slot_sample[slot] = '0;
+        assign slot_physics[slot] = 1'b0;
       end
     end
 
@@ -145,7 +176,9 @@ module dky_input_capture
       mux_since = '0;
       mux_mask_prev = 1'b0;
       mux_live_prev = 1'b0;
+      mux_pedestal_prev = 1'b0;
       mux_used = 1'b0;
+      mux_physics = 1'b0;
       for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
         if (phase_slot[slot]) begin
           mux_sample = slot_sample[slot];
@@ -153,10 +186,15 @@ module dky_input_capture
           mux_since = since[slot];
           mux_mask_prev = mask_prev[slot];
           mux_live_prev = live_prev[slot];
+          mux_pedestal_prev = pedestal_prev[slot];
           mux_used = USED[slot];
+          mux_physics = slot_physics[slot];
         end
       end
     end
+
+    // Physics slots of a skipped crossing are handled as unused slots
+    assign mux_present = select_open && mux_used && !(mux_physics && tt_ic_xing.skip);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -168,9 +206,12 @@ module dky_input_capture
         sel_mask_prev_s0 <= 1'b0;
         sel_live_s0 <= 1'b0;
         sel_first_s0 <= 1'b0;
+        sel_bypass_s0 <= 1'b0;
+        sel_restart_s0 <= 1'b0;
+        sel_pedestal_s0 <= 1'b0;
       end else begin
-        sel_present_s0 <= select_open && mux_used;
-        if (select_open && mux_used) begin
+        sel_present_s0 <= mux_present;
+        if (mux_present) begin
           sel_slot_s0 <= pl_ic_phase;
           sel_sample_s0 <= mux_sample;
           sel_step_s0 <= $signed({1'b0, mux_sample}) - $signed({1'b0, mux_sample_prev});
@@ -178,6 +219,9 @@ module dky_input_capture
           sel_mask_prev_s0 <= mux_mask_prev;
           sel_live_s0 <= mode_live;
           sel_first_s0 <= mode_live && !mux_live_prev;
+          sel_bypass_s0 <= mux_physics && mode_pedestal;
+          sel_restart_s0 <= mux_physics && mode_run && mux_pedestal_prev;
+          sel_pedestal_s0 <= mode_pedestal;
         end
       end
     end
@@ -193,6 +237,7 @@ module dky_input_capture
     assign out_rise_s1 = sel_step_s0 > $signed({1'b0, cfg_ic_global.pileup_step});
     assign out_pileup_s1 = out_rise_s1 && (sel_since_s0 < cfg_ic_global.pileup_window);
     assign out_start_s1 = sel_first_s0 || (!out_masked_s1 && sel_mask_prev_s0);
+    assign out_gated_s1 = (~lane_ic_mask[lane] & USED) == '0;
 
     always_comb begin
       ic_lane_sample[lane] = '0;
@@ -204,6 +249,8 @@ module dky_input_capture
       ic_lane_sample[lane].masked = out_masked_s1;
       ic_lane_sample[lane].acquire_start = sel_present_s0 && sel_live_s0 && ic_lane_feed[lane] &&
                                            out_start_s1;
+      ic_lane_sample[lane].bypass = ic_lane_sample[lane].valid && sel_bypass_s0;
+      ic_lane_sample[lane].restart = ic_lane_sample[lane].valid && sel_restart_s0 && !out_gated_s1;
     end
 
     // PILE-UP STATE
@@ -215,6 +262,7 @@ module dky_input_capture
       logic [SINCE_W-1:0]  slot_since_q;
       logic                slot_mask_prev_q;
       logic                slot_live_prev_q;  // mode of the slot's last presented crossing
+      logic                slot_pedestal_prev_q;
 
       assign state_write = sel_present_s0 && (sel_slot_s0 == SLOT_W'(slot)) && USED[slot];
       assign state_clock_enable[lane][slot] = state_write;
@@ -223,6 +271,8 @@ module dky_input_capture
       assign since[slot] = slot_since_q;
       assign mask_prev[slot] = slot_mask_prev_q;
       assign live_prev[slot] = slot_live_prev_q;
+      assign pedestal_prev[slot] = slot_pedestal_prev_q;
+      assign state_pedestal_prev[lane][slot] = slot_pedestal_prev_q;
 
       dky_clock_gate u_state_gate (
         .clk       (clk),
@@ -237,22 +287,25 @@ module dky_input_capture
           slot_since_q <= SINCE_MAX;
           slot_mask_prev_q <= 1'b0;
           slot_live_prev_q <= 1'b0;
+          slot_pedestal_prev_q <= 1'b0;
         end else if (state_write) begin
           slot_sample_prev_q <= sel_sample_s0;
           slot_since_q <= out_rise_s1 ? '0
                                       : (slot_since_q == SINCE_MAX) ? SINCE_MAX : slot_since_q + 1'b1;
           slot_mask_prev_q <= out_masked_s1;
           slot_live_prev_q <= sel_live_s0;
+          slot_pedestal_prev_q <= sel_pedestal_s0 && slot_physics[slot];
         end
       end
     end
 
     // LANE ENABLE
     // Combinational, so that an unmask at the stage-0 pulse opens the lane clock
-    // in time for slot 0.
+    // in time for slot 0. A skipped crossing counts as work, because its shadow
+    // slots run and the lane pipeline still drains the crossings before it.
     assign work_now = pl_ic_locked && mode_live && |(~lane_ic_mask[lane] & USED);
 
-    always_ff @(posedge capture_clk or negedge rst_n) begin
+    always_ff @(posedge crossing_clk or negedge rst_n) begin
       if (!rst_n) begin
         work_history <= '0;
       end else if (pl_ic_capture) begin
@@ -266,8 +319,8 @@ module dky_input_capture
     assign ic_lane_enable[lane] = work_now || |work_history;
   end
 
-  // Slots are selected by phase, and only the run mode and the capture
-  // settings are taken from the crossing record and the global settings
+  // Slots are selected by phase, and only the run mode, the skip and the
+  // capture settings are taken from the crossing record and the global settings
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{pl_ic_start, tt_ic_xing, cfg_ic_global};

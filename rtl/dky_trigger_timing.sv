@@ -28,6 +28,7 @@ module dky_trigger_timing
   input  logic                             lf_tt_frame_done,
   input  logic                             eb_tt_accept_pop,
   output xing_info_t                       tt_all_xing,
+  output logic                             tt_ic_capture_skip,
   output logic                             tt_lane_ped_cal_gate,
   output logic [6:0]                       tt_lane_ped_bcid,
   output accept_entry_t                    tt_eb_accept,
@@ -161,6 +162,25 @@ module dky_trigger_timing
     end
   end
 
+  // SKIP DECISION
+  // Both candidates of the captured BCID are tested from registers and settings
+  // alone, so the strobe and the commands only select one on their way to the
+  // capture clock gate.
+  logic [BCID_W-1:0] decim_mask;
+  logic              skip_mode;
+  logic              skip_capture;
+
+  (* keep *) logic skip_natural;
+  (* keep *) logic skip_preset;
+
+  assign decim_mask = ~({BCID_W{1'b1}} << cfg_tt_trig.ped_decim);
+  assign skip_mode = cfg_tt_mode == MODE_PEDESTAL;
+  assign skip_natural = skip_mode && !bcid_wrap && ((bcid_plus_q & decim_mask) != '0);
+  assign skip_preset = skip_mode && ((cfg_tt_trig.bcid_preset & decim_mask) != '0);
+  assign skip_capture = (cmd_resync || cmd_bcr) ? skip_preset : skip_natural;
+
+  assign tt_ic_capture_skip = skip_capture;
+
   // CALIBRATION
   logic                   cal_pending_q;
   logic [CAL_DELAY_W-1:0] cal_delay_q;
@@ -219,6 +239,7 @@ module dky_trigger_timing
       xing_q.mode <= cfg_tt_mode;
       xing_q.cal_gate <= cal_gate_capture;
       xing_q.back_end_active <= (cfg_tt_mode == MODE_RUN) || (outstanding_q != '0);
+      xing_q.skip <= skip_capture;
     end
   end
 

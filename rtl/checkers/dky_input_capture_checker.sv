@@ -13,14 +13,17 @@ module dky_input_capture_checker
   input logic                                     pl_ic_capture,
   input logic                                     pl_ic_locked,
   input xing_info_t                               tt_ic_xing,
+  input logic                                     tt_ic_capture_skip,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] lane_ic_mask,
   input lane_sample_t [NUM_LANES-1:0]             ic_lane_sample,
   input logic [NUM_LANES-1:0]                     ic_lane_enable,
   input logic [NUM_LANES-1:0]                     ic_lane_feed,
   input logic                                     test_mode,
   input logic [NUM_CHANNELS-1:0][SAMPLE_W-1:0]    capture_sample,
+  input logic                                     capture_clock_enable,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] state_clock_enable,
-  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] state_sample_prev
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] state_sample_prev,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] state_pedestal_prev
 );
 
   // CLOCK GATES
@@ -29,6 +32,23 @@ module dky_input_capture_checker
   capture_still_between_captures: assert property (
     @(posedge clk) disable iff (!rst_n)
     !pl_ic_capture && !test_mode |=> $stable(capture_sample)
+  );
+
+  // A skipped crossing's capture cycle gives the capture register no clock edge,
+  // and the crossing record carries the same decision
+  capture_shut_when_skipped: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_ic_capture && tt_ic_capture_skip |-> !capture_clock_enable
+  );
+
+  capture_still_when_skipped: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_ic_capture && tt_ic_capture_skip && !test_mode |=> $stable(capture_sample)
+  );
+
+  record_skip_matches_capture: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_ic_capture |=> tt_ic_xing.skip == $past(tt_ic_capture_skip)
   );
 
   // Every slot in one property, because the simulator's cost per cycle grows
@@ -61,6 +81,14 @@ module dky_input_capture_checker
     return slot * NUM_LANES + lane < NUM_CHANNELS || slot * NUM_LANES + lane >= NUM_SLOTS - NUM_SHADOW;
   endfunction
 
+  function automatic logic [SLOTS_PER_LANE-1:0] physics_slots(input int lane);
+    logic [SLOTS_PER_LANE-1:0] physics;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      physics[slot] = slot * NUM_LANES + lane < NUM_CHANNELS;
+    end
+    return physics;
+  endfunction
+
   function automatic logic [SLOTS_PER_LANE-1:0] used_slots(input int lane);
     logic [SLOTS_PER_LANE-1:0] used;
     for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
@@ -74,8 +102,23 @@ module dky_input_capture_checker
   assign period_open = pl_ic_locked && tt_ic_xing.mode != MODE_OFF
                     && !(pl_ic_capture && pl_ic_phase != PHASE_W'(PHASE_LAST));
 
+  // Crossing of the slot selected in the previous cycle, which is presented now
+  logic      select_skip_q;
+  run_mode_e select_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_skip_q <= 1'b0;
+      select_mode_q <= MODE_OFF;
+    end else begin
+      select_skip_q <= tt_ic_xing.skip;
+      select_mode_q <= tt_ic_xing.mode;
+    end
+  end
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam logic [SLOTS_PER_LANE-1:0] USED = used_slots(lane);
+    localparam logic [SLOTS_PER_LANE-1:0] PHYSICS = physics_slots(lane);
 
     // Slot s is presented at phase s + 1, slot 10 at phase 0
     slot_follows_phase: assert property (
@@ -88,7 +131,47 @@ module dky_input_capture_checker
     // of a lane that takes samples
     every_slot_presented: assert property (
       @(posedge clk) disable iff (!rst_n)
-      period_open && USED[pl_ic_phase] |=> ic_lane_sample[lane].valid || !ic_lane_feed[lane]
+      period_open && USED[pl_ic_phase] && !(tt_ic_xing.skip && PHYSICS[pl_ic_phase])
+        |=> ic_lane_sample[lane].valid || !ic_lane_feed[lane]
+    );
+
+    // A skipped crossing presents no physics slot and writes no physics pile-up state
+    skipped_physics_not_presented: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      select_skip_q && ic_lane_sample[lane].valid |-> !PHYSICS[ic_lane_sample[lane].slot]
+    );
+
+    skipped_physics_state_shut: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      select_skip_q |-> (state_clock_enable[lane] & PHYSICS) == '0
+    );
+
+    // Bypass on every physics sample of a PEDESTAL crossing, and the return on the
+    // first RUN sample after the slot's last presented crossing was PEDESTAL
+    bypass_on_pedestal_physics: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |-> ic_lane_sample[lane].bypass
+        == (PHYSICS[ic_lane_sample[lane].slot] && select_mode_q == MODE_PEDESTAL)
+    );
+
+    restart_at_return: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |-> ic_lane_sample[lane].restart
+        == (PHYSICS[ic_lane_sample[lane].slot] && select_mode_q == MODE_RUN
+            && state_pedestal_prev[lane][ic_lane_sample[lane].slot]
+            && (~lane_ic_mask[lane] & USED) != '0)
+    );
+
+    flags_only_when_valid: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !ic_lane_sample[lane].valid |-> !ic_lane_sample[lane].bypass && !ic_lane_sample[lane].restart
+    );
+
+    // The slot's PEDESTAL flag follows every presented crossing
+    pedestal_prev_follows: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ic_lane_sample[lane].valid |=> state_pedestal_prev[lane][$past(ic_lane_sample[lane].slot)]
+        == ($past(select_mode_q) == MODE_PEDESTAL && PHYSICS[$past(ic_lane_sample[lane].slot)])
     );
 
     // The clock stops only after the pipeline has emptied
@@ -141,6 +224,25 @@ module dky_input_capture_checker
     );
   end
 
+  // COVER POINTS
+  logic [NUM_LANES-1:0] cover_restart;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      cover_restart[lane] = ic_lane_sample[lane].restart;
+    end
+  end
+
+  // The members that every covergroup is given are never used
+  covergroup capture_cover_cg @(posedge clk);
+    slot_returns_to_run: coverpoint cover_restart != '0 iff (rst_n) {bins hit = {1'b1};}
+    capture_skipped: coverpoint pl_ic_capture && tt_ic_capture_skip iff (rst_n) {
+      bins hit = {1'b1};
+    }
+  endgroup
+
+  capture_cover_cg capture_cover = new();
+
 endmodule
 
 bind dky_input_capture dky_input_capture_checker #(
@@ -156,5 +258,6 @@ bind dky_input_capture dky_input_capture_checker #(
   .ic_lane_sample (ic_lane_sample),
   .ic_lane_enable (ic_lane_enable),
   .ic_lane_feed   (ic_lane_feed),
+  .tt_ic_capture_skip (tt_ic_capture_skip),
   .*
 );

@@ -40,13 +40,29 @@ module dky_trigger_timing_checker
   input logic                 reject_now,
   input logic                 cmd_resync,
   input logic                 cmd_cal,
-  input logic                 cal_pending_q
+  input logic                 cal_pending_q,
+  input run_mode_e            cfg_tt_mode,
+  input logic                 cmd_bcr,
+  input logic                 skip_capture
 );
 
   localparam int BUFFER_CROSSINGS = buffer_crossings(LATENCY_DEPTH);
   localparam int TAG_W = $clog2(MAX_OUTSTANDING);
   localparam int SEQ_W = 6;
   localparam int SEQ_DEPTH = 1 << SEQ_W;
+
+  // SKIP DECISION
+  // Every record carries the skip of its own BCID and run mode, with the DECIM in
+  // place in its capture cycle
+  logic [BCID_W-1:0] skip_low_mask;
+
+  assign skip_low_mask = BCID_W'((1 << cfg_tt_trig.ped_decim) - 1);
+
+  skip_follows_bcid: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_tt_capture |=> tt_all_xing.skip == ($past(cfg_tt_mode) == MODE_PEDESTAL
+        && (tt_all_xing.bcid & $past(skip_low_mask)) != '0)
+  );
 
   // OUTSTANDING
   outstanding_limit: assert property (
@@ -505,6 +521,15 @@ module dky_trigger_timing_checker
     l1a_with_resync: coverpoint cmd_l1a && cmd_resync iff (rst_n) {bins hit = {1'b1};}
     bcr_away_from_preset: coverpoint tt_cfg_events.bcr_misaligned iff (rst_n) {
       bins hit = {1'b1};
+    }
+    skipped_at_decim: coverpoint cfg_tt_trig.ped_decim iff (rst_n && pl_tt_capture && skip_capture) {
+      bins decim_1 = {1};
+      bins decim_2 = {2};
+      bins decim_3 = {3};
+    }
+    skipped_after_command: coverpoint {cmd_resync, cmd_bcr} iff (rst_n && skip_capture) {
+      bins bcr = {2'b01};
+      bins resync = {2'b10};
     }
     cal_while_pending: coverpoint cmd_cal && cal_pending_q iff (rst_n) {bins hit = {1'b1};}
     reset_with_events_outstanding: coverpoint cover_outstanding_kept != '0
