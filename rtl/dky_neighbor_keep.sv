@@ -69,17 +69,27 @@ module dky_neighbor_keep
       hits[channel[PHYS_INDEX_W-1:0]];
   endfunction
 
+  localparam int BANKS = 2;  // physics (with unused slots) and shadow
+  localparam int BANK_PHYSICS = 0;
+  localparam int BANK_SHADOW = 1;
+
   logic                             locked_q;
   logic                             period_boundary;
   logic                             edge_sample;
   logic                             xing_off_now;
   logic [OFF_DEPTH:1]               xing_off_q;  // bit k: crossing current - k is OFF
+  logic [OFF_DEPTH:1]               xing_skip_q;  // bit k: crossing current - k is skipped
   hit_vector_t                      hit_p2_q;
   hit_vector_t                      hit_p2_full;
+  hit_vector_t                      hit_p2_taken;
   hit_vector_t                      hit_p3_q;
   hit_vector_t                      hit_p4_q;
   logic [NUM_SLOTS-1:0]             hit_p2_flat;
   logic [NUM_SLOTS-1:0]             hit_p4_flat;
+  logic [SHADOW_BASE_SLOT-1:0]      hit_p3_physics_q;
+  logic [SHADOW_BASE_SLOT-1:0]      hit_p4_physics_q;
+  logic [NUM_SHADOW-1:0]            hit_p3_shadow_q;
+  logic [NUM_SHADOW-1:0]            hit_p4_shadow_q;
   logic [PHYS_PAD-1:0]              edge_hits_p2;
   logic [EDGE_W-1:0]                edge_left_p2;
   logic [EDGE_W-1:0]                edge_right_p2;
@@ -95,12 +105,24 @@ module dky_neighbor_keep
   logic                             nk_idle;
   logic                             boundary_clock_enable;
   logic                             boundary_clk;
-  logic [SLOTS_PER_LANE-1:0]        slot_clock_enable;
-  logic [SLOTS_PER_LANE-1:0]        slot_clk;
+  logic                             near_clock_enable;
+  logic                             near_clk;
+  logic                             far_clock_enable;
+  logic                             far_clk;
+  logic                             remote_clock_enable;
+  logic                             remote_clk;
+  logic [BANKS-1:0][SLOTS_PER_LANE-1:0] hit_clock_enable;
+  logic [BANKS-1:0][SLOTS_PER_LANE-1:0] history_clock_enable;
   logic                             gate_clock_enable;
   logic                             gate_clk;
+  logic                             gate_physics_clock_enable;
+  logic                             gate_physics_clk;
   logic                             keep_clock_enable;
   logic                             keep_clk;
+  logic                             history_physics_any;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] gate_next;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] gate_physics_q;
+  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] gate_shadow_q;
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_next;
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_physics_q;
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_shadow_q;
@@ -130,11 +152,15 @@ module dky_neighbor_keep
   // mode change. Physics keep bits go only to the buffer, so they load only
   // while the back end is active. Shadow keep bits load in every mode for the
   // self-test.
+  //
+  // Physics bits of a skipped crossing are zero. A physics register that would
+  // take a skipped crossing's bits over another skipped crossing's, or an S
+  // history or gate bank that is clear throughout, keeps its clock shut.
   assign nk_idle = (&xing_off_q) && (lane_nk_hit == '0) && (hit_p2_q == '0)
                 && (spatial_history_q == '0) && (nk_lane_gate == '0)
                 && (keep_shadow_q == '0);
 
-  assign boundary_clock_enable = period_boundary || edge_sample;
+  assign boundary_clock_enable = period_boundary;
 
   dky_clock_gate u_boundary_gate (
     .clk       (clk),
@@ -143,18 +169,35 @@ module dky_neighbor_keep
     .gated_clk (boundary_clk)
   );
 
-  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_slot_clock
-    assign slot_clock_enable[s] = !nk_idle
-                               && (phase_slot[s] || period_boundary || pl_nk_start);
+  // H(t-2) and the edge outputs move at the boundary unless t-2 and t-3 are skipped
+  assign near_clock_enable = period_boundary && !(xing_skip_q[2] && xing_skip_q[3]);
 
-    dky_clock_gate u_slot_gate (
-      .clk       (clk),
-      .cg_enable (slot_clock_enable[s]),
-      .test_mode (test_mode),
-      .gated_clk (slot_clk[s])
-    );
-  end
+  dky_clock_gate u_near_gate (
+    .clk       (clk),
+    .cg_enable (near_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (near_clk)
+  );
 
+  assign far_clock_enable = period_boundary && !(xing_skip_q[3] && xing_skip_q[4]);
+
+  dky_clock_gate u_far_gate (
+    .clk       (clk),
+    .cg_enable (far_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (far_clk)
+  );
+
+  assign remote_clock_enable = !xing_skip_q[3] && (edge_sample || period_boundary);
+
+  dky_clock_gate u_remote_gate (
+    .clk       (clk),
+    .cg_enable (remote_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (remote_clk)
+  );
+
+  // Gate and shadow keep
   assign gate_clock_enable = pl_nk_start && !nk_idle;
 
   dky_clock_gate u_gate_gate (
@@ -162,6 +205,16 @@ module dky_neighbor_keep
     .cg_enable (gate_clock_enable),
     .test_mode (test_mode),
     .gated_clk (gate_clk)
+  );
+
+  assign gate_physics_clock_enable = gate_clock_enable
+                                  && (history_physics_any || (gate_physics_q != '0));
+
+  dky_clock_gate u_gate_physics_gate (
+    .clk       (clk),
+    .cg_enable (gate_physics_clock_enable),
+    .test_mode (test_mode),
+    .gated_clk (gate_physics_clk)
   );
 
   assign keep_clock_enable = pl_nk_start && tt_nk_xing.back_end_active;
@@ -177,51 +230,158 @@ module dky_neighbor_keep
   always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
       xing_off_q <= '1;
+      xing_skip_q <= '0;
     end else if (period_boundary) begin
       xing_off_q <= {xing_off_q[OFF_DEPTH-1:1], xing_off_now};
+      xing_skip_q <= {xing_skip_q[OFF_DEPTH-1:1], tt_nk_xing.skip};
+    end
+  end
+
+  // SLOT BANKS
+  // Each slot's hit bits and S history sit in a physics bank and a shadow bank.
+  // Bits are cleared once snapshot, so slots that a cut period never reached
+  // read as zero instead of the previous crossing's bits. The slot of the
+  // capture cycle, slot 10 or the one a realigning strobe meets, goes into the
+  // snapshot straight from the lane. Every S history shifts at the start, so a
+  // cut period leaves zeros, not a skew, and a clear bank need not shift.
+  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_slot
+    localparam int FIRST = s * NUM_LANES;
+    localparam int SPLIT = (SHADOW_BASE_SLOT - FIRST < 0) ? 0
+                         : (SHADOW_BASE_SLOT - FIRST > NUM_LANES) ? NUM_LANES
+                         : SHADOW_BASE_SLOT - FIRST;  // first shadow lane of the slot
+    localparam logic [NUM_LANES:0] SPLIT_BIT = (NUM_LANES + 1)'(1) << SPLIT;
+    localparam logic [NUM_LANES-1:0] PHYSICS_LANES = NUM_LANES'(SPLIT_BIT - 1'b1);
+
+    logic [BANKS-1:0][NUM_LANES-1:0]              bank_hit;
+    logic [BANKS-1:0][NUM_LANES-1:0][HISTORY-1:0] bank_history;
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      localparam logic [NUM_LANES-1:0] MEMBERS = (bank == BANK_PHYSICS) ? PHYSICS_LANES
+                                                                        : ~PHYSICS_LANES;
+
+      if (MEMBERS != '0) begin : g_used
+        logic                                 hit_skip;
+        logic                                 spatial_skip;
+        logic                                 history_any;
+        logic                                 hit_clk;
+        logic                                 history_clk;
+        logic [NUM_LANES-1:0]                 hit_q;
+        logic [NUM_LANES-1:0][HISTORY-1:0]    history_q;
+
+        assign hit_skip = (bank == BANK_PHYSICS) && xing_skip_q[2];
+        assign spatial_skip = (bank == BANK_PHYSICS) && xing_skip_q[4];
+        assign history_any = history_q != '0;
+
+        assign hit_clock_enable[bank][s] = !nk_idle && !hit_skip
+                                        && (phase_slot[s] || period_boundary);
+        assign history_clock_enable[bank][s] = !nk_idle
+            && ((phase_slot[s] && !spatial_skip) || (pl_nk_start && history_any));
+
+        dky_clock_gate u_hit_gate (
+          .clk       (clk),
+          .cg_enable (hit_clock_enable[bank][s]),
+          .test_mode (test_mode),
+          .gated_clk (hit_clk)
+        );
+
+        dky_clock_gate u_history_gate (
+          .clk       (clk),
+          .cg_enable (history_clock_enable[bank][s]),
+          .test_mode (test_mode),
+          .gated_clk (history_clk)
+        );
+
+        always_ff @(posedge hit_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            hit_q <= '0;
+          end else if (period_boundary) begin
+            hit_q <= '0;
+          end else if (phase_slot[s]) begin
+            hit_q <= lane_nk_hit & MEMBERS;
+          end
+        end
+
+        always_ff @(posedge history_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            history_q <= '0;
+          end else if (pl_nk_start) begin
+            for (int l = 0; l < NUM_LANES; l++) begin
+              history_q[l] <= {history_q[l][HISTORY-2:0],
+                               MEMBERS[l] && phase_slot[s] && spatial_p4[l]};
+            end
+          end else if (phase_slot[s]) begin
+            for (int l = 0; l < NUM_LANES; l++) begin
+              history_q[l][0] <= MEMBERS[l] && spatial_p4[l];
+            end
+          end
+        end
+
+        assign bank_hit[bank] = hit_q;
+        assign bank_history[bank] = history_q;
+      end else begin : g_empty
+        assign hit_clock_enable[bank][s] = 1'b0;
+        assign history_clock_enable[bank][s] = 1'b0;
+        assign bank_hit[bank] = '0;
+        assign bank_history[bank] = '0;
+      end
+    end
+
+    assign hit_p2_q[s] = bank_hit[BANK_PHYSICS] | bank_hit[BANK_SHADOW];
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_view
+      assign spatial_history_q[l][s] = bank_history[BANK_PHYSICS][l] | bank_history[BANK_SHADOW][l];
     end
   end
 
   // HIT COLLECTION
-  // Bits are cleared once snapshot, so slots that a cut period never reached
-  // read as zero instead of the previous crossing's bits. The slot of the
-  // capture cycle, slot 10 or the one a realigning strobe meets, goes into the
-  // snapshot straight from the lane.
+  // The physics bits of a skipped crossing are taken as zero
   for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_hit
-    logic [NUM_LANES-1:0] slot_hit_q;
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      localparam logic PHYSICS = s * NUM_LANES + l < SHADOW_BASE_SLOT;
 
-    assign hit_p2_q[s] = slot_hit_q;
-    assign hit_p2_full[s] = phase_slot[s] ? lane_nk_hit : slot_hit_q;
-
-    always_ff @(posedge slot_clk[s] or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_hit_q <= '0;
-      end else if (period_boundary) begin
-        slot_hit_q <= '0;
-      end else if (phase_slot[s]) begin
-        slot_hit_q <= lane_nk_hit;
-      end
+      assign hit_p2_full[s][l] = phase_slot[s] ? lane_nk_hit[l] : hit_p2_q[s][l];
+      assign hit_p2_taken[s][l] = hit_p2_full[s][l] && !(PHYSICS && xing_skip_q[2]);
     end
   end
 
   // SNAPSHOTS
+  assign hit_p2_flat = hit_p2_taken;
+
   always_ff @(posedge boundary_clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_p3_q <= '0;
-      hit_p4_q <= '0;
-      remote_p4_q <= '0;
+      hit_p3_shadow_q <= '0;
+      hit_p4_shadow_q <= '0;
     end else if (period_boundary) begin
-      hit_p3_q <= hit_p2_full;
-      hit_p4_q <= hit_p3_q;
+      hit_p3_shadow_q <= hit_p2_flat[SHADOW_BASE_SLOT+:NUM_SHADOW];
+      hit_p4_shadow_q <= hit_p3_shadow_q;
+    end
+  end
+
+  always_ff @(posedge near_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p3_physics_q <= '0;
+    end else if (near_clock_enable) begin
+      hit_p3_physics_q <= hit_p2_flat[SHADOW_BASE_SLOT-1:0];
+    end
+  end
+
+  always_ff @(posedge far_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p4_physics_q <= '0;
+      remote_p4_q <= '0;
+    end else if (far_clock_enable) begin
+      hit_p4_physics_q <= hit_p3_physics_q;
       remote_p4_q <= remote_p3_full;
     end
   end
+
+  assign hit_p3_q = {hit_p3_shadow_q, hit_p3_physics_q};
+  assign hit_p4_q = {hit_p4_shadow_q, hit_p4_physics_q};
 
   // EDGE OUTPUTS
   // The selects are read in the last cycle of P(t+2), so the copy for crossing t
   // must be active by then. A cut at phase 0 of the commit's stage-2 period
   // reads them a cycle before the copy, so that crossing keeps the old selects.
-  assign hit_p2_flat = hit_p2_full;
   assign edge_hits_p2 = PHYS_PAD'(hit_p2_flat[NUM_CHANNELS-1:0]);
 
   always_comb begin
@@ -231,28 +391,29 @@ module dky_neighbor_keep
     end
   end
 
-  always_ff @(posedge boundary_clk or negedge rst_n) begin
+  always_ff @(posedge near_clk or negedge rst_n) begin
     if (!rst_n) begin
       edge_left_out <= '0;
       edge_right_out <= '0;
-    end else if (period_boundary) begin
-      edge_left_out <= xing_off_q[EDGE_OFF_AGE] ? '0 : edge_left_p2;
-      edge_right_out <= xing_off_q[EDGE_OFF_AGE] ? '0 : edge_right_p2;
+    end else if (near_clock_enable) begin
+      edge_left_out <= (xing_off_q[EDGE_OFF_AGE] || xing_skip_q[EDGE_OFF_AGE]) ? '0 : edge_left_p2;
+      edge_right_out <= (xing_off_q[EDGE_OFF_AGE] || xing_skip_q[EDGE_OFF_AGE]) ? '0 : edge_right_p2;
     end
   end
 
   // EDGE INPUTS
   // Cleared once snapshot, for a cut period that ends before the sample. A cut
-  // at the sample phase passes the sample straight to the snapshot.
+  // at the sample phase passes the sample straight to the snapshot. The inputs
+  // of a skipped crossing are neither sampled nor passed.
   assign remote_now = {edge_right_in, edge_left_in};
-  assign remote_p3_full = edge_sample ? remote_now : remote_p3_q;
+  assign remote_p3_full = xing_skip_q[3] ? '0 : edge_sample ? remote_now : remote_p3_q;
 
-  always_ff @(posedge boundary_clk or negedge rst_n) begin
+  always_ff @(posedge remote_clk or negedge rst_n) begin
     if (!rst_n) begin
       remote_p3_q <= '0;
     end else if (period_boundary) begin
       remote_p3_q <= '0;
-    end else if (edge_sample) begin
+    end else if (edge_sample && !xing_skip_q[3]) begin
       remote_p3_q <= remote_now;
     end
   end
@@ -296,32 +457,9 @@ module dky_neighbor_keep
         end
       end
       spatial_p4[l] = !xing_off_q[SPATIAL_OFF_AGE] &&
-        ((|(PHYSICS_SLOTS & phase_slot) && (own_hit || physics_any)) ||
+        ((|(PHYSICS_SLOTS & phase_slot) && !xing_skip_q[SPATIAL_OFF_AGE] &&
+          (own_hit || physics_any)) ||
          (|(SHADOW_SLOTS & phase_slot) && (own_hit || shadow_any)));
-    end
-  end
-
-  // SPATIAL HISTORY
-  // Every slot shifts at the start, so a cut period leaves zeros, not a skew
-  for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_history
-    logic [NUM_LANES-1:0][HISTORY-1:0] slot_history_q;
-
-    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_view
-      assign spatial_history_q[l][s] = slot_history_q[l];
-    end
-
-    always_ff @(posedge slot_clk[s] or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_history_q <= '0;
-      end else if (pl_nk_start) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          slot_history_q[l] <= {slot_history_q[l][HISTORY-2:0], phase_slot[s] && spatial_p4[l]};
-        end
-      end else if (phase_slot[s]) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          slot_history_q[l][0] <= spatial_p4[l];
-        end
-      end
     end
   end
 
@@ -331,21 +469,27 @@ module dky_neighbor_keep
       shadow_slots[l] = lane_shadow_slots(l);
       for (int s = 0; s < SLOTS_PER_LANE; s++) begin
         keep_next[l][s] = |spatial_history_q[l][s][KEEP_SPAN-1:0];
+        gate_next[l][s] = |spatial_history_q[l][s];
       end
     end
+    history_physics_any = (gate_next & ~shadow_slots) != '0;
   end
 
   always_ff @(posedge gate_clk or negedge rst_n) begin
     if (!rst_n) begin
-      nk_lane_gate <= '0;
+      gate_shadow_q <= '0;
       keep_shadow_q <= '0;
     end else begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS_PER_LANE; s++) begin
-          nk_lane_gate[l][s] <= |spatial_history_q[l][s];
-        end
-      end
+      gate_shadow_q <= gate_next & shadow_slots;
       keep_shadow_q <= keep_next & shadow_slots;
+    end
+  end
+
+  always_ff @(posedge gate_physics_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_physics_q <= '0;
+    end else begin
+      gate_physics_q <= gate_next & ~shadow_slots;
     end
   end
 
@@ -357,6 +501,7 @@ module dky_neighbor_keep
     end
   end
 
+  assign nk_lane_gate = gate_physics_q | gate_shadow_q;
   assign nk_lane_keep = keep_physics_q | keep_shadow_q;
 
   // UNUSED INPUTS

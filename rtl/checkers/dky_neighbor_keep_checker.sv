@@ -20,16 +20,24 @@ module dky_neighbor_keep_checker
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_gate,
   input logic [NUM_LANES-1:0]                     spatial_p4,
   input logic                                     test_mode,
-  input logic [SLOTS_PER_LANE-1:0]                slot_clock_enable,
+  input logic [1:0][SLOTS_PER_LANE-1:0]           hit_clock_enable,
+  input logic [1:0][SLOTS_PER_LANE-1:0]           history_clock_enable,
   input logic                                     boundary_clock_enable,
+  input logic                                     near_clock_enable,
+  input logic                                     far_clock_enable,
+  input logic                                     remote_clock_enable,
   input logic                                     gate_clock_enable,
+  input logic                                     gate_physics_clock_enable,
   input logic                                     keep_clock_enable,
   input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p2_q,
   input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p3_q,
   input logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_p4_q,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][4:0] spatial_history_q,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_physics_q,
+  input logic [2*EDGE_W-1:0]                      remote_p3_q,
   input logic [2*EDGE_W-1:0]                      remote_p4_q,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] gate_physics_q,
+  input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] gate_shadow_q,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] keep_shadow_q
 );
 
@@ -66,8 +74,20 @@ module dky_neighbor_keep_checker
     return result;
   endfunction
 
+  function automatic slot_vector_t physics_slots();
+    slot_vector_t result;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        result[l][s] = s * NUM_LANES + l < NUM_CHANNELS;
+      end
+    end
+    return result;
+  endfunction
+
   localparam slot_vector_t USED_SLOTS = used_slots();
   localparam slot_vector_t SHADOW_SLOTS = shadow_slots();
+  localparam slot_vector_t PHYSICS_SLOTS = physics_slots();
+  localparam int SHADOW_BASE_SLOT = NUM_SLOTS - NUM_SHADOW;
 
   // CLOCK GATES
   // A closed gate leaves its registers as they were. The slot gates are checked
@@ -76,18 +96,32 @@ module dky_neighbor_keep_checker
   typedef logic [SLOTS_PER_LANE-1:0][NUM_LANES-1:0] hit_vector_t;
   typedef logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0][4:0] history_vector_t;
 
+  function automatic hit_vector_t shadow_hits();
+    for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        shadow_hits[s][l] = s * NUM_LANES + l >= SHADOW_BASE_SLOT;
+      end
+    end
+  endfunction
+
+  localparam hit_vector_t SHADOW_HITS = shadow_hits();
+
+  // Bank 1 of a slot holds its shadow bits, bank 0 the others
   function automatic logic slot_moved_while_gated(input hit_vector_t hit_current,
                                                   input hit_vector_t hit_previous,
                                                   input history_vector_t history_current,
                                                   input history_vector_t history_previous,
-                                                  input logic [SLOTS_PER_LANE-1:0] enable_previous);
+                                                  input logic [1:0][SLOTS_PER_LANE-1:0] hit_enable,
+                                                  input logic [1:0][SLOTS_PER_LANE-1:0] history_enable);
+    int bank;
     slot_moved_while_gated = 1'b0;
     for (int s = 0; s < SLOTS_PER_LANE; s++) begin
-      if (!enable_previous[s] && hit_current[s] != hit_previous[s]) begin
-        slot_moved_while_gated = 1'b1;
-      end
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (!enable_previous[s] && history_current[l][s] != history_previous[l][s]) begin
+        bank = int'(SHADOW_SLOTS[l][s]);
+        if (!hit_enable[bank][s] && hit_current[s][l] != hit_previous[s][l]) begin
+          slot_moved_while_gated = 1'b1;
+        end
+        if (!history_enable[bank][s] && history_current[l][s] != history_previous[l][s]) begin
           slot_moved_while_gated = 1'b1;
         end
       end
@@ -97,18 +131,40 @@ module dky_neighbor_keep_checker
   slot_still_while_gated: assert property (
     @(posedge clk) disable iff (!rst_n)
     !test_mode |=> !slot_moved_while_gated(hit_p2_q, $past(hit_p2_q), spatial_history_q,
-                                           $past(spatial_history_q), $past(slot_clock_enable))
+                                           $past(spatial_history_q), $past(hit_clock_enable),
+                                           $past(history_clock_enable))
   );
 
   boundary_still_while_gated: assert property (
     @(posedge clk) disable iff (!rst_n)
     !boundary_clock_enable && !test_mode
-      |=> $stable(hit_p3_q) && $stable(hit_p4_q) && $stable({edge_left_out, edge_right_out})
+      |=> $stable(hit_p3_q & SHADOW_HITS) && $stable(hit_p4_q & SHADOW_HITS)
+  );
+
+  near_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !near_clock_enable && !test_mode
+      |=> $stable(hit_p3_q & ~SHADOW_HITS) && $stable({edge_left_out, edge_right_out})
+  );
+
+  far_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !far_clock_enable && !test_mode |=> $stable(hit_p4_q & ~SHADOW_HITS) && $stable(remote_p4_q)
+  );
+
+  remote_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !remote_clock_enable && !test_mode |=> $stable(remote_p3_q)
   );
 
   gate_still_while_gated: assert property (
     @(posedge clk) disable iff (!rst_n)
-    !gate_clock_enable && !test_mode |=> $stable(nk_lane_gate) && $stable(keep_shadow_q)
+    !gate_clock_enable && !test_mode |=> $stable(gate_shadow_q) && $stable(keep_shadow_q)
+  );
+
+  gate_physics_still_while_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !gate_physics_clock_enable && !test_mode |=> $stable(gate_physics_q)
   );
 
   keep_still_while_gated: assert property (
@@ -152,6 +208,7 @@ module dky_neighbor_keep_checker
   slot_vector_t      spatial_seen_q [RING];
   slot_vector_t      hit_seen_q [RING];
   logic [RING-1:0]   off_seen_q;
+  logic [RING-1:0]   skip_seen_q;
 
   assign period = pl_nk_start ? period_q + 1'b1 : period_q;
 
@@ -159,6 +216,7 @@ module dky_neighbor_keep_checker
     if (!rst_n) begin
       period_q <= '0;
       off_seen_q <= '1;
+      skip_seen_q <= '0;
       for (int p = 0; p < RING; p++) begin
         spatial_seen_q[p] <= '0;
         hit_seen_q[p] <= '0;
@@ -166,6 +224,7 @@ module dky_neighbor_keep_checker
     end else begin
       period_q <= period;
       off_seen_q[period] <= tt_nk_xing.mode == MODE_OFF;
+      skip_seen_q[period] <= tt_nk_xing.skip;
       for (int l = 0; l < NUM_LANES; l++) begin
         for (int s = 0; s < SLOTS_PER_LANE; s++) begin
           if (pl_nk_phase == PHASE_W'(s)) begin
@@ -197,9 +256,11 @@ module dky_neighbor_keep_checker
       gate_expected |= spatial_seen_q[back(period, D_GATE - SPATIAL_STAGE - d)];
     end
     keep_by_own_hit = off_seen_q[back(period, D_KEEP)] ? '0 :
-      hit_seen_q[back(period, D_KEEP - HIT_STAGE)] & USED_SLOTS;
+      hit_seen_q[back(period, D_KEEP - HIT_STAGE)] & USED_SLOTS
+        & ~(skip_seen_q[back(period, D_KEEP)] ? PHYSICS_SLOTS : '0);
     gate_by_own_hit = off_seen_q[back(period, D_GATE)] ? '0 :
-      hit_seen_q[back(period, D_GATE - HIT_STAGE)] & USED_SLOTS;
+      hit_seen_q[back(period, D_GATE - HIT_STAGE)] & USED_SLOTS
+        & ~(skip_seen_q[back(period, D_GATE)] ? PHYSICS_SLOTS : '0);
   end
 
   // KEEP AND GATE TIMING
@@ -247,6 +308,7 @@ module dky_neighbor_keep_checker
   slot_vector_t          hit_period;
   logic [2*EDGE_W-1:0]   remote_period_q;
   logic [2*EDGE_W-1:0]   remote_period;
+  logic [2*EDGE_W-1:0]   remote_taken;
   logic [STARTS_W-1:0]   starts_q;
   logic                  edge_crossing_live;
   logic [2*EDGE_W-1:0]   edge_expected;
@@ -280,7 +342,9 @@ module dky_neighbor_keep_checker
 
   // Crossings before the first count as OFF
   assign edge_crossing_live = (int'(starts_q) + int'(pl_nk_start) >= EDGE_STAGE)
-                           && !off_seen_q[back(period, EDGE_STAGE - 1)];
+                           && !off_seen_q[back(period, EDGE_STAGE - 1)]
+                           && !skip_seen_q[back(period, EDGE_STAGE - 1)];
+  assign remote_taken = skip_seen_q[back(period, EDGE_STAGE)] ? '0 : remote_period;
   assign edge_expected = edge_crossing_live
       ? {edge_bits(cfg_nk_global.edge_right_sel, hit_period),
          edge_bits(cfg_nk_global.edge_left_sel, hit_period)}
@@ -312,12 +376,46 @@ module dky_neighbor_keep_checker
 
   edge_inputs_of_ended_period: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pl_nk_start |-> remote_p4_q == $past(remote_period)
+    pl_nk_start |-> remote_p4_q == $past(remote_taken)
+  );
+
+  // SKIPPED CROSSINGS
+  // In P(n) the edge outputs and the near snapshot hold crossing n - 3, the
+  // sampled edge inputs belong to n - 3, and S is formed for n - 4.
+  function automatic logic [NUM_LANES-1:0] physics_lanes(input logic [PHASE_W-1:0] phase);
+    physics_lanes = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS_PER_LANE; s++) begin
+        if (phase == PHASE_W'(s)) begin
+          physics_lanes[l] = PHYSICS_SLOTS[l][s];
+        end
+      end
+    end
+  endfunction
+
+  skipped_edge_outputs_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skip_seen_q[back(period, EDGE_STAGE)] |-> {edge_right_out, edge_left_out} == '0
+  );
+
+  skipped_hit_snapshot_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skip_seen_q[back(period, EDGE_STAGE)] |-> (hit_p3_q & ~SHADOW_HITS) == '0
+  );
+
+  skipped_edge_inputs_not_sampled: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skip_seen_q[back(period, EDGE_STAGE)] |-> remote_p3_q == '0 && !remote_clock_enable
+  );
+
+  skipped_physics_spatial_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skip_seen_q[back(period, SPATIAL_STAGE)] |-> (spatial_p4 & physics_lanes(pl_nk_phase)) == '0
   );
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = &{1'b0, tt_nk_xing, cfg_nk_global, hit_p3_q, hit_p4_q};
+  assign unused_inputs = &{1'b0, tt_nk_xing, cfg_nk_global, hit_p4_q};
 
   // COVER POINTS
   // The members that every covergroup is given are never used
@@ -333,6 +431,14 @@ module dky_neighbor_keep_checker
       bins k12 = {12};
     }
     keep_all_mode: coverpoint cfg_nk_global.keep_all iff (rst_n && pl_nk_start) {bins hit = {1'b1};}
+    edge_input_in_skipped_crossing: coverpoint pl_nk_phase == PHASE_W'(EDGE_SAMPLE_PHASE)
+        && skip_seen_q[back(period, EDGE_STAGE)] && {edge_right_in, edge_left_in} != '0 iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    shadow_spatial_in_skipped_crossing: coverpoint skip_seen_q[back(period, SPATIAL_STAGE)]
+        && (spatial_p4 & ~physics_lanes(pl_nk_phase)) != '0 iff (rst_n) {
+      bins hit = {1'b1};
+    }
     hit_with_peak_only: coverpoint lane_nk_hit != '0 && cfg_nk_global.peak_only iff (rst_n) {
       bins hit = {1'b1};
     }
