@@ -11,6 +11,7 @@ module dky_latency_buffer_checker
   input logic [PHASE_W-1:0]                   pl_lb_phase,
   input logic                                 pl_lb_start,
   input logic                                 pl_lb_realign,
+  input xing_info_t                           tt_lb_xing,
   input lb_write_t [NUM_LANES-1:0]            lane_lb_write,
   input lb_read_req_t                         eb_lb_read,
   input lb_read_rsp_t [NUM_LANES-1:0]         lb_eb_read,
@@ -88,6 +89,29 @@ module dky_latency_buffer_checker
       cut_left_q != '0 |=> lb_tt_fill[l] == '0
     );
   end
+
+  // SKIPPED CROSSINGS
+  // Bit k holds the skip of crossing n - k after the start of P(n), whose words are
+  // those of crossing n - 6. No lane writes a skipped crossing, so the counts restart.
+  logic [WRITE_DELAY:0] skip_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_seen_q <= '0;
+    end else if (pl_lb_start) begin
+      skip_seen_q <= {skip_seen_q[WRITE_DELAY-1:0], tt_lb_xing.skip};
+    end
+  end
+
+  skipped_crossing_not_written: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skip_seen_q[WRITE_DELAY] |-> ram_write == '0
+  );
+
+  fill_restarts_after_skip: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    skip_seen_q[WRITE_DELAY] && pl_lb_phase == PHASE_W'(LB_WRITE_PHASE_2) |=> lb_tt_fill == '0
+  );
 
   cut_count_loaded_on_realign: assert property (
     @(posedge clk) disable iff (!rst_n)
@@ -218,7 +242,7 @@ module dky_latency_buffer_checker
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = &{1'b0, lane_lb_write, lb_eb_read};
+  assign unused_inputs = &{1'b0, lane_lb_write, lb_eb_read, tt_lb_xing};
 
 endmodule
 
