@@ -67,9 +67,20 @@ Crossing signals
 
 ``dky_trigger_timing`` registers ``tt_all_xing`` at the capture cycle, so it describes crossing
 ``n`` for the whole of ``P(n)``: BCID, orbit, crossing address (``n`` modulo
-``BUFFER_CROSSINGS``), run mode, calibration window and ``back_end_active`` (RUN or any event
-outstanding at the capture cycle). ``tt_lane_ped_cal_gate`` and ``tt_lane_ped_bcid`` describe
-crossing ``n - 7`` during ``P(n)``, for the pedestal update.
+``BUFFER_CROSSINGS``), run mode, calibration window, ``back_end_active`` (RUN or any event
+outstanding at the capture cycle) and ``skip``. ``tt_lane_ped_cal_gate`` and
+``tt_lane_ped_bcid`` describe crossing ``n - 7`` during ``P(n)``, for the pedestal update.
+
+``skip`` is set when the crossing's run mode is PEDESTAL and the low ``cfg_tt_trig.ped_decim``
+bits of its BCID, as formed in the capture cycle after BCR, RESYNC or the orbit wrap, are not
+all zero. ``cfg_tt_trig.ped_decim`` is the stage-0 copy of ``PEDESTAL.DECIM``, so crossing ``B``
+of a commit still uses the old value. ``tt_ic_capture_skip`` carries the same decision
+combinationally in the capture cycle itself, for the capture clock gate, and is meaningful only
+while ``pl_all_capture`` is high. Both candidates of the BCID (the natural successor and the
+preset) are tested from registers and settings alone, so the strobe and the fast commands only
+drive the final select and the AND with the capture. The tests are not registered a cycle
+ahead, because the run mode can be written in any cycle, a realignment can capture in the cycle
+after a stage-0 copy, and two captures can follow each other.
 
 An L1A is snapshot with the fill counts and writing flags in the ``pl_all_start`` cycle after
 its capture and decided in the next cycle, so it never waits for a phase number. A realigning
@@ -92,7 +103,8 @@ its dirty staged values on its stage:
      - Values
    * - 0
      - channel mask, thresholds, filter coefficients (lane banks); saturation, pile-up, shadow
-       baseline, every trigger setting (``cfg_tt_trig``); self-test settings and shape table
+       baseline, every trigger setting (``cfg_tt_trig``, with the copy of ``PEDESTAL.DECIM`` for
+       the skip); self-test settings and shape table
        (``cfg_st_cfg``, ``cfg_st_shapes``)
    * - 1
      - peak-only and minimum time over threshold
@@ -103,7 +115,7 @@ its dirty staged values on its stage:
    * - 6
      - keep-all
    * - 7
-     - pedestal ``k``, decimation, noise default
+     - pedestal ``k``, decimation of the updates, noise default
 
 ``dky_commit_ctrl`` takes every period start from cycle ``w + 2`` on as a candidate for ``B``.
 At the request it loads a 13-bit down counter with twice the active ``ORBIT_LEN``
@@ -126,6 +138,22 @@ Lane pipeline
 ``s + 1`` of ``P(t)`` (slot 10 at phase 0 of ``P(t+1)``). Call that cycle ``L0``. A lane takes samples while some used slot was unmasked in
 the current or the last 7 crossings, and keeps its clock for 2 crossings more, so its pipeline
 is empty whenever the clock stops.
+
+The physics slots of a skipped crossing are not selected at all: ``ic_lane_sample.valid`` and
+``acquire_start`` stay low, and the slot's pile-up state and its clock gate stay still, so the
+next presented crossing compares with the last presented one. Shadow slots are presented in
+every crossing. Two flags go with each valid sample:
+
+- ``bypass``: a physics slot of a PEDESTAL crossing;
+- ``restart``: a physics slot of a RUN crossing whose previous presented crossing was PEDESTAL,
+  in a lane that is not gated (some used slot unmasked in the presentation cycle). It is raised
+  once. Carrying it past a realignment that drops the sample is left to the lane, as for an
+  acquisition prime.
+
+``ic_lane_enable`` keeps its crossing-level meaning: the lane has work (block locked, run mode
+not OFF, some used slot unmasked) in the current crossing or had it in one of the last 9. A skipped crossing counts as work, because its shadow slots run and the lane's
+pipeline still drains the crossings before it. The lane gates its own stages inside that
+enable for the physics slots of a skipped crossing.
 
 .. list-table::
    :header-rows: 1
@@ -342,6 +370,11 @@ Neighbour keep
   itself stays off the strobe, which arrives late in its cycle: on the strobe it failed setup
   by 38 ps in synthesis of the bank.
 - ``S(q, t)`` is formed at phase ``s`` of ``P(t+4)``.
+- The ``skip`` of each crossing is shifted into a history beside the OFF history. For a skipped
+  crossing ``t`` the physics bits of ``H(t)`` are taken as 0 (the straight path of the capture
+  cycle included), the edge outputs carry zeros in ``P(t+3)``, the edge inputs of ``P(t+3)``
+  are neither sampled nor passed to the snapshot, and ``S(q, t)`` of a physics slot is 0. The
+  keep and gate windows see those zeros. Shadow bits are formed as in any crossing.
 - ``nk_lane_keep[l]`` holds ``S(t-1) | S(t) | S(t+1)`` for the lane's 11 slots from phase 1 of
   ``P(t+6)`` to phase 0 of ``P(t+7)``. The lane adds keep-all and the carried mask.
 - ``nk_lane_gate[l]`` holds ``S(t-2) | .. | S(t+2)`` from phase 1 of ``P(t+7)`` to phase 0 of
@@ -510,8 +543,10 @@ Datapath and back-end clocks
 Each lane keeps its lane clock, and the history banks and the builder keep their gates. Inside
 them and in the units around them, registers that load on a known event take a gated clock:
 
-- ``dky_input_capture``: the capture register, the crossing mode and the lane-enable history
-  clock only at the capture cycle, and each slot's pile-up state only in its presentation cycle.
+- ``dky_input_capture``: the lane-enable history clocks only at the capture cycle, and the
+  capture register only at the capture cycle of a crossing that is not skipped. Each slot's
+  pile-up state clocks only in its presentation cycle, so never for a physics slot of a
+  skipped crossing.
 - ``dky_pedestal_tracker``: an update that is skipped (gated, decimated, masked or saturated)
   holds the inputs of the error subtractor at zero, and stages 1 to 4 clock only while an applied
   update is in flight. Each slot's accumulator, noise, remainders and acquisition state clock
@@ -520,12 +555,20 @@ them and in the units around them, registers that load on a known event take a g
 - ``dky_lane_history``: the buffer-word registers load only while ``back_end_active`` holds,
   so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load, because the
   pedestal update reads them.
-- ``dky_neighbor_keep``: the hit bits and the ``S`` history of slot ``s`` clock at phase ``s``
-  and at the period boundary, the snapshots and edge registers at the boundary and at the edge
-  sample, the gate vector at the start. The physics keep bits load only while
-  ``back_end_active`` holds, because only the buffer reads them. The shadow keep bits load in
-  every mode for the self-test. With four OFF crossings behind, no hit arriving and every
-  history bit clear, the slot, gate and keep clocks stop.
+- ``dky_neighbor_keep``: each slot's hit bits and ``S`` history sit in a physics bank and, where
+  the slot has shadow lanes, a shadow bank, each with its own gates. The hit bits of slot ``s``
+  clock at phase ``s`` and at the period boundary, except in a physics bank while the crossing
+  collected is skipped. The ``S`` history writes at phase ``s``, except in a physics bank while
+  ``S`` is formed for a skipped crossing, and shifts at the start only when the bank holds a set
+  bit. The shadow snapshots and the crossing histories clock at the boundary. The physics
+  snapshots, the edge outputs and the sampled edge inputs clock at the boundary (the inputs also
+  at the sample) unless both crossings involved are skipped, since a skipped crossing's bits are
+  already 0. The gate vector loads at the start, its physics half only while it or the ``S``
+  history holds a set bit. The physics keep bits load only while ``back_end_active`` holds,
+  because only the buffer reads them. The shadow keep bits load in every mode for the
+  self-test. With four OFF crossings behind, no hit arriving and every history bit clear, the
+  slot, gate and keep clocks stop. In a pedestal run at ``DECIM = 3`` the physics banks thus
+  clock in one crossing of eight, and the gate and history banks hardly at all.
 - ``dky_derandomizer``: a lane clocks only while the builder writes or commits, a fetch is issued
   or lands, or the framer pops, and for the cycle in which its occupancy follows a moved
   pointer. The maximum tree and the ECC counts clock for the tree depth after the last
