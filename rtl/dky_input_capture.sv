@@ -13,8 +13,12 @@ module dky_input_capture
   input  logic                                      pl_ic_capture,
   input  logic                                      pl_ic_start,
   input  logic                                      pl_ic_locked,
+  input  logic                                      pl_ic_strobe_ok,
+  input  logic                                      fcmd_bcr,
+  input  logic                                      fcmd_resync,
   input  xing_info_t                                tt_ic_xing,
-  input  logic                                      tt_ic_capture_skip,
+  input  logic                                      tt_ic_skip_natural,
+  input  logic                                      tt_ic_skip_preset,
   input  lane_global_cfg_t                          cfg_ic_global,
   input  logic [NUM_SHADOW-1:0][SAMPLE_W-1:0]       st_ic_shadow_sample,
   input  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]  lane_ic_mask,
@@ -52,8 +56,11 @@ module dky_input_capture
   // CAPTURE CLOCKS
   // Registers loaded only at the capture cycle take a clock only then. The
   // physics samples of a skipped crossing are never presented, so the capture
-  // register keeps its clock shut for that crossing.
+  // register keeps its clock shut for that crossing. A BCR or RESYNC with the
+  // strobe selects the skip of the preset BCID, both tests being ready early,
+  // so the strobe reaches the gate through a select and an AND.
   logic crossing_clk;
+  logic capture_skip;
   logic capture_clock_enable;
   logic capture_clk;
 
@@ -64,7 +71,9 @@ module dky_input_capture
     .gated_clk (crossing_clk)
   );
 
-  assign capture_clock_enable = pl_ic_capture && !tt_ic_capture_skip;
+  assign capture_skip = (pl_ic_strobe_ok && (fcmd_bcr || fcmd_resync)) ? tt_ic_skip_preset
+                                                                       : tt_ic_skip_natural;
+  assign capture_clock_enable = pl_ic_capture && !capture_skip;
 
   dky_clock_gate u_capture_gate (
     .clk       (clk),

@@ -87,7 +87,8 @@ module dky_top
 
   // TIMING SIGNALS
   xing_info_t                              tt_all_xing;
-  logic                                    tt_ic_capture_skip;
+  logic                                    tt_ic_skip_natural;
+  logic                                    tt_ic_skip_preset;
   logic                                    tt_lane_ped_cal_gate;
   logic [6:0]                              tt_lane_ped_bcid;
   accept_entry_t                           tt_eb_accept;
@@ -233,7 +234,8 @@ module dky_top
     .lf_tt_frame_done     (lf_tt_frame_done),
     .eb_tt_accept_pop     (eb_tt_accept_pop),
     .tt_all_xing          (tt_all_xing),
-    .tt_ic_capture_skip   (tt_ic_capture_skip),
+    .tt_ic_skip_natural   (tt_ic_skip_natural),
+    .tt_ic_skip_preset    (tt_ic_skip_preset),
     .tt_lane_ped_cal_gate (tt_lane_ped_cal_gate),
     .tt_lane_ped_bcid     (tt_lane_ped_bcid),
     .tt_eb_accept         (tt_eb_accept),
@@ -256,8 +258,12 @@ module dky_top
     .pl_ic_capture       (pl_all_capture),
     .pl_ic_start         (pl_all_start),
     .pl_ic_locked        (pl_all_locked),
+    .pl_ic_strobe_ok     (pl_tt_strobe_ok),
+    .fcmd_bcr            (fcmd_bcr),
+    .fcmd_resync         (fcmd_resync),
     .tt_ic_xing          (tt_all_xing),
-    .tt_ic_capture_skip  (tt_ic_capture_skip),
+    .tt_ic_skip_natural  (tt_ic_skip_natural),
+    .tt_ic_skip_preset   (tt_ic_skip_preset),
     .cfg_ic_global       (cfg_all_global),
     .st_ic_shadow_sample (st_ic_shadow_sample),
     .lane_ic_mask        (lane_ic_mask),

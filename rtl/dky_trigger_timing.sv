@@ -28,7 +28,8 @@ module dky_trigger_timing
   input  logic                             lf_tt_frame_done,
   input  logic                             eb_tt_accept_pop,
   output xing_info_t                       tt_all_xing,
-  output logic                             tt_ic_capture_skip,
+  output logic                             tt_ic_skip_natural,
+  output logic                             tt_ic_skip_preset,
   output logic                             tt_lane_ped_cal_gate,
   output logic [6:0]                       tt_lane_ped_bcid,
   output accept_entry_t                    tt_eb_accept,
@@ -164,8 +165,9 @@ module dky_trigger_timing
 
   // SKIP DECISION
   // Both candidates of the captured BCID are tested from registers and settings
-  // alone, so the strobe and the commands only select one on their way to the
-  // capture clock gate.
+  // alone. The strobe and the commands only select one, here for the record and
+  // in the input capture for its clock gate, so that the late path to the gate
+  // stays inside that unit.
   logic [BCID_W-1:0] decim_mask;
   logic              skip_mode;
   logic              skip_capture;
@@ -179,7 +181,8 @@ module dky_trigger_timing
   assign skip_preset = skip_mode && ((cfg_tt_trig.bcid_preset & decim_mask) != '0);
   assign skip_capture = (cmd_resync || cmd_bcr) ? skip_preset : skip_natural;
 
-  assign tt_ic_capture_skip = skip_capture;
+  assign tt_ic_skip_natural = skip_natural;
+  assign tt_ic_skip_preset = skip_preset;
 
   // CALIBRATION
   logic                   cal_pending_q;

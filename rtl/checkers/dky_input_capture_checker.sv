@@ -13,7 +13,7 @@ module dky_input_capture_checker
   input logic                                     pl_ic_capture,
   input logic                                     pl_ic_locked,
   input xing_info_t                               tt_ic_xing,
-  input logic                                     tt_ic_capture_skip,
+  input logic                                     capture_skip,
   input logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] lane_ic_mask,
   input lane_sample_t [NUM_LANES-1:0]             ic_lane_sample,
   input logic [NUM_LANES-1:0]                     ic_lane_enable,
@@ -38,17 +38,17 @@ module dky_input_capture_checker
   // and the crossing record carries the same decision
   capture_shut_when_skipped: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pl_ic_capture && tt_ic_capture_skip |-> !capture_clock_enable
+    pl_ic_capture && capture_skip |-> !capture_clock_enable
   );
 
   capture_still_when_skipped: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pl_ic_capture && tt_ic_capture_skip && !test_mode |=> $stable(capture_sample)
+    pl_ic_capture && capture_skip && !test_mode |=> $stable(capture_sample)
   );
 
   record_skip_matches_capture: assert property (
     @(posedge clk) disable iff (!rst_n)
-    pl_ic_capture |=> tt_ic_xing.skip == $past(tt_ic_capture_skip)
+    pl_ic_capture |=> tt_ic_xing.skip == $past(capture_skip)
   );
 
   // Every slot in one property, because the simulator's cost per cycle grows
@@ -236,7 +236,7 @@ module dky_input_capture_checker
   // The members that every covergroup is given are never used
   covergroup capture_cover_cg @(posedge clk);
     slot_returns_to_run: coverpoint cover_restart != '0 iff (rst_n) {bins hit = {1'b1};}
-    capture_skipped: coverpoint pl_ic_capture && tt_ic_capture_skip iff (rst_n) {
+    capture_skipped: coverpoint pl_ic_capture && capture_skip iff (rst_n) {
       bins hit = {1'b1};
     }
   endgroup
@@ -258,6 +258,5 @@ bind dky_input_capture dky_input_capture_checker #(
   .ic_lane_sample (ic_lane_sample),
   .ic_lane_enable (ic_lane_enable),
   .ic_lane_feed   (ic_lane_feed),
-  .tt_ic_capture_skip (tt_ic_capture_skip),
   .*
 );
