@@ -74,13 +74,20 @@ outstanding at the capture cycle) and ``skip``. ``tt_lane_ped_cal_gate`` and
 ``skip`` is set when the crossing's run mode is PEDESTAL and the low ``cfg_tt_trig.ped_decim``
 bits of its BCID, as formed in the capture cycle after BCR, RESYNC or the orbit wrap, are not
 all zero. ``cfg_tt_trig.ped_decim`` is the stage-0 copy of ``PEDESTAL.DECIM``, so crossing ``B``
-of a commit still uses the old value. ``tt_ic_capture_skip`` carries the same decision
-combinationally in the capture cycle itself, for the capture clock gate, and is meaningful only
-while ``pl_all_capture`` is high. Both candidates of the BCID (the natural successor and the
-preset) are tested from registers and settings alone, so the strobe and the fast commands only
-drive the final select and the AND with the capture. The tests are not registered a cycle
-ahead, because the run mode can be written in any cycle, a realignment can capture in the cycle
-after a stage-0 copy, and two captures can follow each other.
+of a commit still uses the old value. Both candidates of the BCID are tested from registers and
+settings alone, and the input capture needs the decision in the capture cycle itself, for its
+clock gate:
+
+- ``tt_ic_skip_natural``: the crossing captured in this cycle is skipped if it takes the
+  natural BCID (the successor, or 0 at the orbit wrap);
+- ``tt_ic_skip_preset``: the same if it takes ``BCID_PRESET`` (a BCR or RESYNC with the strobe).
+
+Both are meaningful only while ``pl_all_capture`` is high. ``dky_input_capture`` selects between
+them with ``pl_tt_strobe_ok``, ``fcmd_bcr`` and ``fcmd_resync``, as ``dky_trigger_timing`` does
+for the record, so the strobe reaches the capture gate through a select and an AND inside one
+unit. The tests are not registered a cycle ahead, because the run mode can be written in any
+cycle, a realignment can capture in the cycle after a stage-0 copy, and two captures can follow
+each other.
 
 An L1A is snapshot with the fill counts and writing flags in the ``pl_all_start`` cycle after
 its capture and decided in the next cycle, so it never waits for a phase number. A realigning
