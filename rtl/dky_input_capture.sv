@@ -88,7 +88,7 @@ module dky_input_capture
   always_ff @(posedge capture_clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_sample <= '0;
-    end else if (capture_clock_enable) begin
+    end else if (pl_ic_capture) begin
       capture_sample <= adc_sample;
     end
   end
