@@ -169,7 +169,9 @@ module dky_neighbor_keep
     .gated_clk (boundary_clk)
   );
 
-  // H(t-2) and the edge outputs move at the boundary unless t-2 and t-3 are skipped
+  // H(t-2) and the edge outputs move at the boundary unless t-2 and t-3 are
+  // skipped. The flops keep the boundary as their data enable, because the
+  // strobe reaches it late and the gate alone can take the skip.
   assign near_clock_enable = period_boundary && !(xing_skip_q[2] && xing_skip_q[3]);
 
   dky_clock_gate u_near_gate (
@@ -188,7 +190,9 @@ module dky_neighbor_keep
     .gated_clk (far_clk)
   );
 
-  assign remote_clock_enable = !xing_skip_q[3] && (edge_sample || period_boundary);
+  // The clear at the boundary stays ungated, so that the late capture passes
+  // one gate on its way to the clock gate
+  assign remote_clock_enable = period_boundary || (edge_sample && !xing_skip_q[3]);
 
   dky_clock_gate u_remote_gate (
     .clk       (clk),
@@ -360,7 +364,7 @@ module dky_neighbor_keep
   always_ff @(posedge near_clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_p3_physics_q <= '0;
-    end else if (near_clock_enable) begin
+    end else if (period_boundary) begin
       hit_p3_physics_q <= hit_p2_flat[SHADOW_BASE_SLOT-1:0];
     end
   end
@@ -369,7 +373,7 @@ module dky_neighbor_keep
     if (!rst_n) begin
       hit_p4_physics_q <= '0;
       remote_p4_q <= '0;
-    end else if (far_clock_enable) begin
+    end else if (period_boundary) begin
       hit_p4_physics_q <= hit_p3_physics_q;
       remote_p4_q <= remote_p3_full;
     end
@@ -395,7 +399,7 @@ module dky_neighbor_keep
     if (!rst_n) begin
       edge_left_out <= '0;
       edge_right_out <= '0;
-    end else if (near_clock_enable) begin
+    end else if (period_boundary) begin
       edge_left_out <= (xing_off_q[EDGE_OFF_AGE] || xing_skip_q[EDGE_OFF_AGE]) ? '0 : edge_left_p2;
       edge_right_out <= (xing_off_q[EDGE_OFF_AGE] || xing_skip_q[EDGE_OFF_AGE]) ? '0 : edge_right_p2;
     end

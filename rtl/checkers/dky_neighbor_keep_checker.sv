@@ -9,6 +9,7 @@ module dky_neighbor_keep_checker
   input logic                                     rst_n,
   input logic [PHASE_W-1:0]                       pl_nk_phase,
   input logic                                     pl_nk_start,
+  input logic                                     pl_nk_capture,
   input xing_info_t                               tt_nk_xing,
   input lane_global_cfg_t                         cfg_nk_global,
   input logic [NUM_LANES-1:0]                     lane_nk_hit,
@@ -405,7 +406,8 @@ module dky_neighbor_keep_checker
 
   skipped_edge_inputs_not_sampled: assert property (
     @(posedge clk) disable iff (!rst_n)
-    skip_seen_q[back(period, EDGE_STAGE)] |-> remote_p3_q == '0 && !remote_clock_enable
+    skip_seen_q[back(period, EDGE_STAGE)]
+      |-> remote_p3_q == '0 && (remote_clock_enable == pl_nk_capture)
   );
 
   skipped_physics_spatial_zero: assert property (
