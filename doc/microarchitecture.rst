@@ -567,10 +567,11 @@ them and in the units around them, registers that load on a known event take a g
   clock at phase ``s`` and at the period boundary, except in a physics bank while the crossing
   collected is skipped. The ``S`` history writes at phase ``s``, except in a physics bank while
   ``S`` is formed for a skipped crossing, and shifts at the start only when the bank holds a set
-  bit. The shadow snapshots and the crossing histories clock at the boundary. The physics
-  snapshots, the edge outputs and the sampled edge inputs clock at the boundary (the inputs also
-  at the sample) unless both crossings involved are skipped, since a skipped crossing's bits are
-  already 0. The gate vector loads at the start, its physics half only while it or the ``S``
+  bit. The shadow snapshots, the crossing histories and the sampled edge inputs clock at the
+  boundary, and the edge inputs at the sample phase only for a crossing that is not skipped. The
+  physics snapshots and the edge outputs clock at the boundary unless both crossings involved
+  are skipped, since a skipped crossing's bits are already 0. These registers keep the boundary
+  itself as their data enable, so the late capture reaches each gate through one gate. The gate vector loads at the start, its physics half only while it or the ``S``
   history holds a set bit. The physics keep bits load only while ``back_end_active`` holds,
   because only the buffer reads them. The shadow keep bits load in every mode for the
   self-test. With four OFF crossings behind, no hit arriving and every history bit clear, the
