@@ -7,6 +7,12 @@ module dky_pz_filter_checker
   input logic                pz_flush,
   input logic                pz_in_valid,
   input logic [SLOT_W-1:0]   pz_in_slot,
+  input logic [SAMPLE_W-1:0] pz_in_sample,
+  input logic                pz_in_bypass,
+  input logic [SAMPLE_W-1:0] x1_q [2**SLOT_W],
+  input logic [Y_W-1:0]      y1_q [2**SLOT_W],
+  input logic [6:1]          pass_enable,
+  input logic [6:1]          product_enable,
   input logic                pz_read_valid,
   input logic [SLOT_W-1:0]   pz_read_slot,
   input logic                pz_out_valid,
@@ -92,6 +98,72 @@ module dky_pz_filter_checker
   output_known: assert property (
     @(posedge clk) disable iff (!rst_n)
     pz_out_valid |-> !$isunknown({pz_out_slot, pz_out_y})
+  );
+
+  // BYPASS
+  // A bypassed sample leaves as x << 8 and never writes x1 or y1. A slot's state
+  // changes only STATE_DELAY cycles after an unflushed, filtered entry of it.
+  logic [STATE_DELAY-1:0]                 filtered_seen;
+  logic [PZ_LATENCY-1:0]                  bypass_seen;
+  logic [PZ_LATENCY-1:0][SAMPLE_W-1:0]    sample_seen;
+  logic [SLOTS_PER_LANE-1:0]              state_written;
+  logic [SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] x1_slots;
+  logic [SLOTS_PER_LANE-1:0][Y_W-1:0]      y1_slots;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filtered_seen <= '0;
+      bypass_seen <= '0;
+    end else begin
+      filtered_seen <= {filtered_seen[STATE_DELAY-2:0], pz_in_valid && !pz_in_bypass};
+      bypass_seen <= {bypass_seen[PZ_LATENCY-2:0], pz_in_valid && pz_in_bypass};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sample_seen <= {sample_seen[PZ_LATENCY-2:0], pz_in_sample};
+  end
+
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_state_view
+    assign x1_slots[slot] = x1_q[slot];
+    assign y1_slots[slot] = y1_q[slot];
+    assign state_written[slot] = filtered_seen[STATE_DELAY-1]
+                              && slot_seen[STATE_DELAY-1] == SLOT_W'(slot)
+                              && flush_seen == '0;
+  end
+
+  typedef logic [SLOTS_PER_LANE-1:0][SAMPLE_W-1:0] x1_vector_t;
+  typedef logic [SLOTS_PER_LANE-1:0][Y_W-1:0] y1_vector_t;
+
+  function automatic logic [SLOTS_PER_LANE-1:0] state_moved(input x1_vector_t x1_current,
+                                                            input x1_vector_t x1_previous,
+                                                            input y1_vector_t y1_current,
+                                                            input y1_vector_t y1_previous);
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      state_moved[slot] = x1_current[slot] != x1_previous[slot]
+                       || y1_current[slot] != y1_previous[slot];
+    end
+  endfunction
+
+  state_only_from_filtered_sample: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    1'b1 |=> (state_moved(x1_slots, $past(x1_slots), y1_slots, $past(y1_slots))
+              & ~$past(state_written)) == '0
+  );
+
+  bypass_output_is_sample: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pz_out_valid && bypass_seen[PZ_LATENCY-1]
+      |-> pz_out_y == {sample_seen[PZ_LATENCY-1], {Y_FRAC{1'b0}}}
+  );
+
+  // STAGE CLOCKS
+  // Pass stages clock only for an entering sample, product stages only for a
+  // filtered one
+  stage_clocks_follow_samples: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (pass_enable & ~{valid_seen[4:0], pz_in_valid}) == '0
+      && (product_enable & ~{filtered_seen[4:0], pz_in_valid && !pz_in_bypass}) == '0
   );
 
 endmodule
