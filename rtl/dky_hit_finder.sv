@@ -4,6 +4,7 @@ module dky_hit_finder
 (
   input  logic                    clk,
   input  logic                    rst_n,
+  input  logic                    test_mode,
   input  logic                    hf_flush,
   input  logic                    hf_in_valid,
   input  logic [SLOT_W-1:0]       hf_in_slot,
@@ -89,6 +90,25 @@ module dky_hit_finder
   logic [TOT_W-1:0]           tot_prev_h1;
   logic                       acquiring_prev_h1;
 
+  // STAGE CLOCKS
+  // The input and output registers clock only for a slot that enters them
+  logic input_clk;
+  logic output_clk;
+
+  dky_clock_gate u_input_gate (
+    .clk       (clk),
+    .cg_enable (hf_in_valid),
+    .test_mode (test_mode),
+    .gated_clk (input_clk)
+  );
+
+  dky_clock_gate u_output_gate (
+    .clk       (clk),
+    .cg_enable (valid_h1),
+    .test_mode (test_mode),
+    .gated_clk (output_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_h1 <= 1'b0;
@@ -97,7 +117,7 @@ module dky_hit_finder
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge input_clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_h1 <= '0;
       diff_h1 <= '0;
@@ -175,7 +195,7 @@ module dky_hit_finder
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge output_clk or negedge rst_n) begin
     if (!rst_n) begin
       count_slot_h2 <= '0;
     end else if (valid_h1) begin
@@ -183,51 +203,83 @@ module dky_hit_finder
     end
   end
 
+  // Each slot's state clocks for its own decision and for a flush, and its hit
+  // counter for a count or a clear
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_state
     logic write_here;
     logic count_here;
     logic clear_here;
+    logic state_clk;
+    logic count_clk;
 
     assign write_here = valid_h1 && !hf_flush && slot_h1 == SLOT_W'(slot);
     assign count_here = count_valid_h2 && count_slot_h2 == SLOT_W'(slot)
                      && hit_count_q[slot] != HIT_COUNT_MAX;
     assign clear_here = hf_rb_clear && hf_rb_slot == SLOT_W'(slot);
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    dky_clock_gate u_state_gate (
+      .clk       (clk),
+      .cg_enable ((valid_h1 && slot_h1 == SLOT_W'(slot)) || hf_flush),
+      .test_mode (test_mode),
+      .gated_clk (state_clk)
+    );
+
+    dky_clock_gate u_count_gate (
+      .clk       (clk),
+      .cg_enable (count_here || clear_here),
+      .test_mode (test_mode),
+      .gated_clk (count_clk)
+    );
+
+    logic signed [D_W-1:0]  slot_diff_prev_q;
+    logic                   slot_rising_prev_q;
+    logic                   slot_acquiring_prev_q;
+    logic                   slot_over_prev_q;
+    logic [TOT_W-1:0]       slot_tot_prev_q;
+    logic [HIT_COUNT_W-1:0] slot_hit_count_q;
+
+    assign diff_prev_q[slot] = slot_diff_prev_q;
+    assign rising_prev_q[slot] = slot_rising_prev_q;
+    assign acquiring_prev_q[slot] = slot_acquiring_prev_q;
+    assign over_prev_q[slot] = slot_over_prev_q;
+    assign tot_prev_q[slot] = slot_tot_prev_q;
+    assign hit_count_q[slot] = slot_hit_count_q;
+
+    always_ff @(posedge state_clk or negedge rst_n) begin
       if (!rst_n) begin
-        diff_prev_q[slot] <= '0;
-        rising_prev_q[slot] <= 1'b0;
-        acquiring_prev_q[slot] <= 1'b0;
+        slot_diff_prev_q <= '0;
+        slot_rising_prev_q <= 1'b0;
+        slot_acquiring_prev_q <= 1'b0;
       end else if (write_here) begin
-        diff_prev_q[slot] <= diff_h1;
-        rising_prev_q[slot] <= rising_h1;
-        acquiring_prev_q[slot] <= acquiring_h1;
+        slot_diff_prev_q <= diff_h1;
+        slot_rising_prev_q <= rising_h1;
+        slot_acquiring_prev_q <= acquiring_h1;
       end
     end
 
     // After a flush the next crossing of every slot is not the one after its
     // last decision, so the over run restarts and no hit is found for the gap.
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge state_clk or negedge rst_n) begin
       if (!rst_n) begin
-        over_prev_q[slot] <= 1'b0;
-        tot_prev_q[slot] <= '0;
+        slot_over_prev_q <= 1'b0;
+        slot_tot_prev_q <= '0;
       end else if (hf_flush) begin
-        over_prev_q[slot] <= 1'b0;
-        tot_prev_q[slot] <= '0;
+        slot_over_prev_q <= 1'b0;
+        slot_tot_prev_q <= '0;
       end else if (write_here) begin
-        over_prev_q[slot] <= over_h1;
-        tot_prev_q[slot] <= tot_h1;
+        slot_over_prev_q <= over_h1;
+        slot_tot_prev_q <= tot_h1;
       end
     end
 
     // A clear wins over a count in the same cycle
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge count_clk or negedge rst_n) begin
       if (!rst_n) begin
-        hit_count_q[slot] <= '0;
+        slot_hit_count_q <= '0;
       end else if (clear_here) begin
-        hit_count_q[slot] <= '0;
+        slot_hit_count_q <= '0;
       end else if (count_here) begin
-        hit_count_q[slot] <= hit_count_q[slot] + 1'b1;
+        slot_hit_count_q <= slot_hit_count_q + 1'b1;
       end
     end
   end
@@ -241,7 +293,7 @@ module dky_hit_finder
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge output_clk or negedge rst_n) begin
     if (!rst_n) begin
       hf_out_slot <= '0;
       hf_out_over <= 1'b0;
