@@ -25,10 +25,12 @@ module dky_pedestal_tracker
     input  logic                      pt_upd_saturated,
     input  logic                      pt_upd_masked,
     input  logic                      pt_upd_skip,
+    input  logic                      pt_upd_restart,  // update of the slot's return to RUN
     input  logic [           K_W-1:0] pt_upd_k,
     input  logic [       NOISE_W-1:0] pt_upd_noise_default,
-    // slots whose load a realignment cut, in a cycle without an update
+    // slots whose load or noise restart a realignment cut, in a cycle without an update
     input  logic [SLOTS_PER_LANE-1:0] pt_load_cut,
+    input  logic [SLOTS_PER_LANE-1:0] pt_restart_cut,
     // readback, combinational from the slot storage
     input  logic [        SLOT_W-1:0] pt_rb_slot,
     output logic [         ACC_W-1:0] pt_rb_acc,
@@ -45,6 +47,9 @@ module dky_pedestal_tracker
   localparam int UN_W = NOISE_W + 2;  // (m - N) + RN, signed
   localparam int NOISE_SUM_W = NOISE_W + 3;
   localparam int COUNT_W = $clog2(ACQUIRE_UPDATES);
+  localparam int RESTART_UPDATES = 64;
+  localparam int RESTART_W = $clog2(RESTART_UPDATES);
+  localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(RESTART_UPDATES - 1);
   localparam int RUN_W = $clog2(ACQUIRE_STUCK_LIMIT);
   localparam logic [COUNT_W-1:0] COUNT_LAST = COUNT_W'(ACQUIRE_UPDATES - 1);
   localparam logic [RUN_W-1:0] RUN_LAST = RUN_W'(ACQUIRE_STUCK_LIMIT - 1);
@@ -79,6 +84,9 @@ module dky_pedestal_tracker
   acq_phase_e               acq_phase_q  [SLOT_ENTRIES];
   logic       [COUNT_W-1:0] acq_count_q  [SLOT_ENTRIES];
   logic       [  RUN_W-1:0] acq_run_q    [SLOT_ENTRIES];
+  logic                     restart_due_q[SLOT_ENTRIES];  // restart cut, next made update takes it
+  logic                     restart_fast_q[SLOT_ENTRIES];  // noise restart in progress
+  logic     [RESTART_W-1:0] restart_count_q[SLOT_ENTRIES];
 
   for (genvar slot = SLOTS_PER_LANE; slot < SLOT_ENTRIES; slot++) begin : g_unused
     assign acc_q[slot] = '0;
@@ -89,6 +97,9 @@ module dky_pedestal_tracker
     assign acq_phase_q[slot] = ACQ_DONE;
     assign acq_count_q[slot] = '0;
     assign acq_run_q[slot] = '0;
+    assign restart_due_q[slot] = 1'b0;
+    assign restart_fast_q[slot] = 1'b0;
+    assign restart_count_q[slot] = '0;
   end
 
   logic [SLOT_ENTRIES-1:0] fast_acquiring;
@@ -191,6 +202,21 @@ module dky_pedestal_tracker
     end
   end
 
+  // NOISE RESTART
+  // The update of a return sets N and RN as a load does, applied or not, unless
+  // the slot acquires. The next applied updates move N with the acquisition k.
+  logic                 restart_u0;
+  logic                 noise_reset_u0;
+  logic                 restart_fast_u0;
+  logic [RESTART_W-1:0] restart_count_u0;
+  logic [      K_W-1:0] noise_k_u0;
+
+  assign restart_u0 = pt_upd_restart || restart_due_q[pt_upd_slot];
+  assign noise_reset_u0 = restart_u0 && !pt_upd_prime && phase_u0 == ACQ_DONE;
+  assign restart_fast_u0 = restart_fast_q[pt_upd_slot];
+  assign restart_count_u0 = restart_count_q[pt_upd_slot];
+  assign noise_k_u0 = restart_fast_u0 ? K_FAST : k_u0;
+
   // CLOSE UPDATES
   // A slot updated again two or three cycles after an applied update, which
   // only a realignment gives, would form e and m - N from values the first has
@@ -203,11 +229,14 @@ module dky_pedestal_tracker
   assign take_u0 = pt_upd_valid && !close_u0;
 
   // A skipped update, decimated or gated, loads no stage register: stages 1 to 4
-  // clock only for an applied update. The subtractor inputs are not isolated,
-  // because the decision would sit in front of the subtractor on a path without slack.
+  // clock only for an applied update or a noise reset. The subtractor inputs are
+  // not isolated, because the decision would sit in front of the subtractor on a
+  // path without slack.
   logic apply_u0;
+  logic acc_write_u0;
 
-  assign apply_u0 = take_u0 && (action_u0 != ACTION_SKIP);
+  assign acc_write_u0 = action_u0 != ACTION_SKIP;
+  assign apply_u0 = take_u0 && (acc_write_u0 || noise_reset_u0);
   assign y_scaled_u0 = {pt_upd_y, 2'b00};
 
   // The accumulator for e is picked with the one-hot copy of the slot, because
@@ -249,8 +278,10 @@ module dky_pedestal_tracker
     assign slot_clock_enable[slot] =
       (pt_start_valid && pt_start_slot == SLOT_W'(slot))
       || pt_load_cut[slot]
+      || pt_restart_cut[slot]
+      || (pt_upd_valid && pt_upd_slot == SLOT_W'(slot) && restart_u0)
       || (take_u0 && pt_upd_slot == SLOT_W'(slot)
-          && (pt_upd_prime || phase_u0 != ACQ_DONE))
+          && (pt_upd_prime || phase_u0 != ACQ_DONE || restart_fast_u0))
       || (valid_u2 && slot_u2 == SLOT_W'(slot))
       || (valid_u3 && slot_u3 == SLOT_W'(slot))
       || (valid_u4 && slot_u4 == SLOT_W'(slot));
@@ -309,10 +340,66 @@ module dky_pedestal_tracker
     end
   end
 
+  // NOISE RESTART STATE
+  // A start or a load ends a restart. A restart cut by a realignment, or
+  // carried by an update too close to be made, waits for the next made update.
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_restart
+    logic                 slot_restart_due_q;
+    logic                 slot_restart_fast_q;
+    logic [RESTART_W-1:0] slot_restart_count_q;
+    logic                 start_here;
+    logic                 update_here;
+    logic                 close_here;
+
+    assign restart_due_q[slot] = slot_restart_due_q;
+    assign restart_fast_q[slot] = slot_restart_fast_q;
+    assign restart_count_q[slot] = slot_restart_count_q;
+
+    assign start_here = pt_start_valid && pt_start_slot == SLOT_W'(slot);
+    assign update_here = take_u0 && pt_upd_slot == SLOT_W'(slot);
+    assign close_here = pt_upd_valid && close_u0 && pt_upd_slot == SLOT_W'(slot) && restart_u0;
+
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_restart_due_q <= 1'b0;
+      end else if (start_here) begin
+        slot_restart_due_q <= 1'b0;
+      end else if (pt_restart_cut[slot] || close_here) begin
+        slot_restart_due_q <= 1'b1;
+      end else if (update_here) begin
+        slot_restart_due_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_restart_fast_q <= 1'b0;
+        slot_restart_count_q <= '0;
+      end else if (start_here) begin
+        slot_restart_fast_q <= 1'b0;
+        slot_restart_count_q <= '0;
+      end else if (update_here) begin
+        if (noise_reset_u0) begin
+          slot_restart_fast_q <= 1'b1;
+          slot_restart_count_q <= '0;
+        end else if (action_u0 == ACTION_LOAD) begin
+          slot_restart_fast_q <= 1'b0;
+          slot_restart_count_q <= '0;
+        end else if (restart_fast_u0 && action_u0 == ACTION_UPDATE) begin
+          slot_restart_fast_q <= restart_count_u0 != RESTART_LAST;
+          slot_restart_count_q <= restart_count_u0 + 1'b1;
+        end
+      end
+    end
+  end
+
   // STAGE 1: REMAINDER SUM AND MAGNITUDE
   logic                      load_u1;
+  logic                      acc_write_u1;
+  logic                      noise_load_u1;
   logic        [ SLOT_W-1:0] slot_u1;
   logic        [    K_W-1:0] k_u1;
+  logic        [    K_W-1:0] noise_k_u1;
   logic        [  ACC_W-1:0] y_scaled_u1;
   logic        [NOISE_W-1:0] noise_default_u1;
   logic signed [ERROR_W-1:0] error_u1;
@@ -331,15 +418,21 @@ module dky_pedestal_tracker
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u1 <= 1'b0;
+      acc_write_u1 <= 1'b0;
+      noise_load_u1 <= 1'b0;
       slot_u1 <= '0;
       k_u1 <= '0;
+      noise_k_u1 <= '0;
       y_scaled_u1 <= '0;
       noise_default_u1 <= '0;
       error_u1 <= '0;
     end else if (apply_u0) begin
       load_u1 <= (action_u0 == ACTION_LOAD);
+      acc_write_u1 <= acc_write_u0;
+      noise_load_u1 <= (action_u0 == ACTION_LOAD) || noise_reset_u0;
       slot_u1 <= pt_upd_slot;
       k_u1 <= k_u0;
+      noise_k_u1 <= noise_k_u0;
       y_scaled_u1 <= y_scaled_u0;
       noise_default_u1 <= pt_upd_noise_default;
       error_u1 <= error_u0;
@@ -352,7 +445,10 @@ module dky_pedestal_tracker
 
   // STAGE 2: ACCUMULATOR STEP AND NOISE DIFFERENCE
   logic                      load_u2;
+  logic                      acc_write_u2;
+  logic                      noise_load_u2;
   logic        [    K_W-1:0] k_u2;
+  logic        [    K_W-1:0] noise_k_u2;
   logic        [  ACC_W-1:0] y_scaled_u2;
   logic        [NOISE_W-1:0] noise_default_u2;
   logic signed [    U_W-1:0] sum_u2;
@@ -374,16 +470,22 @@ module dky_pedestal_tracker
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u2 <= 1'b0;
+      acc_write_u2 <= 1'b0;
+      noise_load_u2 <= 1'b0;
       slot_u2 <= '0;
       k_u2 <= '0;
+      noise_k_u2 <= '0;
       y_scaled_u2 <= '0;
       noise_default_u2 <= '0;
       sum_u2 <= '0;
       deviation_u2 <= '0;
     end else if (valid_u1) begin
       load_u2 <= load_u1;
+      acc_write_u2 <= acc_write_u1;
+      noise_load_u2 <= noise_load_u1;
       slot_u2 <= slot_u1;
       k_u2 <= k_u1;
+      noise_k_u2 <= noise_k_u1;
       y_scaled_u2 <= y_scaled_u1;
       noise_default_u2 <= noise_default_u1;
       sum_u2 <= sum_u1;
@@ -409,7 +511,7 @@ module dky_pedestal_tracker
     always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
         slot_acc_rem_q <= '0;
-      end else if (valid_u2 && slot_u2 == SLOT_W'(slot)) begin
+      end else if (valid_u2 && acc_write_u2 && slot_u2 == SLOT_W'(slot)) begin
         slot_acc_rem_q <= acc_rem_next_u2;
       end
     end
@@ -419,7 +521,9 @@ module dky_pedestal_tracker
   // The accumulator lands four cycles after its update, one cycle after its
   // remainder.
   logic                        load_u3;
-  logic        [      K_W-1:0] k_u3;
+  logic                        acc_write_u3;
+  logic                        noise_load_u3;
+  logic        [      K_W-1:0] noise_k_u3;
   logic        [    ACC_W-1:0] y_scaled_u3;
   logic signed [      U_W-1:0] step_u3;
   logic        [  NOISE_W-1:0] noise_default_u3;
@@ -440,8 +544,10 @@ module dky_pedestal_tracker
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
       load_u3 <= 1'b0;
+      acc_write_u3 <= 1'b0;
+      noise_load_u3 <= 1'b0;
       slot_u3 <= '0;
-      k_u3 <= '0;
+      noise_k_u3 <= '0;
       y_scaled_u3 <= '0;
       step_u3 <= '0;
       slot_select_u3 <= '0;
@@ -450,8 +556,10 @@ module dky_pedestal_tracker
       acc_read_u3 <= '0;
     end else if (valid_u2) begin
       load_u3 <= load_u2;
+      acc_write_u3 <= acc_write_u2;
+      noise_load_u3 <= noise_load_u2;
       slot_u3 <= slot_u2;
-      k_u3 <= k_u2;
+      noise_k_u3 <= noise_k_u2;
       y_scaled_u3 <= y_scaled_u2;
       step_u3 <= step_u2;
       for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
@@ -485,15 +593,15 @@ module dky_pedestal_tracker
     always_ff @(posedge slot_clk[slot] or negedge rst_n) begin
       if (!rst_n) begin
         slot_acc_q <= '0;
-      end else if (valid_u3 && slot_select_u3[slot]) begin
+      end else if (valid_u3 && acc_write_u3 && slot_select_u3[slot]) begin
         slot_acc_q <= acc_next_u3;
       end
     end
   end
 
   // STAGE 4: NOISE ESTIMATE
-  logic                          load_u4;
-  logic        [        K_W-1:0] k_u4;
+  logic                          noise_load_u4;
+  logic        [        K_W-1:0] noise_k_u4;
   logic        [    NOISE_W-1:0] noise_default_u4;
   logic signed [       UN_W-1:0] noise_sum_u4;
   logic        [      REM_W-1:0] k_mask_u4;
@@ -512,26 +620,26 @@ module dky_pedestal_tracker
 
   always_ff @(posedge pipe_clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_u4 <= 1'b0;
+      noise_load_u4 <= 1'b0;
       slot_u4 <= '0;
-      k_u4 <= '0;
+      noise_k_u4 <= '0;
       noise_default_u4 <= '0;
       noise_sum_u4 <= '0;
     end else if (valid_u3) begin
-      load_u4 <= load_u3;
+      noise_load_u4 <= noise_load_u3;
       slot_u4 <= slot_u3;
-      k_u4 <= k_u3;
+      noise_k_u4 <= noise_k_u3;
       noise_default_u4 <= noise_default_u3;
       noise_sum_u4 <= noise_sum_u3;
     end
   end
 
-  assign k_mask_u4 = ~({REM_W{1'b1}} << k_u4);
-  assign noise_step_u4 = noise_sum_u4 >>> k_u4;
+  assign k_mask_u4 = ~({REM_W{1'b1}} << noise_k_u4);
+  assign noise_step_u4 = noise_sum_u4 >>> noise_k_u4;
   assign noise_total_u4 = $signed({3'b000, noise_q[slot_u4]}) + NOISE_SUM_W'(noise_step_u4);
 
   always_comb begin
-    if (load_u4) begin
+    if (noise_load_u4) begin
       noise_next_u4 = noise_default_u4;
       noise_rem_next_u4 = LOAD_REMAINDER;
     end else begin
@@ -560,7 +668,16 @@ module dky_pedestal_tracker
   end
 
   // READ PORT
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic read_clk;
+
+  dky_clock_gate u_read_gate (
+      .clk      (clk),
+      .cg_enable(pt_rd_valid),
+      .test_mode(test_mode),
+      .gated_clk(read_clk)
+  );
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
     if (!rst_n) begin
       pt_rd_acc <= '0;
       pt_rd_noise <= '0;

@@ -17,7 +17,13 @@ module dky_pedestal_tracker_checker
     input logic                             pt_upd_saturated,
     input logic                             pt_upd_masked,
     input logic                             pt_upd_skip,
+    input logic        [       NOISE_W-1:0] pt_upd_noise_default,
     input logic        [SLOTS_PER_LANE-1:0] pt_load_cut,
+    input logic        [SLOTS_PER_LANE-1:0] pt_restart_cut,
+    input logic                             noise_reset_u0,
+    input logic                             restart_u0,
+    input logic                             restart_done_u0,
+    input logic                             restart_due_q    [2**SLOT_W],
     input logic                             take_u0,
     input logic        [         ACC_W-1:0] acc_q            [2**SLOT_W],
     input logic        [       NOISE_W-1:0] noise_q          [2**SLOT_W],
@@ -114,6 +120,7 @@ module dky_pedestal_tracker_checker
   // iteration.
   logic [SLOTS_PER_LANE-1:0]              update_slots;
   logic [SLOTS_PER_LANE-1:0]              held_slots;
+  logic [SLOTS_PER_LANE-1:0]              reset_slots;  // noise reset of a return
   logic [SLOTS_PER_LANE-1:0][ACC_W-1:0]   acc_slots;
   logic [SLOTS_PER_LANE-1:0][NOISE_W-1:0] noise_slots;
   logic [SLOTS_PER_LANE-1:0]              pending_slots;
@@ -125,6 +132,7 @@ module dky_pedestal_tracker_checker
     assign held_slots[slot] = update_slots[slot] && !pt_upd_prime
                            && (pt_upd_saturated || pt_upd_masked
                                || (!fast_acquiring[slot] && (pt_upd_gate || pt_upd_skip)));
+    assign reset_slots[slot] = take_u0 && noise_reset_u0 && pt_upd_slot == SLOT_W'(slot);
     assign acc_slots[slot] = acc_q[slot];
     assign noise_slots[slot] = noise_q[slot];
     assign pending_slots[slot] = acq_pending_q[slot];
@@ -185,7 +193,33 @@ module dky_pedestal_tracker_checker
 
   gated_update_keeps_noise: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (noise_moved(noise_slots, $past(noise_slots)) & $past(held_slots, NOISE_DELAY)) == '0
+    (noise_moved(noise_slots, $past(noise_slots))
+     & $past(held_slots, NOISE_DELAY) & ~$past(reset_slots, NOISE_DELAY)) == '0
+  );
+
+  // NOISE RESTART
+  // The update of a return sets N to the default, applied or gated, unless the
+  // slot acquires, and only a return or a restart cut by a realignment does
+  noise_reset_sets_default: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    take_u0 && noise_reset_u0 |-> ##NOISE_DELAY
+      noise_q[$past(pt_upd_slot, NOISE_DELAY)] == $past(pt_upd_noise_default, NOISE_DELAY)
+  );
+
+  noise_reset_only_outside_acquisition: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    noise_reset_u0 |-> restart_u0 && !pt_upd_prime && !fast_acquiring[pt_upd_slot]
+  );
+
+  restart_cut_meets_no_update: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_restart_cut != '0 |-> !pt_upd_valid
+  );
+
+  // A restart waiting after a cut is taken by the slot's next made update
+  restart_due_taken: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    take_u0 && restart_due_q[pt_upd_slot] |=> !restart_due_q[$past(pt_upd_slot)]
   );
 
   // LOADS CUT BY A REALIGNMENT
@@ -224,12 +258,16 @@ module dky_pedestal_tracker_checker
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off VARHIDDEN */
   covergroup pedestal_cover_cg with function sample (
-      logic live, logic saturated_gated, logic cut_taken, logic reload, logic held, logic [3:0] causes
+      logic live, logic saturated_gated, logic cut_taken, logic reload, logic held, logic [3:0] causes,
+      logic restart_begun, logic restart_done, logic restart_late
   );
   /* verilator lint_on VARHIDDEN */
     saturated_in_gate: coverpoint saturated_gated iff (live) {bins hit = {1'b1};}
     cut_load_taken: coverpoint cut_taken iff (live) {bins hit = {1'b1};}
     acquire_reload: coverpoint reload iff (live) {bins hit = {1'b1};}
+    noise_restart_begun: coverpoint restart_begun iff (live) {bins hit = {1'b1};}
+    noise_restart_done: coverpoint restart_done iff (live) {bins hit = {1'b1};}
+    noise_restart_after_cut: coverpoint restart_late iff (live) {bins hit = {1'b1};}
     // What keeps an update from being made, alone or with another cause, once per update
     update_held: coverpoint causes iff (live && held) {
       bins saturated = {4'b1000};
@@ -245,7 +283,9 @@ module dky_pedestal_tracker_checker
   always @(posedge clk) begin
     pedestal_cover.sample(rst_n, pt_upd_valid && pt_upd_saturated && pt_upd_gate,
                           (cut_waiting & clean_take_slots) != '0, take_u0 && acquire_stuck_u0,
-                          update_held_here, held_causes);
+                          update_held_here, held_causes, take_u0 && noise_reset_u0,
+                          take_u0 && restart_done_u0,
+                          take_u0 && noise_reset_u0 && restart_due_q[pt_upd_slot]);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -253,5 +293,6 @@ endmodule
 
 bind dky_pedestal_tracker dky_pedestal_tracker_checker u_checker (
   .*,
-  .acquire_stuck_u0 (phase_u0 == ACQ_FAST && next_phase_u0 == ACQ_RELOAD)
+  .acquire_stuck_u0 (phase_u0 == ACQ_FAST && next_phase_u0 == ACQ_RELOAD),
+  .restart_done_u0  (restart_fast_u0 && action_u0 == ACTION_UPDATE && restart_count_u0 == RESTART_LAST)
 );
