@@ -18,6 +18,11 @@ module dky_lane_history
   input  record_t                   lane_hist_record,
   input  logic                      lane_hist_masked,
   input  logic                      lane_hist_prime,
+  input  logic                      lane_hist_restart,
+  // physics slots skipped in the current and previous crossings, and in the one
+  // whose over bit is written in this cycle
+  input  logic [1:0]                lane_hist_skip,
+  input  logic                      lane_hist_over_skip,
   // filter output
   input  logic                      pz_hist_valid,
   input  logic [SLOT_W-1:0]         pz_hist_slot,
@@ -30,14 +35,19 @@ module dky_lane_history
   output logic                      hist_lane_upd_late,
   output logic [Y_W-1:0]            hist_lane_upd_y,
   output logic                      hist_lane_upd_prime,
+  output logic                      hist_lane_upd_restart,
   output logic                      hist_lane_upd_saturated,
   output logic                      hist_lane_upd_masked,
   output logic [4:0]                hist_lane_upd_over,
-  // primes of the slots that a realignment drops
+  // primes and returns of the slots that a realignment drops
   output logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop,
-  // loads among the updates that a realignment cuts; work of the early and late crossings
+  output logic [SLOTS_PER_LANE-1:0] hist_lane_restart_drop,
+  // loads and noise restarts among the updates that a realignment cuts; work of
+  // the early and late crossings, and whether their physics slots were skipped
   input  logic [1:0]                lane_hist_upd_work,
+  input  logic [1:0]                lane_hist_upd_skip,
   output logic [SLOTS_PER_LANE-1:0] hist_lane_load_cut,
+  output logic [SLOTS_PER_LANE-1:0] hist_lane_restart_cut,
   // buffer words
   input  logic                      lane_hist_write,
   input  logic                      lane_hist_back_end,
@@ -64,6 +74,10 @@ module dky_lane_history
     return gslot < NUM_CHANNELS || gslot >= NUM_SLOTS - NUM_SHADOW;
   endfunction
 
+  function automatic logic slot_physics(input int slot);
+    return slot * NUM_LANES + LANE_INDEX < NUM_CHANNELS;
+  endfunction
+
   // Crossing of a slot whose work lands in this cycle: a slot at or ahead of
   // the phase started in the previous period
   function automatic logic [XING_W-1:0] work_xing(
@@ -81,6 +95,7 @@ module dky_lane_history
   record_t [SLOTS_PER_LANE-1:0][ENTRIES-1:0]         record_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            masked_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            prime_mem;
+  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            restart_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0][Y_W-1:0]   y_mem;
   logic [SLOTS_PER_LANE-1:0][OVER_ENTRIES-1:0]       over_mem;
   logic [SLOTS_PER_LANE-1:0]                         record_clock_enable;
@@ -129,7 +144,16 @@ module dky_lane_history
   assign over_base = !over_advance ? over_base_q
                    : (over_base_q == OVER_INDEX_W'(OVER_ENTRIES - 1)) ? '0 : over_base_q + 1'b1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic over_count_clk;
+
+  dky_clock_gate u_over_count_gate (
+    .clk       (clk),
+    .cg_enable (over_advance),
+    .test_mode (test_mode),
+    .gated_clk (over_count_clk)
+  );
+
+  always_ff @(posedge over_count_clk or negedge rst_n) begin
     if (!rst_n) begin
       over_xing_lsb_q <= 1'b0;
       over_base_q <= '0;
@@ -167,6 +191,7 @@ module dky_lane_history
       record_t [ENTRIES-1:0]          bank_record;
       logic [ENTRIES-1:0]             bank_masked;
       logic [ENTRIES-1:0]             bank_prime;
+      logic [ENTRIES-1:0]             bank_restart;
       logic [ENTRIES-1:0][Y_W-1:0]    bank_y;
       logic [OVER_ENTRIES-1:0]        bank_over;
 
@@ -180,30 +205,57 @@ module dky_lane_history
 
       // The record of slot p - 1 (slot 10 at p = 0) arrives in the strobe cycle
       // itself. Its entry still holds the prime of the crossing eight back, so
-      // the prime is taken from the record being written.
-      logic prime_current;
-      logic prime_prev;
+      // the prime is taken from the record being written. The entry of a skipped
+      // crossing was not written and holds no prime.
+      logic       prime_current;
+      logic       prime_prev;
+      logic       restart_current;
+      logic       restart_prev;
 
-      assign prime_current = (record_slot_write && record_xing == lane_hist_xing)
-                           ? lane_hist_prime : bank_prime[lane_hist_xing[ENTRY_W-1:0]];
-      assign prime_prev = (record_slot_write && record_xing == xing_prev)
-                        ? lane_hist_prime : bank_prime[xing_prev[ENTRY_W-1:0]];
+      if (slot_physics(slot)) begin : g_physics
+        assign prime_current = (record_slot_write && record_xing == lane_hist_xing)
+          ? lane_hist_prime : bank_prime[lane_hist_xing[ENTRY_W-1:0]] && !lane_hist_skip[0];
+        assign prime_prev = (record_slot_write && record_xing == xing_prev)
+          ? lane_hist_prime : bank_prime[xing_prev[ENTRY_W-1:0]] && !lane_hist_skip[1];
+        assign restart_current = (record_slot_write && record_xing == lane_hist_xing)
+          ? lane_hist_restart : bank_restart[lane_hist_xing[ENTRY_W-1:0]] && !lane_hist_skip[0];
+        assign restart_prev = (record_slot_write && record_xing == xing_prev)
+          ? lane_hist_restart : bank_restart[xing_prev[ENTRY_W-1:0]] && !lane_hist_skip[1];
+        assign over_clock_enable[slot] = (over_slot_write && !lane_hist_over_skip)
+                                      || drop_prev || drop_over_current;
+      end else begin : g_shadow
+        assign prime_current = (record_slot_write && record_xing == lane_hist_xing)
+          ? lane_hist_prime : bank_prime[lane_hist_xing[ENTRY_W-1:0]];
+        assign prime_prev = (record_slot_write && record_xing == xing_prev)
+          ? lane_hist_prime : bank_prime[xing_prev[ENTRY_W-1:0]];
+        assign restart_current = 1'b0;
+        assign restart_prev = 1'b0;
+        assign over_clock_enable[slot] = over_slot_write || drop_prev || drop_over_current;
+      end
+
       assign hist_lane_prime_drop[slot] =
         (drop_current && prime_current) || (drop_prev && prime_prev);
+      assign hist_lane_restart_drop[slot] =
+        (drop_current && restart_current) || (drop_prev && restart_prev);
 
       if (slot < FIRST_LATE_SLOT) begin : g_cut_early
-        assign hist_lane_load_cut[slot] = pl_hist_realign
-          && int'(pl_hist_phase) <= slot + EARLY_UPDATE_PHASE
-          && lane_hist_upd_work[0] && bank_prime[cut_early_xing[ENTRY_W-1:0]];
+        logic cut_here;
+
+        assign cut_here = pl_hist_realign && int'(pl_hist_phase) <= slot + EARLY_UPDATE_PHASE
+          && lane_hist_upd_work[0] && !(slot_physics(slot) && lane_hist_upd_skip[0]);
+        assign hist_lane_load_cut[slot] = cut_here && bank_prime[cut_early_xing[ENTRY_W-1:0]];
+        assign hist_lane_restart_cut[slot] = cut_here && bank_restart[cut_early_xing[ENTRY_W-1:0]];
       end else begin : g_cut_late
-        assign hist_lane_load_cut[slot] = pl_hist_realign
-          && int'(pl_hist_phase) <= slot - FIRST_LATE_SLOT
-          && lane_hist_upd_work[1] && bank_prime[cut_late_xing[ENTRY_W-1:0]];
+        logic cut_here;
+
+        assign cut_here = pl_hist_realign && int'(pl_hist_phase) <= slot - FIRST_LATE_SLOT
+          && lane_hist_upd_work[1] && !(slot_physics(slot) && lane_hist_upd_skip[1]);
+        assign hist_lane_load_cut[slot] = cut_here && bank_prime[cut_late_xing[ENTRY_W-1:0]];
+        assign hist_lane_restart_cut[slot] = cut_here && bank_restart[cut_late_xing[ENTRY_W-1:0]];
       end
 
       assign record_clock_enable[slot] = record_slot_write || pl_hist_realign;
       assign y_clock_enable[slot] = y_slot_write;
-      assign over_clock_enable[slot] = over_slot_write || drop_prev || drop_over_current;
 
       dky_clock_gate u_record_gate (
         .clk       (clk),
@@ -248,12 +300,15 @@ module dky_lane_history
           if (!rst_n) begin
             bank_masked[entry] <= 1'b1;
             bank_prime[entry] <= 1'b0;
+            bank_restart[entry] <= 1'b0;
           end else if (drop_write) begin
             bank_masked[entry] <= 1'b1;
             bank_prime[entry] <= 1'b0;
+            bank_restart[entry] <= 1'b0;
           end else if (record_write) begin
             bank_masked[entry] <= lane_hist_masked;
             bank_prime[entry] <= lane_hist_prime;
+            bank_restart[entry] <= lane_hist_restart;
           end
         end
 
@@ -266,7 +321,9 @@ module dky_lane_history
         end
       end
 
-      // Every crossing writes its over bit, so stale bits never reach the window
+      // Every crossing writes its over bit, so stale bits never reach the window.
+      // A skipped crossing leaves the bits of physics slots unwritten, and the
+      // lane masks them in the window.
       for (genvar entry = 0; entry < OVER_ENTRIES; entry++) begin : g_over
         logic over_write;
         logic over_clear;
@@ -290,17 +347,21 @@ module dky_lane_history
       assign record_mem[slot] = bank_record;
       assign masked_mem[slot] = bank_masked;
       assign prime_mem[slot] = bank_prime;
+      assign restart_mem[slot] = bank_restart;
       assign y_mem[slot] = bank_y;
       assign over_mem[slot] = bank_over;
     end else begin : g_unused
       assign hist_lane_prime_drop[slot] = 1'b0;
+      assign hist_lane_restart_drop[slot] = 1'b0;
       assign hist_lane_load_cut[slot] = 1'b0;
+      assign hist_lane_restart_cut[slot] = 1'b0;
       assign record_clock_enable[slot] = 1'b0;
       assign y_clock_enable[slot] = 1'b0;
       assign over_clock_enable[slot] = 1'b0;
       assign record_mem[slot] = '0;
       assign masked_mem[slot] = '1;
       assign prime_mem[slot] = '0;
+      assign restart_mem[slot] = '0;
       assign y_mem[slot] = '0;
       assign over_mem[slot] = '0;
     end
@@ -323,6 +384,7 @@ module dky_lane_history
   always_comb begin
     hist_lane_upd_y = '0;
     hist_lane_upd_prime = 1'b0;
+    hist_lane_upd_restart = 1'b0;
     hist_lane_upd_saturated = 1'b0;
     hist_lane_upd_masked = 1'b1;
     upd_over_bits = '0;
@@ -330,6 +392,7 @@ module dky_lane_history
       if (upd_slot == SLOT_W'(slot)) begin
         hist_lane_upd_y = y_mem[slot][upd_entry];
         hist_lane_upd_prime = prime_mem[slot][upd_entry];
+        hist_lane_upd_restart = restart_mem[slot][upd_entry];
         hist_lane_upd_saturated = record_mem[slot][upd_entry].saturated;
         hist_lane_upd_masked = masked_mem[slot][upd_entry];
         for (int entry = 0; entry < OVER_ENTRIES; entry++) begin

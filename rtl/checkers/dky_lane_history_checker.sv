@@ -1,7 +1,10 @@
 // Assertions for dky_lane_history.
 module dky_lane_history_checker
   import dky_pkg::*;
-(
+#(
+  parameter int NUM_CHANNELS = 128,
+  parameter int LANE_INDEX   = 0
+) (
   input logic              clk,
   input logic              rst_n,
   input logic [PHASE_W-1:0] pl_hist_phase,
@@ -18,6 +21,8 @@ module dky_lane_history_checker
   input logic [SLOTS_PER_LANE-1:0] record_clock_enable,
   input logic [SLOTS_PER_LANE-1:0] y_clock_enable,
   input logic [SLOTS_PER_LANE-1:0] over_clock_enable,
+  input logic              lane_hist_over_skip,
+  input logic [SLOT_W-1:0] over_slot,
   input record_t [SLOTS_PER_LANE-1:0][7:0] record_mem,
   input logic [SLOTS_PER_LANE-1:0][7:0] masked_mem,
   input logic [SLOTS_PER_LANE-1:0][7:0][Y_W-1:0] y_mem,
@@ -77,6 +82,23 @@ module dky_lane_history_checker
     !test_mode |=> (over_moved(over_mem, $past(over_mem)) & ~$past(over_clock_enable)) == '0
   );
 
+  // The over bits of physics slots in a skipped crossing are not clocked
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
+
+  function automatic logic [SLOTS_PER_LANE-1:0] physics_slots();
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      physics_slots[slot] = slot * NUM_LANES + LANE_INDEX < NUM_CHANNELS;
+    end
+  endfunction
+
+  localparam logic [SLOTS_PER_LANE-1:0] PHYSICS = physics_slots();
+
+  skipped_over_still: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_hist_over_skip && !pl_hist_realign
+      |-> (over_clock_enable & PHYSICS & (SLOTS_PER_LANE'(1) << over_slot)) == '0
+  );
+
   // Buffer words stay still while the back end is idle
   pack_still_while_gated: assert property (
     @(posedge clk) disable iff (!rst_n)
@@ -122,7 +144,10 @@ module dky_lane_history_checker
 
 endmodule
 
-bind dky_lane_history dky_lane_history_checker u_checker (
+bind dky_lane_history dky_lane_history_checker #(
+  .NUM_CHANNELS (NUM_CHANNELS),
+  .LANE_INDEX   (LANE_INDEX)
+) u_checker (
   .clk                (clk),
   .rst_n              (rst_n),
   .pl_hist_phase      (pl_hist_phase),
