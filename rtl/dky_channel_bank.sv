@@ -11,6 +11,7 @@ module dky_channel_bank
   input  logic                                test_mode,
   input  logic [PHASE_W-1:0]                  pl_bank_phase,
   input  logic                                pl_bank_realign,
+  input  logic                                lane_bank_map_skip,  // next slot's crossing skipped
   input  logic [COMMIT_STAGES-1:0]            cfg_bank_commit_stage,
   input  cfg_bus_req_t                        cfg_bank_req,
   output cfg_bus_rsp_t                        bank_cfg_rsp,
@@ -71,6 +72,10 @@ module dky_channel_bank
     int gslot;
     gslot = slot * NUM_LANES + LANE_INDEX;
     return gslot < NUM_CHANNELS || gslot >= NUM_SLOTS - NUM_SHADOW;
+  endfunction
+
+  function automatic logic slot_physics(input int slot);
+    return slot * NUM_LANES + LANE_INDEX < NUM_CHANNELS;
   endfunction
 
   // REQUEST STAGE
@@ -463,17 +468,28 @@ module dky_channel_bank
   // stage-3 period before the early copy leaves the copy to stage 4, so the
   // registers of slots 0 and 1 take the copied entries ahead of it. The strobe
   // arrives late, so it only picks between values formed from registers.
-  logic [SLOT_W-1:0]   map_next_slot;
-  logic [MAP_BITS-1:0] map_next;
+  // The physics slots of a skipped crossing need no entries, so for them the
+  // select stays at zero and the registers keep their clock stopped.
+  logic [SLOT_W-1:0]         map_next_slot;
+  logic [SLOTS_PER_LANE-1:0] map_select;
+  logic [MAP_BITS-1:0]       map_next;
+  logic                      map_enable;
+  logic                      map_clk;
 
   assign map_next_slot = (pl_bank_phase >= PHASE_W'(PHASE_LAST)) ? '0 : SLOT_W'(pl_bank_phase + 1'b1);
 
+  for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_map_select
+    if (slot_physics(slot)) begin : g_physics
+      assign map_select[slot] = map_next_slot == SLOT_W'(slot) && !lane_bank_map_skip;
+    end else begin : g_other
+      assign map_select[slot] = map_next_slot == SLOT_W'(slot);
+    end
+  end
+
   always_comb begin
-    map_next = MAP_RESET;
+    map_next = '0;
     for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
-      if (map_next_slot == SLOT_W'(slot)) begin
-        map_next = active_map[slot];
-      end
+      map_next |= active_map[slot] & {MAP_BITS{map_select[slot]}};
     end
     if (cfg_bank_commit_stage[4]) begin
       map_next = map_second_copy;
@@ -483,7 +499,16 @@ module dky_channel_bank
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign map_enable = |map_select || cfg_bank_commit_stage[4] || pl_bank_realign;
+
+  dky_clock_gate u_map_gate (
+    .clk       (clk),
+    .cg_enable (map_enable),
+    .test_mode (test_mode),
+    .gated_clk (map_clk)
+  );
+
+  always_ff @(posedge map_clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_nk_map <= {MAX_NEIGHBORS{MAP_NONE}};
     end else begin

@@ -15,6 +15,8 @@ module dky_channel_bank_checker
   input logic                     map_commit,
   input logic [PHASE_W-1:0]       pl_bank_phase,
   input logic                     pl_bank_realign,
+  input logic                     lane_bank_map_skip,
+  input logic                     map_enable,
   input logic                     staged_enable,
   input logic [SLOTS_PER_LANE-1:0][2:0]            cfg_copy_write,
   input logic [SLOTS_PER_LANE-1:0][2:0]            map_copy_write,
@@ -57,8 +59,9 @@ module dky_channel_bank_checker
 
   // NEIGHBOUR MAP OUTPUT
   // Outside a commit a period starts with the active entries of slot 0, after
-  // a realigning strobe as after phase 10. After stage 4 the entries of slot 1
-  // are the active ones, whether the early copy was made or not.
+  // a realigning strobe as after phase 10, unless the crossing of that slot 0 was
+  // skipped. After stage 4 the entries of slot 1 are the active ones, whether
+  // the early copy was made or not.
   logic map_window_q;  // from stage 3 to stage 4
   logic map_is_first;
   logic map_is_second;
@@ -86,7 +89,7 @@ module dky_channel_bank_checker
 
   map_slot0_at_start: assert property (
     @(posedge clk) disable iff (!rst_n)
-    ($past(pl_bank_realign) || $past(pl_bank_phase) == PHASE_W'(PHASE_LAST))
+    ($past(pl_bank_realign) || ($past(pl_bank_phase) == PHASE_W'(PHASE_LAST) && !$past(lane_bank_map_skip)))
       && !$past(map_window_q) && !$past(cfg_bank_commit_stage[3]) |-> map_is_first
   );
 
@@ -96,6 +99,11 @@ module dky_channel_bank_checker
   );
 
   // GATED STATE
+  map_still_while_closed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !map_enable |=> $stable(bank_nk_map)
+  );
+
   staged_still_while_closed: assert property (
     @(posedge clk) disable iff (!rst_n)
     !staged_enable |=> ($stable(staged_cfg) && $stable(staged_map))
@@ -122,6 +130,8 @@ bind dky_channel_bank dky_channel_bank_checker #(
   .map_commit            (map_commit),
   .pl_bank_phase         (pl_bank_phase),
   .pl_bank_realign       (pl_bank_realign),
+  .lane_bank_map_skip    (lane_bank_map_skip),
+  .map_enable            (map_enable),
   .staged_enable         (staged_enable),
   .cfg_copy_write        (cfg_copy_write),
   .map_copy_write        (map_copy_write),
