@@ -36,7 +36,6 @@ module dky_lane
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
   localparam int XING_W = 4;
-  localparam int CARRY_STAGES = PZ_LATENCY;  // L0 to hit-finder input
   localparam int OVER_WINDOW = 2;
   localparam int WORK_HISTORY = D_GATE + 1 + OVER_WINDOW;
   localparam int BCID_LOW_W = 7;
@@ -51,7 +50,17 @@ module dky_lane
     return used;
   endfunction
 
+  function automatic logic [SLOTS_PER_LANE-1:0] physics_slots();
+    logic [SLOTS_PER_LANE-1:0] physics;
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      physics[slot] = slot * NUM_LANES + LANE_INDEX < NUM_CHANNELS;
+    end
+    return physics;
+  endfunction
+
   localparam logic [SLOTS_PER_LANE-1:0] USED = used_slots();
+  localparam logic [SLOTS_PER_LANE-1:0] PHYSICS = physics_slots();
+  localparam logic [SLOT_RANGE-1:0] PHYSICS_VECTOR = SLOT_RANGE'(PHYSICS);  // padded to the slot index range
 
   // LANE CLOCK
   logic lane_clk;
@@ -76,6 +85,8 @@ module dky_lane
   logic                           pt_bank_acquiring;
   logic [HIT_COUNT_W-1:0]         hf_bank_hit_count;
 
+  logic lane_bank_map_skip;
+
   dky_channel_bank #(
     .NUM_CHANNELS  (NUM_CHANNELS),
     .NUM_NEIGHBORS (NUM_NEIGHBORS),
@@ -86,6 +97,7 @@ module dky_lane
     .test_mode              (test_mode),
     .pl_bank_phase          (pl_lane_phase),
     .pl_bank_realign        (pl_lane_realign),
+    .lane_bank_map_skip     (lane_bank_map_skip),
     .cfg_bank_commit_stage  (cfg_lane_commit_stage),
     .cfg_bank_req           (cfg_lane_req),
     .bank_cfg_rsp           (lane_cfg_rsp),
@@ -115,6 +127,9 @@ module dky_lane
   logic [1:0]              live_history;
   logic [WORK_HISTORY-1:0] work_past;  // bit k is crossing c - 1 - k
   logic [1:0]              live_past;
+  logic                    skip_prev;
+  logic [WORK_HISTORY-1:0] skip_history;
+  logic [WORK_HISTORY-1:0] skip_past;  // physics slots of crossing c - 1 - k skipped
 
   assign work_now = (tt_lane_xing.mode != MODE_OFF) && |(~bank_lane_mask & USED);
 
@@ -122,9 +137,11 @@ module dky_lane
     if (!rst_n) begin
       work_prev <= 1'b0;
       live_prev <= 1'b0;
+      skip_prev <= 1'b0;
     end else begin
       work_prev <= work_now;
       live_prev <= tt_lane_xing.mode != MODE_OFF;
+      skip_prev <= tt_lane_xing.skip;
     end
   end
 
@@ -133,16 +150,22 @@ module dky_lane
       xing_count <= '0;
       work_history <= '0;
       live_history <= '0;
+      skip_history <= '0;
     end else if (pl_lane_start) begin
       xing_count <= xing_count + 1'b1;
       work_history <= {work_history[WORK_HISTORY-2:0], work_prev};
       live_history <= {live_history[0], live_prev};
+      skip_history <= {skip_history[WORK_HISTORY-2:0], skip_prev};
     end
   end
 
   assign xing_now = xing_count + XING_W'(pl_lane_start);
   assign work_past = pl_lane_start ? {work_history[WORK_HISTORY-2:0], work_prev} : work_history;
   assign live_past = pl_lane_start ? {live_history[0], live_prev} : live_history;
+  assign skip_past = pl_lane_start ? {skip_history[WORK_HISTORY-2:0], skip_prev} : skip_history;
+
+  // The map entries registered now serve S(t) of the next slot, formed in P(t + 4)
+  assign lane_bank_map_skip = (pl_lane_phase == PHASE_W'(PHASE_LAST)) ? skip_past[2] : skip_past[3];
 
   // FILTER INPUT
   typedef struct packed {
@@ -157,20 +180,30 @@ module dky_lane
   chan_cfg_t                 l0_cfg;
   logic                      l0_start;
   logic                      l0_prime;
+  logic                      l0_restart;
   logic                      l0_prime_pending;
+  logic                      l0_restart_pending;
+  logic                      l0_physics;
+  logic                      l0_look_ahead;
   logic [SLOTS_PER_LANE-1:0] prime_pending;
+  logic [SLOTS_PER_LANE-1:0] restart_pending;
   logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop;
+  logic [SLOTS_PER_LANE-1:0] hist_lane_restart_drop;
   logic [SLOTS_PER_LANE-1:0] hist_lane_load_cut;
+  logic [SLOTS_PER_LANE-1:0] hist_lane_restart_cut;
   logic [SLOTS_PER_LANE-1:0] load_cut_s0;
+  logic [SLOTS_PER_LANE-1:0] restart_cut_s0;
   hit_settings_t             l0_settings;
 
   always_comb begin
     l0_cfg = bank_lane_cfg[0];
     l0_prime_pending = 1'b0;
+    l0_restart_pending = 1'b0;
     for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
       if (ic_lane_sample.slot == SLOT_W'(slot)) begin
         l0_cfg = bank_lane_cfg[slot];
         l0_prime_pending = prime_pending[slot];
+        l0_restart_pending = restart_pending[slot];
       end
     end
   end
@@ -179,13 +212,27 @@ module dky_lane
   assign l0_prime = ic_lane_sample.valid && (l0_start || l0_prime_pending)
                  && !ic_lane_sample.masked && !ic_lane_sample.saturated;
 
-  // A prime dropped by a realignment is taken again by the slot's next sample
+  // A return primes the filter whatever the mask and saturation of its sample.
+  // A bypassed sample cannot take a return that is still pending.
+  assign l0_restart = ic_lane_sample.valid && !ic_lane_sample.bypass
+                   && (ic_lane_sample.restart || l0_restart_pending);
+
+  // A prime or a return dropped by a realignment is taken again by the slot's next sample
+  logic pending_clk;
+
+  dky_clock_gate u_pending_gate (
+    .clk       (lane_clk),
+    .cg_enable (ic_lane_sample.valid || pl_lane_realign),
+    .test_mode (test_mode),
+    .gated_clk (pending_clk)
+  );
+
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_prime
     logic pending_write;
 
     assign pending_write = ic_lane_sample.valid && (ic_lane_sample.slot == SLOT_W'(slot));
 
-    always_ff @(posedge lane_clk or negedge rst_n) begin
+    always_ff @(posedge pending_clk or negedge rst_n) begin
       if (!rst_n) begin
         prime_pending[slot] <= 1'b0;
       end else if (pl_lane_realign && hist_lane_prime_drop[slot]) begin
@@ -194,11 +241,26 @@ module dky_lane
         prime_pending[slot] <= (l0_start || prime_pending[slot]) && !(l0_prime && !pl_lane_realign);
       end
     end
+
+    always_ff @(posedge pending_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restart_pending[slot] <= 1'b0;
+      end else if (pl_lane_realign && hist_lane_restart_drop[slot]) begin
+        restart_pending[slot] <= 1'b1;
+      end else if (pending_write) begin
+        restart_pending[slot] <= 1'b0;
+      end
+    end
   end
 
   // Options read here are those of the previous crossing, which is the one
   // whose hit bit the hit finder qualifies together with this sample. Only the
-  // threshold field of the slot's mode is carried.
+  // threshold field of the slot's mode is carried. For a physics slot the
+  // previous crossing counts as processed only if it was not skipped.
+  assign l0_physics = PHYSICS_VECTOR[ic_lane_sample.slot];
+  assign l0_look_ahead = (pl_lane_phase == '0) ? live_past[1] && !(skip_past[1] && l0_physics)
+                                               : live_past[0] && !(skip_past[0] && l0_physics);
+
   always_comb begin
     l0_settings.masked = ic_lane_sample.masked;
     l0_settings.noise_mode = l0_cfg.thr_noise_mode;
@@ -206,43 +268,41 @@ module dky_lane
                                                   : l0_cfg.thr_counts;
     l0_settings.peak_only = cfg_lane_global.peak_only;
     l0_settings.min_tot = cfg_lane_global.min_tot;
-    l0_settings.look_ahead = (pl_lane_phase == '0) ? live_past[1] : live_past[0];
+    l0_settings.look_ahead = l0_look_ahead;
   end
 
+  // The settings travel with the sample through the filter's pass stages, to
+  // the hit finder input
   logic                pz_read_valid;
   logic [SLOT_W-1:0]   pz_read_slot;
   logic                pz_out_valid;
   logic [SLOT_W-1:0]   pz_out_slot;
   logic [Y_W-1:0]      pz_out_y;
+  hit_settings_t       hf_settings;
 
-  dky_pz_filter u_pz_filter (
-    .clk          (lane_clk),
-    .rst_n        (rst_n),
-    .pz_flush     (pl_lane_realign),
-    .pz_in_valid  (ic_lane_sample.valid),
-    .pz_in_slot   (ic_lane_sample.slot),
-    .pz_in_sample (ic_lane_sample.sample),
-    .pz_in_prime  (l0_prime),
-    .pz_in_coef_a (l0_cfg.coef_a),
-    .pz_in_coef_b (l0_cfg.coef_b),
-    .pz_in_coef_g (l0_cfg.coef_g),
+  dky_pz_filter #(
+    .TAG_W ($bits(hit_settings_t))
+  ) u_pz_filter (
+    .clk           (lane_clk),
+    .rst_n         (rst_n),
+    .test_mode     (test_mode),
+    .pz_flush      (pl_lane_realign),
+    .pz_in_valid   (ic_lane_sample.valid),
+    .pz_in_slot    (ic_lane_sample.slot),
+    .pz_in_sample  (ic_lane_sample.sample),
+    .pz_in_prime   (l0_prime || l0_restart),
+    .pz_in_bypass  (ic_lane_sample.bypass),
+    .pz_in_tag     (l0_settings),
+    .pz_in_coef_a  (l0_cfg.coef_a),
+    .pz_in_coef_b  (l0_cfg.coef_b),
+    .pz_in_coef_g  (l0_cfg.coef_g),
     .pz_read_valid (pz_read_valid),
     .pz_read_slot  (pz_read_slot),
-    .pz_out_valid (pz_out_valid),
-    .pz_out_slot  (pz_out_slot),
-    .pz_out_y     (pz_out_y)
+    .pz_out_valid  (pz_out_valid),
+    .pz_out_slot   (pz_out_slot),
+    .pz_out_y      (pz_out_y),
+    .pz_out_tag    (hf_settings)
   );
-
-  // SETTINGS CARRIED TO THE HIT FINDER
-  hit_settings_t [CARRY_STAGES-1:0] carry;
-
-  always_ff @(posedge lane_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carry <= '0;
-    end else begin
-      carry <= {carry[CARRY_STAGES-2:0], l0_settings};
-    end
-  end
 
   // PEDESTAL TRACKER
   logic [ACC_W-1:0]    pt_rd_acc;
@@ -260,6 +320,7 @@ module dky_lane
     logic                saturated;
     logic                masked;
     logic                skip;
+    logic                restart;
     logic [K_W-1:0]      k;
     logic [NOISE_W-1:0]  noise_default;
   } ped_update_t;
@@ -287,9 +348,11 @@ module dky_lane
     .pt_upd_saturated     (upd_s0.saturated),
     .pt_upd_masked        (upd_s0.masked),
     .pt_upd_skip          (upd_s0.skip),
+    .pt_upd_restart       (upd_s0.restart),
     .pt_upd_k             (upd_s0.k),
     .pt_upd_noise_default (upd_s0.noise_default),
     .pt_load_cut          (load_cut_s0),
+    .pt_restart_cut       (restart_cut_s0),
     .pt_rb_slot           (bank_rb_slot),
     .pt_rb_acc            (pt_bank_acc),
     .pt_rb_noise          (pt_bank_noise),
@@ -313,7 +376,16 @@ module dky_lane
     end
   end
 
-  always_ff @(posedge lane_clk or negedge rst_n) begin
+  logic read_clk;
+
+  dky_clock_gate u_read_gate (
+    .clk       (lane_clk),
+    .cg_enable (read_valid_s6),
+    .test_mode (test_mode),
+    .gated_clk (read_clk)
+  );
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
     if (!rst_n) begin
       read_acc_s7 <= '0;
       read_sigma_s7 <= '0;
@@ -331,17 +403,15 @@ module dky_lane
   assign lane_st_acquiring = read_acquiring_s7;
 
   // HIT FINDER
-  hit_settings_t     hf_settings;
   logic              hf_out_valid;
   logic [SLOT_W-1:0] hf_out_slot;
   logic              hf_out_over;
   logic              hf_out_hit_prev;
 
-  assign hf_settings = carry[CARRY_STAGES-1];
-
   dky_hit_finder u_hit_finder (
     .clk              (lane_clk),
     .rst_n            (rst_n),
+    .test_mode        (test_mode),
     .hf_flush         (pl_lane_realign),
     .hf_in_valid      (pz_out_valid),
     .hf_in_slot       (pz_out_slot),
@@ -367,10 +437,15 @@ module dky_lane
 
   // HIT BITS
   // hit(t) of slot s leaves the hit finder in the cycle before phase s of
-  // P(t+2), which is phase 10 of P(t+1) for slot 0
+  // P(t+2), which is phase 10 of P(t+1) for slot 0. A physics slot has no hit
+  // bit for a skipped crossing, whose over bit the finder never formed.
   logic hit_live;
+  logic hit_skip;
 
-  assign hit_live = (pl_lane_phase == PHASE_W'(PHASE_LAST)) ? live_past[0] : live_past[1];
+  assign hit_skip = ((pl_lane_phase == PHASE_W'(PHASE_LAST)) ? skip_past[0] : skip_past[1])
+                 && PHYSICS_VECTOR[hf_out_slot];
+  assign hit_live = ((pl_lane_phase == PHASE_W'(PHASE_LAST)) ? live_past[0] : live_past[1])
+                 && !hit_skip;
 
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,16 +460,21 @@ module dky_lane
   logic              hist_lane_upd_late;
   logic [Y_W-1:0]    hist_lane_upd_y;
   logic              hist_lane_upd_prime;
+  logic              hist_lane_upd_restart;
   logic              hist_lane_upd_saturated;
   logic              hist_lane_upd_masked;
   logic [2*OVER_WINDOW:0] hist_lane_upd_over;
   record_t           l0_record;
+  logic              hist_over_skip;
 
   assign l0_record = '{
     sample:    ic_lane_sample.sample,
     saturated: ic_lane_sample.saturated,
     pileup:    ic_lane_sample.pileup
   };
+
+  // over(t) of slot s is written at phase s - 1 of P(t + 1), of slot 0 at phase 10 of P(t)
+  assign hist_over_skip = (pl_lane_phase == PHASE_W'(PHASE_LAST)) ? tt_lane_xing.skip : skip_past[0];
 
   dky_lane_history #(
     .NUM_CHANNELS (NUM_CHANNELS),
@@ -411,6 +491,9 @@ module dky_lane
     .lane_hist_record          (l0_record),
     .lane_hist_masked          (ic_lane_sample.masked),
     .lane_hist_prime           (l0_prime),
+    .lane_hist_restart         (l0_restart),
+    .lane_hist_skip            ({skip_past[0], tt_lane_xing.skip}),
+    .lane_hist_over_skip       (hist_over_skip),
     .pz_hist_valid             (pz_out_valid),
     .pz_hist_slot              (pz_out_slot),
     .pz_hist_y                 (pz_out_y),
@@ -420,13 +503,17 @@ module dky_lane
     .hist_lane_upd_late        (hist_lane_upd_late),
     .hist_lane_upd_y           (hist_lane_upd_y),
     .hist_lane_upd_prime       (hist_lane_upd_prime),
+    .hist_lane_upd_restart     (hist_lane_upd_restart),
     .hist_lane_upd_saturated   (hist_lane_upd_saturated),
     .hist_lane_upd_masked      (hist_lane_upd_masked),
     .hist_lane_upd_over        (hist_lane_upd_over),
     .hist_lane_prime_drop      (hist_lane_prime_drop),
+    .hist_lane_restart_drop    (hist_lane_restart_drop),
     .lane_hist_upd_work        ({work_past[D_GATE], work_past[D_GATE-1]}),
+    .lane_hist_upd_skip        ({skip_past[D_GATE], skip_past[D_GATE-1]}),
     .hist_lane_load_cut        (hist_lane_load_cut),
-    .lane_hist_write           (work_past[D_KEEP-1]),
+    .hist_lane_restart_cut     (hist_lane_restart_cut),
+    .lane_hist_write           (work_past[D_KEEP-1] && !skip_past[D_KEEP-1]),
     .lane_hist_back_end        (tt_lane_xing.back_end_active),
     .lane_hist_keep_all        (cfg_lane_global.keep_all),
     .nk_hist_keep              (nk_lane_keep),
@@ -455,7 +542,24 @@ module dky_lane
     noise_default: cfg_lane_global.noise_default
   };
 
-  always_ff @(posedge lane_clk or negedge rst_n) begin
+  logic gate_held_clk;
+  logic update_held_clk;
+
+  dky_clock_gate u_gate_held_gate (
+    .clk       (lane_clk),
+    .cg_enable (pl_lane_phase == '0),
+    .test_mode (test_mode),
+    .gated_clk (gate_held_clk)
+  );
+
+  dky_clock_gate u_update_held_gate (
+    .clk       (lane_clk),
+    .cg_enable (pl_lane_phase == PHASE_W'(PHASE_LAST) || pl_lane_realign),
+    .test_mode (test_mode),
+    .gated_clk (update_held_clk)
+  );
+
+  always_ff @(posedge gate_held_clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_held <= '0;
       ped_held <= '0;
@@ -466,7 +570,7 @@ module dky_lane
   end
 
   // A realigning capture ends the period early and loads them as phase 10 would
-  always_ff @(posedge lane_clk or negedge rst_n) begin
+  always_ff @(posedge update_held_clk or negedge rst_n) begin
     if (!rst_n) begin
       cal_gate_held <= 1'b0;
       bcid_held <= '0;
@@ -484,6 +588,8 @@ module dky_lane
   logic [BCID_LOW_W-1:0] upd_decim_mask;
   logic [K_W-1:0]        upd_k;
   logic                  upd_work;
+  logic                  upd_skipped;
+  logic                  upd_physics;
   logic [2*OVER_WINDOW:0] upd_over_work;
   ped_update_t           upd_next;
 
@@ -500,12 +606,18 @@ module dky_lane
   assign upd_bcid = hist_lane_upd_late ? bcid_held : tt_lane_ped_bcid;
   assign upd_decim_mask = ~({BCID_LOW_W{1'b1}} << upd_settings.decim);
   assign upd_work = hist_lane_upd_late ? work_past[D_GATE] : work_past[D_GATE-1];
+  assign upd_physics = PHYSICS_VECTOR[hist_lane_upd_slot];
+  assign upd_skipped = upd_physics && (hist_lane_upd_late ? skip_past[D_GATE] : skip_past[D_GATE-1]);
 
-  // Over bits of crossings without work are stale, because the lane was gated
+  // Over bits of crossings without work are stale, because the lane was gated,
+  // and so are those of physics slots in skipped crossings, which were not written
   always_comb begin
     for (int index = 0; index <= 2 * OVER_WINDOW; index++) begin
-      upd_over_work[index] = hist_lane_upd_late ? work_past[D_GATE + OVER_WINDOW - index]
-                                                : work_past[D_GATE - 1 + OVER_WINDOW - index];
+      upd_over_work[index] = hist_lane_upd_late
+        ? work_past[D_GATE + OVER_WINDOW - index]
+          && !(upd_physics && skip_past[D_GATE + OVER_WINDOW - index])
+        : work_past[D_GATE - 1 + OVER_WINDOW - index]
+          && !(upd_physics && skip_past[D_GATE - 1 + OVER_WINDOW - index]);
     end
   end
 
@@ -520,13 +632,14 @@ module dky_lane
   end
 
   always_comb begin
-    upd_next.valid = upd_work && upd_used_vector[hist_lane_upd_slot];
+    upd_next.valid = upd_work && upd_used_vector[hist_lane_upd_slot] && !upd_skipped;
     upd_next.slot = hist_lane_upd_slot;
     for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
       upd_next.select[slot] = hist_lane_upd_slot == SLOT_W'(slot);
     end
     upd_next.y = hist_lane_upd_y;
     upd_next.prime = hist_lane_upd_prime;
+    upd_next.restart = hist_lane_upd_restart;
     upd_next.gate = upd_gate_bit || |(hist_lane_upd_over & upd_over_work);
     upd_next.over = hist_lane_upd_over[OVER_WINDOW];
     upd_next.saturated = hist_lane_upd_saturated;
@@ -536,25 +649,58 @@ module dky_lane
     upd_next.noise_default = upd_settings.noise_default;
   end
 
-  always_ff @(posedge lane_clk or negedge rst_n) begin
+  // The update fields clock only for an update, its valid bit every cycle
+  logic update_clk;
+  logic cut_clk;
+
+  dky_clock_gate u_update_gate (
+    .clk       (lane_clk),
+    .cg_enable (upd_next.valid),
+    .test_mode (test_mode),
+    .gated_clk (update_clk)
+  );
+
+  ped_update_t upd_fields_s0;
+  logic        upd_valid_s0;
+
+  always_ff @(posedge update_clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_s0 <= '0;
-    end else begin
-      if (upd_next.valid) begin
-        upd_s0 <= upd_next;
-      end
-      upd_s0.valid <= upd_next.valid && !pl_lane_realign;
+      upd_fields_s0 <= '0;
+    end else if (upd_next.valid) begin
+      upd_fields_s0 <= upd_next;
     end
   end
 
-  // Loads cut by a realignment reach the tracker a cycle after the strobe, off
-  // its late path. That cycle carries no update, because the update prepared
-  // with the strobe was dropped.
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
+      upd_valid_s0 <= 1'b0;
+    end else begin
+      upd_valid_s0 <= upd_next.valid && !pl_lane_realign;
+    end
+  end
+
+  always_comb begin
+    upd_s0 = upd_fields_s0;
+    upd_s0.valid = upd_valid_s0;
+  end
+
+  // Loads and noise restarts cut by a realignment reach the tracker a cycle
+  // after the strobe, off its late path. That cycle carries no update, because
+  // the update prepared with the strobe was dropped.
+  dky_clock_gate u_cut_gate (
+    .clk       (lane_clk),
+    .cg_enable (pl_lane_realign || |load_cut_s0 || |restart_cut_s0),
+    .test_mode (test_mode),
+    .gated_clk (cut_clk)
+  );
+
+  always_ff @(posedge cut_clk or negedge rst_n) begin
+    if (!rst_n) begin
       load_cut_s0 <= '0;
-    end else if (pl_lane_realign || |load_cut_s0) begin
+      restart_cut_s0 <= '0;
+    end else if (pl_lane_realign || |load_cut_s0 || |restart_cut_s0) begin
       load_cut_s0 <= hist_lane_load_cut;
+      restart_cut_s0 <= hist_lane_restart_cut;
     end
   end
 
