@@ -125,7 +125,8 @@ Lane pipeline
 ``dky_input_capture`` presents slot ``s`` of crossing ``t`` to lane ``l`` in the cycle at phase
 ``s + 1`` of ``P(t)`` (slot 10 at phase 0 of ``P(t+1)``). Call that cycle ``L0``. A lane takes samples while some used slot was unmasked in
 the current or the last 7 crossings, and keeps its clock for 2 crossings more, so its pipeline
-is empty whenever the clock stops.
+is empty whenever the clock stops. The physics slots of a skipped crossing are not presented at
+all, so no stage of the lane ever holds them.
 
 .. list-table::
    :header-rows: 1
@@ -188,6 +189,16 @@ every sum wider than about 24 bits is split at a registered carry.
    * - out
      - ``y`` registered
 
+Each stage has a pass group (slot, sample, prime and bypass flags, and the hit-finder settings
+that the lane hands in as a tag) and a product group (coefficients, ``x1``, ``y1`` and the
+partial sums). The pass group clocks for every sample that enters the stage, the product group
+only for a sample that is filtered. A bypassed sample, a physics slot in PEDESTAL, goes through
+the pass groups alone, leaves as ``x << 8`` through the prime select of stage 7 and does not
+enter the state-write stages, so its ``x1`` and ``y1`` stay as they were. At a return the lane
+primes the filter whatever the sample's mask and saturation, but marks no acquisition prime in
+the history. A return dropped by a realignment is armed again for the slot's next sample, as a
+dropped prime is.
+
 ``v8`` uses ``floor((v + 128) / 256) = (x << 8) - floor((a * x1 + 127) / 256)``, which holds
 because ``x << 16`` is a multiple of 256. ``x1`` and ``y1`` are written two cycles after ``y``
 leaves, at ``L0 + 9``, and read at the slot's next entry.
@@ -207,9 +218,19 @@ back, so its prime is taken from the record being written and not from the entry
 finder clears every slot's ``over`` and time-over-threshold state.
 
 Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
-lane and travel with it to the hit finder, because they apply to the previous crossing's hit
-bit. So does a bit that says whether the previous crossing was processed. Without it the
-previous crossing has no look-ahead, and the hit counter does not count its peak. The capture
+lane and travel with it through the filter's pass stages to the hit finder, because they apply
+to the previous crossing's hit bit. So does a bit that says whether the previous crossing was
+processed, which for a physics slot is clear when that crossing was skipped. Without it the
+previous crossing has no look-ahead, and the hit counter does not count its peak.
+
+The lane keeps a skip bit for each of its last ten crossings beside its work history, on the
+free-running clock. Where a skipped crossing must read as one without bits, the lane masks with
+it for physics slots: the hit bit sent to the neighbour keep (the finder would otherwise send a
+hit formed from the last processed crossing's ``over``), the ``over`` bits of the gate window,
+which the history does not write for a skipped crossing, the pedestal update of the crossing,
+and the buffer write, which no lane makes for a skipped crossing. The channel bank also leaves
+the neighbour-map output of a physics slot unloaded when the crossing whose spatial OR it
+serves was skipped. The capture
 unit forms the mask, saturation, pile-up and acquisition-start flags in the cycle it presents
 the slot, since stage-0 values change at the end of phase 0. The start on
 leaving OFF compares the mode with that of the slot's own last presented crossing, like the
@@ -268,6 +289,17 @@ cut a cycle later. We accept that, because the reload phase keeps the slot acqui
 most five fast updates come before that start's own load. The checker asserts that a cut slot
 stays acquiring until its next clean made update and that this update loads.
 
+The noise restart of a return is decided in stage 0 from the return bit that the history keeps
+with the record. Outside acquisition the update of the return carries a noise load, so stage 4
+writes ``N := NOISE_DEFAULT`` and ``RN := 8`` also when the update is gated, and then the
+update runs the pipeline with its accumulator writes off. Each slot holds a restart flag and a
+6-bit count of the applied updates since, which take ``N`` with ``k = 4``. Stage 0 picks that
+``k`` for the noise and registers it beside the accumulator's, so stage 4 has no select in
+front of its shift. A start or a load ends the restart. A restart whose update a realignment
+cut reaches the tracker as ``hist_lane_restart_cut``, with the cut loads, and sets a flag that
+the slot's next made update takes, and so does a return carried by an update dropped as too
+close. Such a close update that follows a gated noise load is dropped as after an applied one.
+
 Buffer words
 ~~~~~~~~~~~~
 
@@ -280,7 +312,10 @@ History banks
 ~~~~~~~~~~~~~
 
 ``dky_lane_history`` keeps, for each slot of the lane, the records and ``y`` of crossings ``t``
-to ``t + 7`` and the ``over`` bits of ``t - 2`` to ``t + 6``. The update of crossing ``t`` reads
+to ``t + 7`` and the ``over`` bits of ``t - 2`` to ``t + 6``. Each record entry also holds the
+slot's mask, acquisition prime and return bits. A physics slot of a skipped crossing writes
+none of its banks, so its entries keep older values. The lane masks its ``over`` bits in the
+gate window, and the history masks its prime and return bits where a realignment reads them. The update of crossing ``t`` reads
 ``over(t - 2)`` to ``over(t + 2)`` after ``over(t + 6)`` of the same slot has been written, so
 the ``over`` bits need nine entries. The lane's crossing count wraps at 16, not at a multiple of
 nine, so the history counts the entry of the current crossing itself. While the lane clock is stopped the count falls
@@ -296,8 +331,8 @@ update of another slot, and the packer reads four records at once:
      - Bits per lane
      - Writes per cycle
      - Reads per cycle
-   * - records with mask and prime bits
-     - 1,584 (11 x 8 x 18)
+   * - records with mask, prime and return bits
+     - 1,672 (11 x 8 x 19)
      - 1
      - 1, or 5 in a packing cycle
    * - ``y``
@@ -510,6 +545,16 @@ Datapath and back-end clocks
 Each lane keeps its lane clock, and the history banks and the builder keep their gates. Inside
 them and in the units around them, registers that load on a known event take a gated clock:
 
+- ``dky_lane``: below the lane clock every stage has its own gate, opened by the valid bit of
+  the slot that enters it, so a stage ticks only in the cycle it takes a processed slot. These
+  are the filter's pass and product groups of stages 1 to 6, its output, its two state-write
+  stages and each slot's ``x1`` and ``y1``; the hit finder's input and output registers, each
+  slot's state and each hit counter; the tracker's read port and the lane's copy of its values;
+  the update fields; the pending primes and returns; the held update settings and the cut
+  flags. The valid bits themselves run on the lane clock. In a skipped crossing none of these
+  gates opens for a physics slot, and in PEDESTAL the filter's product groups and state stay
+  still for every physics slot, so a lane in a pedestal run at ``DECIM = 3`` clocks its stages
+  for one crossing in eight, and for its shadow slot in every crossing.
 - ``dky_input_capture``: the capture register, the crossing mode and the lane-enable history
   clock only at the capture cycle, and each slot's pile-up state only in its presentation cycle.
 - ``dky_pedestal_tracker``: an update that is skipped (gated, decimated, masked or saturated)
