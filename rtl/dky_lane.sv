@@ -175,6 +175,8 @@ module dky_lane
     logic                    peak_only;
     logic [MIN_TOT_W-1:0]    min_tot;
     logic                    look_ahead;  // the crossing before this sample was processed
+    logic                    start;       // acquisition start, for the noise restart
+    logic                    restart;     // return to RUN
   } hit_settings_t;
 
   chan_cfg_t                 l0_cfg;
@@ -191,6 +193,8 @@ module dky_lane
   logic [SLOTS_PER_LANE-1:0] hist_lane_restart_drop;
   logic [SLOTS_PER_LANE-1:0] hist_lane_load_cut;
   logic [SLOTS_PER_LANE-1:0] hist_lane_restart_cut;
+  logic [SLOTS_PER_LANE-1:0] hist_lane_start_cut;
+  logic [SLOTS_PER_LANE-1:0] start_cut_s0;
   logic [SLOTS_PER_LANE-1:0] load_cut_s0;
   logic [SLOTS_PER_LANE-1:0] restart_cut_s0;
   hit_settings_t             l0_settings;
@@ -269,6 +273,8 @@ module dky_lane
     l0_settings.peak_only = cfg_lane_global.peak_only;
     l0_settings.min_tot = cfg_lane_global.min_tot;
     l0_settings.look_ahead = l0_look_ahead;
+    l0_settings.start = l0_start;
+    l0_settings.restart = l0_restart;
   end
 
   // The settings travel with the sample through the filter's pass stages, to
@@ -308,6 +314,7 @@ module dky_lane
   logic [ACC_W-1:0]    pt_rd_acc;
   logic [NOISE_W-1:0]  pt_rd_noise;
   logic                pt_rd_acquiring;
+  logic                pt_rd_pending;
 
   typedef struct packed {
     logic                valid;
@@ -321,6 +328,7 @@ module dky_lane
     logic                masked;
     logic                skip;
     logic                restart;
+    logic                start;
     logic [K_W-1:0]      k;
     logic [NOISE_W-1:0]  noise_default;
   } ped_update_t;
@@ -338,6 +346,7 @@ module dky_lane
     .pt_rd_acc            (pt_rd_acc),
     .pt_rd_noise          (pt_rd_noise),
     .pt_rd_acquiring      (pt_rd_acquiring),
+    .pt_rd_pending        (pt_rd_pending),
     .pt_upd_valid         (upd_s0.valid),
     .pt_upd_slot          (upd_s0.slot),
     .pt_upd_select        (upd_s0.select),
@@ -349,10 +358,12 @@ module dky_lane
     .pt_upd_masked        (upd_s0.masked),
     .pt_upd_skip          (upd_s0.skip),
     .pt_upd_restart       (upd_s0.restart),
+    .pt_upd_start         (upd_s0.start),
     .pt_upd_k             (upd_s0.k),
     .pt_upd_noise_default (upd_s0.noise_default),
     .pt_load_cut          (load_cut_s0),
     .pt_restart_cut       (restart_cut_s0),
+    .pt_start_cut         (start_cut_s0),
     .pt_rb_slot           (bank_rb_slot),
     .pt_rb_acc            (pt_bank_acc),
     .pt_rb_noise          (pt_bank_noise),
@@ -367,6 +378,7 @@ module dky_lane
   logic [ACC_W-1:0]         read_acc_s7;
   logic [NOISE_W:0]         read_sigma_s7;
   logic                     read_acquiring_s7;
+  logic                     read_pending_s7;
 
   always_ff @(posedge lane_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,10 +402,12 @@ module dky_lane
       read_acc_s7 <= '0;
       read_sigma_s7 <= '0;
       read_acquiring_s7 <= 1'b0;
+      read_pending_s7 <= 1'b0;
     end else if (read_valid_s6) begin
       read_acc_s7 <= pt_rd_acc;
       read_sigma_s7 <= {1'b0, pt_rd_noise} + {3'b000, pt_rd_noise[NOISE_W-1:2]};
       read_acquiring_s7 <= pt_rd_acquiring;
+      read_pending_s7 <= pt_rd_pending;
     end
   end
 
@@ -461,6 +475,7 @@ module dky_lane
   logic [Y_W-1:0]    hist_lane_upd_y;
   logic              hist_lane_upd_prime;
   logic              hist_lane_upd_restart;
+  logic              hist_lane_upd_start;
   logic              hist_lane_upd_saturated;
   logic              hist_lane_upd_masked;
   logic [2*OVER_WINDOW:0] hist_lane_upd_over;
@@ -497,6 +512,8 @@ module dky_lane
     .pz_hist_valid             (pz_out_valid),
     .pz_hist_slot              (pz_out_slot),
     .pz_hist_y                 (pz_out_y),
+    .lane_hist_y_start         (hf_settings.start),
+    .lane_hist_y_restart       (hf_settings.restart && !read_pending_s7),
     .hf_hist_valid             (hf_out_valid),
     .hf_hist_over              (hf_out_over),
     .hist_lane_upd_slot        (hist_lane_upd_slot),
@@ -504,6 +521,7 @@ module dky_lane
     .hist_lane_upd_y           (hist_lane_upd_y),
     .hist_lane_upd_prime       (hist_lane_upd_prime),
     .hist_lane_upd_restart     (hist_lane_upd_restart),
+    .hist_lane_upd_start       (hist_lane_upd_start),
     .hist_lane_upd_saturated   (hist_lane_upd_saturated),
     .hist_lane_upd_masked      (hist_lane_upd_masked),
     .hist_lane_upd_over        (hist_lane_upd_over),
@@ -513,6 +531,7 @@ module dky_lane
     .lane_hist_upd_skip        ({skip_past[D_GATE], skip_past[D_GATE-1]}),
     .hist_lane_load_cut        (hist_lane_load_cut),
     .hist_lane_restart_cut     (hist_lane_restart_cut),
+    .hist_lane_start_cut       (hist_lane_start_cut),
     .lane_hist_write           (work_past[D_KEEP-1] && !skip_past[D_KEEP-1]),
     .lane_hist_back_end        (tt_lane_xing.back_end_active),
     .lane_hist_keep_all        (cfg_lane_global.keep_all),
@@ -640,6 +659,7 @@ module dky_lane
     upd_next.y = hist_lane_upd_y;
     upd_next.prime = hist_lane_upd_prime;
     upd_next.restart = hist_lane_upd_restart;
+    upd_next.start = hist_lane_upd_start;
     upd_next.gate = upd_gate_bit || |(hist_lane_upd_over & upd_over_work);
     upd_next.over = hist_lane_upd_over[OVER_WINDOW];
     upd_next.saturated = hist_lane_upd_saturated;
@@ -689,7 +709,7 @@ module dky_lane
   // the update prepared with the strobe was dropped.
   dky_clock_gate u_cut_gate (
     .clk       (lane_clk),
-    .cg_enable (pl_lane_realign || |load_cut_s0 || |restart_cut_s0),
+    .cg_enable (pl_lane_realign || |load_cut_s0 || |restart_cut_s0 || |start_cut_s0),
     .test_mode (test_mode),
     .gated_clk (cut_clk)
   );
@@ -698,9 +718,11 @@ module dky_lane
     if (!rst_n) begin
       load_cut_s0 <= '0;
       restart_cut_s0 <= '0;
-    end else if (pl_lane_realign || |load_cut_s0 || |restart_cut_s0) begin
+      start_cut_s0 <= '0;
+    end else if (pl_lane_realign || |load_cut_s0 || |restart_cut_s0 || |start_cut_s0) begin
       load_cut_s0 <= hist_lane_load_cut;
       restart_cut_s0 <= hist_lane_restart_cut;
+      start_cut_s0 <= hist_lane_start_cut;
     end
   end
 

@@ -27,6 +27,8 @@ module dky_lane_history
   input  logic                      pz_hist_valid,
   input  logic [SLOT_W-1:0]         pz_hist_slot,
   input  logic [Y_W-1:0]            pz_hist_y,
+  input  logic                      lane_hist_y_start,    // acquisition start of the crossing
+  input  logic                      lane_hist_y_restart,  // return outside acquisition
   // hit finder output
   input  logic                      hf_hist_valid,
   input  logic                      hf_hist_over,
@@ -36,6 +38,7 @@ module dky_lane_history
   output logic [Y_W-1:0]            hist_lane_upd_y,
   output logic                      hist_lane_upd_prime,
   output logic                      hist_lane_upd_restart,
+  output logic                      hist_lane_upd_start,
   output logic                      hist_lane_upd_saturated,
   output logic                      hist_lane_upd_masked,
   output logic [4:0]                hist_lane_upd_over,
@@ -48,6 +51,7 @@ module dky_lane_history
   input  logic [1:0]                lane_hist_upd_skip,
   output logic [SLOTS_PER_LANE-1:0] hist_lane_load_cut,
   output logic [SLOTS_PER_LANE-1:0] hist_lane_restart_cut,
+  output logic [SLOTS_PER_LANE-1:0] hist_lane_start_cut,
   // buffer words
   input  logic                      lane_hist_write,
   input  logic                      lane_hist_back_end,
@@ -95,8 +99,9 @@ module dky_lane_history
   record_t [SLOTS_PER_LANE-1:0][ENTRIES-1:0]         record_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            masked_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            prime_mem;
-  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            restart_mem;
   logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0][Y_W-1:0]   y_mem;
+  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            y_start_mem;
+  logic [SLOTS_PER_LANE-1:0][ENTRIES-1:0]            y_restart_mem;
   logic [SLOTS_PER_LANE-1:0][OVER_ENTRIES-1:0]       over_mem;
   logic [SLOTS_PER_LANE-1:0]                         record_clock_enable;
   logic [SLOTS_PER_LANE-1:0]                         y_clock_enable;
@@ -193,6 +198,8 @@ module dky_lane_history
       logic [ENTRIES-1:0]             bank_prime;
       logic [ENTRIES-1:0]             bank_restart;
       logic [ENTRIES-1:0][Y_W-1:0]    bank_y;
+      logic [ENTRIES-1:0]             bank_y_start;
+      logic [ENTRIES-1:0]             bank_y_restart;
       logic [OVER_ENTRIES-1:0]        bank_over;
 
       // Each bank of the slot is clocked only in the cycle of its own phase
@@ -228,8 +235,10 @@ module dky_lane_history
           ? lane_hist_prime : bank_prime[lane_hist_xing[ENTRY_W-1:0]];
         assign prime_prev = (record_slot_write && record_xing == xing_prev)
           ? lane_hist_prime : bank_prime[xing_prev[ENTRY_W-1:0]];
-        assign restart_current = 1'b0;
-        assign restart_prev = 1'b0;
+        assign restart_current = (record_slot_write && record_xing == lane_hist_xing)
+          ? lane_hist_restart : bank_restart[lane_hist_xing[ENTRY_W-1:0]];
+        assign restart_prev = (record_slot_write && record_xing == xing_prev)
+          ? lane_hist_restart : bank_restart[xing_prev[ENTRY_W-1:0]];
         assign over_clock_enable[slot] = over_slot_write || drop_prev || drop_over_current;
       end
 
@@ -244,14 +253,16 @@ module dky_lane_history
         assign cut_here = pl_hist_realign && int'(pl_hist_phase) <= slot + EARLY_UPDATE_PHASE
           && lane_hist_upd_work[0] && !(slot_physics(slot) && lane_hist_upd_skip[0]);
         assign hist_lane_load_cut[slot] = cut_here && bank_prime[cut_early_xing[ENTRY_W-1:0]];
-        assign hist_lane_restart_cut[slot] = cut_here && bank_restart[cut_early_xing[ENTRY_W-1:0]];
+        assign hist_lane_restart_cut[slot] = cut_here && bank_y_restart[cut_early_xing[ENTRY_W-1:0]];
+        assign hist_lane_start_cut[slot] = cut_here && bank_y_start[cut_early_xing[ENTRY_W-1:0]];
       end else begin : g_cut_late
         logic cut_here;
 
         assign cut_here = pl_hist_realign && int'(pl_hist_phase) <= slot - FIRST_LATE_SLOT
           && lane_hist_upd_work[1] && !(slot_physics(slot) && lane_hist_upd_skip[1]);
         assign hist_lane_load_cut[slot] = cut_here && bank_prime[cut_late_xing[ENTRY_W-1:0]];
-        assign hist_lane_restart_cut[slot] = cut_here && bank_restart[cut_late_xing[ENTRY_W-1:0]];
+        assign hist_lane_restart_cut[slot] = cut_here && bank_y_restart[cut_late_xing[ENTRY_W-1:0]];
+        assign hist_lane_start_cut[slot] = cut_here && bank_y_start[cut_late_xing[ENTRY_W-1:0]];
       end
 
       assign record_clock_enable[slot] = record_slot_write || pl_hist_realign;
@@ -269,6 +280,15 @@ module dky_lane_history
         .cg_enable (y_clock_enable[slot]),
         .test_mode (test_mode),
         .gated_clk (y_clk)
+      );
+
+      logic flag_clk;
+
+      dky_clock_gate u_flag_gate (
+        .clk       (clk),
+        .cg_enable (y_slot_write || pl_hist_realign),
+        .test_mode (test_mode),
+        .gated_clk (flag_clk)
       );
 
       dky_clock_gate u_over_gate (
@@ -319,6 +339,20 @@ module dky_lane_history
             bank_y[entry] <= pz_hist_y;
           end
         end
+
+        // Start and return bits leave with y and are cleared with a dropped record
+        always_ff @(posedge flag_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_y_start[entry] <= 1'b0;
+            bank_y_restart[entry] <= 1'b0;
+          end else if (drop_write) begin
+            bank_y_start[entry] <= 1'b0;
+            bank_y_restart[entry] <= 1'b0;
+          end else if (y_write) begin
+            bank_y_start[entry] <= lane_hist_y_start;
+            bank_y_restart[entry] <= lane_hist_y_restart;
+          end
+        end
       end
 
       // Every crossing writes its over bit, so stale bits never reach the window.
@@ -347,22 +381,25 @@ module dky_lane_history
       assign record_mem[slot] = bank_record;
       assign masked_mem[slot] = bank_masked;
       assign prime_mem[slot] = bank_prime;
-      assign restart_mem[slot] = bank_restart;
       assign y_mem[slot] = bank_y;
+      assign y_start_mem[slot] = bank_y_start;
+      assign y_restart_mem[slot] = bank_y_restart;
       assign over_mem[slot] = bank_over;
     end else begin : g_unused
       assign hist_lane_prime_drop[slot] = 1'b0;
       assign hist_lane_restart_drop[slot] = 1'b0;
       assign hist_lane_load_cut[slot] = 1'b0;
       assign hist_lane_restart_cut[slot] = 1'b0;
+      assign hist_lane_start_cut[slot] = 1'b0;
       assign record_clock_enable[slot] = 1'b0;
       assign y_clock_enable[slot] = 1'b0;
       assign over_clock_enable[slot] = 1'b0;
       assign record_mem[slot] = '0;
       assign masked_mem[slot] = '1;
       assign prime_mem[slot] = '0;
-      assign restart_mem[slot] = '0;
       assign y_mem[slot] = '0;
+      assign y_start_mem[slot] = '0;
+      assign y_restart_mem[slot] = '0;
       assign over_mem[slot] = '0;
     end
   end
@@ -385,6 +422,7 @@ module dky_lane_history
     hist_lane_upd_y = '0;
     hist_lane_upd_prime = 1'b0;
     hist_lane_upd_restart = 1'b0;
+    hist_lane_upd_start = 1'b0;
     hist_lane_upd_saturated = 1'b0;
     hist_lane_upd_masked = 1'b1;
     upd_over_bits = '0;
@@ -392,7 +430,8 @@ module dky_lane_history
       if (upd_slot == SLOT_W'(slot)) begin
         hist_lane_upd_y = y_mem[slot][upd_entry];
         hist_lane_upd_prime = prime_mem[slot][upd_entry];
-        hist_lane_upd_restart = restart_mem[slot][upd_entry];
+        hist_lane_upd_restart = y_restart_mem[slot][upd_entry];
+        hist_lane_upd_start = y_start_mem[slot][upd_entry];
         hist_lane_upd_saturated = record_mem[slot][upd_entry].saturated;
         hist_lane_upd_masked = masked_mem[slot][upd_entry];
         for (int entry = 0; entry < OVER_ENTRIES; entry++) begin

@@ -14,6 +14,7 @@ module dky_pedestal_tracker
     output logic [         ACC_W-1:0] pt_rd_acc,
     output logic [       NOISE_W-1:0] pt_rd_noise,
     output logic                      pt_rd_acquiring,
+    output logic                      pt_rd_pending,  // started, not yet loaded
     // update of crossing t-7 for a slot, same cycle as a read of that slot
     input  logic                      pt_upd_valid,
     input  logic [        SLOT_W-1:0] pt_upd_slot,
@@ -25,12 +26,14 @@ module dky_pedestal_tracker
     input  logic                      pt_upd_saturated,
     input  logic                      pt_upd_masked,
     input  logic                      pt_upd_skip,
-    input  logic                      pt_upd_restart,  // update of the slot's return to RUN
+    input  logic                      pt_upd_restart,  // return outside a started acquisition
+    input  logic                      pt_upd_start,    // acquisition start of the crossing
     input  logic [           K_W-1:0] pt_upd_k,
     input  logic [       NOISE_W-1:0] pt_upd_noise_default,
     // slots whose load or noise restart a realignment cut, in a cycle without an update
     input  logic [SLOTS_PER_LANE-1:0] pt_load_cut,
     input  logic [SLOTS_PER_LANE-1:0] pt_restart_cut,
+    input  logic [SLOTS_PER_LANE-1:0] pt_start_cut,
     // readback, combinational from the slot storage
     input  logic [        SLOT_W-1:0] pt_rb_slot,
     output logic [         ACC_W-1:0] pt_rb_acc,
@@ -205,6 +208,9 @@ module dky_pedestal_tracker
   // NOISE RESTART
   // The update of a return sets N and RN as a load does, applied or not, unless
   // the slot acquires. The next applied updates move N with the acquisition k.
+  // The lane clears the return bit of a crossing that a started acquisition
+  // covers at its read, and the start of the crossing comes with its update, so
+  // both are taken in the order of the crossings.
   logic                 restart_u0;
   logic                 noise_reset_u0;
   logic                 restart_fast_u0;
@@ -212,7 +218,7 @@ module dky_pedestal_tracker
   logic [      K_W-1:0] noise_k_u0;
 
   assign restart_u0 = pt_upd_restart || restart_due_q[pt_upd_slot];
-  assign noise_reset_u0 = restart_u0 && !pt_upd_prime && phase_u0 == ACQ_DONE;
+  assign noise_reset_u0 = restart_u0 && !pt_upd_start && !pt_upd_prime && phase_u0 == ACQ_DONE;
   assign restart_fast_u0 = restart_fast_q[pt_upd_slot];
   assign restart_count_u0 = restart_count_q[pt_upd_slot];
   assign noise_k_u0 = restart_fast_u0 ? K_FAST : k_u0;
@@ -278,8 +284,8 @@ module dky_pedestal_tracker
     assign slot_clock_enable[slot] =
       (pt_start_valid && pt_start_slot == SLOT_W'(slot))
       || pt_load_cut[slot]
-      || pt_restart_cut[slot]
-      || (pt_upd_valid && pt_upd_slot == SLOT_W'(slot) && restart_u0)
+      || pt_restart_cut[slot] || pt_start_cut[slot]
+      || (pt_upd_valid && pt_upd_slot == SLOT_W'(slot) && (restart_u0 || pt_upd_start))
       || (take_u0 && pt_upd_slot == SLOT_W'(slot)
           && (pt_upd_prime || phase_u0 != ACQ_DONE || restart_fast_u0))
       || (valid_u2 && slot_u2 == SLOT_W'(slot))
@@ -341,8 +347,9 @@ module dky_pedestal_tracker
   end
 
   // NOISE RESTART STATE
-  // A start or a load ends a restart. A restart cut by a realignment, or
-  // carried by an update too close to be made, waits for the next made update.
+  // The start of a crossing, made or not, or a load ends a restart. A restart cut
+  // by a realignment, or carried by an update too close to be made, waits for the
+  // next made update.
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_restart
     logic                 slot_restart_due_q;
     logic                 slot_restart_fast_q;
@@ -355,7 +362,8 @@ module dky_pedestal_tracker
     assign restart_fast_q[slot] = slot_restart_fast_q;
     assign restart_count_q[slot] = slot_restart_count_q;
 
-    assign start_here = pt_start_valid && pt_start_slot == SLOT_W'(slot);
+    assign start_here = (pt_upd_valid && pt_upd_start && pt_upd_slot == SLOT_W'(slot))
+                     || pt_start_cut[slot];
     assign update_here = take_u0 && pt_upd_slot == SLOT_W'(slot);
     assign close_here = pt_upd_valid && close_u0 && pt_upd_slot == SLOT_W'(slot) && restart_u0;
 
@@ -682,10 +690,12 @@ module dky_pedestal_tracker
       pt_rd_acc <= '0;
       pt_rd_noise <= '0;
       pt_rd_acquiring <= 1'b0;
+      pt_rd_pending <= 1'b0;
     end else if (pt_rd_valid) begin
       pt_rd_acc <= acc_q[pt_rd_slot];
       pt_rd_noise <= noise_q[pt_rd_slot];
       pt_rd_acquiring <= slot_acquiring[pt_rd_slot];
+      pt_rd_pending <= acq_pending_q[pt_rd_slot];
     end
   end
 
