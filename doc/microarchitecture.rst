@@ -250,7 +250,8 @@ cut crossing as masked, clears the ``over`` bits that the cut period would have 
 returns the dropped primes, which the lane arms again. The record of slot ``p - 1`` (slot 10 at
 ``p = 0``) arrives in the strobe cycle itself, while its entry still holds the crossing eight
 back, so its prime is taken from the record being written and not from the entry. The hit
-finder clears every slot's ``over`` and time-over-threshold state.
+finder clears every slot's ``over`` and time-over-threshold state in the cycle after the
+strobe, when no slot reaches it, so the strobe does not reach its slot clock gates.
 
 Peak-only and the minimum time over threshold are taken when a crossing's sample enters the
 lane and travel with it through the filter's pass stages to the hit finder, because they apply
@@ -324,16 +325,20 @@ cut a cycle later. We accept that, because the reload phase keeps the slot acqui
 most five fast updates come before that start's own load. The checker asserts that a cut slot
 stays acquiring until its next clean made update and that this update loads.
 
-The noise restart of a return is decided in stage 0 from the return bit that the history keeps
-with the record. Outside acquisition the update of the return carries a noise load, so stage 4
-writes ``N := NOISE_DEFAULT`` and ``RN := 8`` also when the update is gated, and then the
-update runs the pipeline with its accumulator writes off. Each slot holds a restart flag and a
+The noise restart of a return is decided in stage 0 from a return bit and a start bit that
+travel with the sample to the hit finder input and are kept with ``y``. The return bit is
+cleared there when the tracker read of the same crossing finds an acquisition started and not
+yet loaded, and the start bit ends a restart at its own crossing's update, so both are taken in
+the order of the crossings, as the acquisition rules read them. Outside acquisition the update of
+the return carries a noise load, so stage 4 writes ``N := NOISE_DEFAULT`` and ``RN := 8`` also
+when the update is gated, and a gated one runs the pipeline with its accumulator writes off. Each slot holds a restart flag and a
 6-bit count of the applied updates since, which take ``N`` with ``k = 4``. Stage 0 picks that
 ``k`` for the noise and registers it beside the accumulator's, so stage 4 has no select in
 front of its shift. A start or a load ends the restart. A restart whose update a realignment
 cut reaches the tracker as ``hist_lane_restart_cut``, with the cut loads, and sets a flag that
 the slot's next made update takes, and so does a return carried by an update dropped as too
-close. Such a close update that follows a gated noise load is dropped as after an applied one.
+close. A start among the cut updates arrives the same way and ends a restart. A close update
+that follows a gated noise load is dropped as after an applied one.
 
 Buffer words
 ~~~~~~~~~~~~
@@ -601,12 +606,14 @@ them and in the units around them, registers that load on a known event take a g
   skipped crossing.
 - ``dky_pedestal_tracker``: an update that is skipped (gated, decimated, masked or saturated)
   holds the inputs of the error subtractor at zero, and stages 1 to 4 clock only while an applied
-  update is in flight. Each slot's accumulator, noise, remainders and acquisition state clock
-  only for its start, for a cut load, for an update that moves its acquisition, and for the writes
-  of an applied update.
+  update or the noise reset of a return is in flight. The read port clocks only for a read.
+  Each slot's accumulator, noise, remainders, acquisition and restart state clock only for its
+  start, for a cut load or restart, for an update that moves its acquisition or restart, and for
+  the writes of an applied update.
 - ``dky_lane_history``: the buffer-word registers load only while ``back_end_active`` holds,
-  so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load, because the
-  pedestal update reads them.
+  so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load for processed
+  slots, because the pedestal update reads them, and not for the physics slots of a skipped
+  crossing. The ``over``-entry count clocks once a crossing.
 - ``dky_neighbor_keep``: each slot's hit bits and ``S`` history sit in a physics bank and, where
   the slot has shadow lanes, a shadow bank, each with its own gates. The hit bits of slot ``s``
   clock at phase ``s`` and at the period boundary, except in a physics bank while the crossing

@@ -203,8 +203,20 @@ module dky_hit_finder
     end
   end
 
-  // Each slot's state clocks for its own decision and for a flush, and its hit
-  // counter for a count or a clear
+  // Each slot's state clocks for its own decision and in the cycle after a
+  // flush, and its hit counter for a count or a clear. The over run is cleared
+  // a cycle after the flush, off the strobe's late path. No slot is read in that
+  // cycle, because the flush also empties the stage in front.
+  logic flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= hf_flush;
+    end
+  end
+
   for (genvar slot = 0; slot < SLOTS_PER_LANE; slot++) begin : g_slot_state
     logic write_here;
     logic count_here;
@@ -219,7 +231,7 @@ module dky_hit_finder
 
     dky_clock_gate u_state_gate (
       .clk       (clk),
-      .cg_enable ((valid_h1 && slot_h1 == SLOT_W'(slot)) || hf_flush),
+      .cg_enable ((valid_h1 && slot_h1 == SLOT_W'(slot)) || flush_q),
       .test_mode (test_mode),
       .gated_clk (state_clk)
     );
@@ -263,7 +275,7 @@ module dky_hit_finder
       if (!rst_n) begin
         slot_over_prev_q <= 1'b0;
         slot_tot_prev_q <= '0;
-      end else if (hf_flush) begin
+      end else if (flush_q) begin
         slot_over_prev_q <= 1'b0;
         slot_tot_prev_q <= '0;
       end else if (write_here) begin

@@ -240,9 +240,16 @@ module dky_pedestal_tracker
   // path without slack.
   logic apply_u0;
   logic acc_write_u0;
+  logic noise_only_u0;
+  logic pipe_u0;
 
+  // A noise reset of a gated update runs the pipeline with its accumulator
+  // writes off. It loads only the control fields of stage 1, so the enable of
+  // the error register stays as it was.
   assign acc_write_u0 = action_u0 != ACTION_SKIP;
-  assign apply_u0 = take_u0 && (acc_write_u0 || noise_reset_u0);
+  assign apply_u0 = take_u0 && acc_write_u0;
+  assign noise_only_u0 = take_u0 && noise_reset_u0 && !acc_write_u0;
+  assign pipe_u0 = apply_u0 || noise_only_u0;
   assign y_scaled_u0 = {pt_upd_y, 2'b00};
 
   // The accumulator for e is picked with the one-hot copy of the slot, because
@@ -261,7 +268,7 @@ module dky_pedestal_tracker
   logic pipe_clock_enable;
   logic pipe_clk;
 
-  assign pipe_clock_enable = apply_u0 || valid_u1 || valid_u2 || valid_u3 || valid_u4;
+  assign pipe_clock_enable = pipe_u0 || valid_u1 || valid_u2 || valid_u3 || valid_u4;
 
   dky_clock_gate u_pipe_gate (
       .clk      (clk),
@@ -419,7 +426,7 @@ module dky_pedestal_tracker
     if (!rst_n) begin
       valid_u1 <= 1'b0;
     end else begin
-      valid_u1 <= apply_u0;
+      valid_u1 <= pipe_u0;
     end
   end
 
@@ -431,18 +438,24 @@ module dky_pedestal_tracker
       slot_u1 <= '0;
       k_u1 <= '0;
       noise_k_u1 <= '0;
-      y_scaled_u1 <= '0;
       noise_default_u1 <= '0;
-      error_u1 <= '0;
-    end else if (apply_u0) begin
+    end else if (pipe_u0) begin
       load_u1 <= (action_u0 == ACTION_LOAD);
       acc_write_u1 <= acc_write_u0;
       noise_load_u1 <= (action_u0 == ACTION_LOAD) || noise_reset_u0;
       slot_u1 <= pt_upd_slot;
       k_u1 <= k_u0;
       noise_k_u1 <= noise_k_u0;
-      y_scaled_u1 <= y_scaled_u0;
       noise_default_u1 <= pt_upd_noise_default;
+    end
+  end
+
+  always_ff @(posedge pipe_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_scaled_u1 <= '0;
+      error_u1 <= '0;
+    end else if (apply_u0) begin
+      y_scaled_u1 <= y_scaled_u0;
       error_u1 <= error_u0;
     end
   end

@@ -32,6 +32,7 @@ module dky_pedestal_tracker_checker
     input logic        [SLOTS_PER_LANE-1:0] slot_clock_enable,
     input logic                             pipe_clock_enable,
     input logic                             apply_u0,
+    input logic                             noise_only_u0,
     input logic                             valid_u1,
     input logic                             valid_u2,
     input logic                             valid_u3,
@@ -98,10 +99,11 @@ module dky_pedestal_tracker_checker
 
   // CLOCK GATES
   // A skipped update, decimated or gated, leaves the stage registers without a
-  // clock edge, and a closed slot gate leaves the slot's state as it was
+  // clock edge, unless it resets the noise of a return, and a closed slot gate
+  // leaves the slot's state as it was
   skipped_update_keeps_pipe_closed: assert property (
     @(posedge clk) disable iff (!rst_n)
-    !apply_u0 && !valid_u1 && !valid_u2 && !valid_u3 && !valid_u4 |-> !pipe_clock_enable
+    !apply_u0 && !noise_only_u0 && !valid_u1 && !valid_u2 && !valid_u3 && !valid_u4 |-> !pipe_clock_enable
   );
 
   pipe_still_while_gated: assert property (
