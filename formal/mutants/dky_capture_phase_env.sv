@@ -10,7 +10,11 @@ module dky_capture_phase_env
   input  logic                                      test_mode,
   input  logic                                      adc_strobe,
   input  logic [NUM_CHANNELS*SAMPLE_W-1:0]          adc_sample,
+  input  logic                                      fcmd_bcr,
+  input  logic                                      fcmd_resync,
   input  xing_info_t                                tt_ic_xing,
+  input  logic                                      tt_ic_skip_natural,
+  input  logic                                      tt_ic_skip_preset,
   input  lane_global_cfg_t                          cfg_ic_global,
   input  logic [NUM_SHADOW-1:0][SAMPLE_W-1:0]       st_ic_shadow_sample,
   input  logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0]  lane_ic_mask,
@@ -22,6 +26,7 @@ module dky_capture_phase_env
   logic               pl_ic_locked;
   logic               pl_ic_capture;
   logic               pl_ic_start;
+  logic               pl_ic_strobe_ok;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dky_phase_lock u_phase_lock (
@@ -32,7 +37,7 @@ module dky_capture_phase_env
     .pl_all_locked      (pl_ic_locked),
     .pl_all_capture     (pl_ic_capture),
     .pl_all_start       (pl_ic_start),
-    .pl_tt_strobe_ok    (),
+    .pl_tt_strobe_ok    (pl_ic_strobe_ok),
     .pl_all_realign     (),
     .pl_cfg_phase_error ()
   );
@@ -49,7 +54,12 @@ module dky_capture_phase_env
     .pl_ic_capture       (pl_ic_capture),
     .pl_ic_start         (pl_ic_start),
     .pl_ic_locked        (pl_ic_locked),
+    .pl_ic_strobe_ok     (pl_ic_strobe_ok),
+    .fcmd_bcr            (fcmd_bcr),
+    .fcmd_resync         (fcmd_resync),
     .tt_ic_xing          (tt_ic_xing),
+    .tt_ic_skip_natural  (tt_ic_skip_natural),
+    .tt_ic_skip_preset   (tt_ic_skip_preset),
     .cfg_ic_global       (cfg_ic_global),
     .st_ic_shadow_sample (st_ic_shadow_sample),
     .lane_ic_mask        (lane_ic_mask),
