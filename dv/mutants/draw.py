@@ -59,6 +59,16 @@ def units():
     return files
 
 
+def changed_lines(path, revision):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def candidates(path):
     lines = []
     conditional = 0
@@ -254,6 +264,8 @@ def main():
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--unit", action="append", default=[],
                         help="draw only from these files, for the share of a unit added later")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only from lines added or changed since this revision")
     arguments = parser.parse_args()
 
     lines = TABLE.read_text().splitlines() if TABLE.exists() else []
@@ -263,6 +275,10 @@ def main():
     wanted = {"control": arguments.control, "datapath": arguments.datapath}
     files = [path for path in units() if not arguments.unit or path in arguments.unit]
     pool = [f"{path}:{number}" for path in files for path, number in candidates(path)]
+    if arguments.changed_since:
+        changed = {path: changed_lines(path, arguments.changed_since) for path in files}
+        pool = [entry for entry in pool
+                if int(entry.rsplit(":", 1)[1]) in changed[entry.rsplit(":", 1)[0]]]
 
     for entry in shuffled(pool, arguments.seed):
         path, number = entry.rsplit(":", 1)
