@@ -725,10 +725,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - a return while acquiring, with no noise restart; PEDESTAL with two events held by a
        stalled link and L1As on the crossings around the change; RUN again while they are held,
        with an L1A whose window lies in the pedestal stretch, which is partial and ships
-       nothing because the lanes wrote its processed crossings only; baselines 8 counts up during
+       nothing because the lanes wrote only its processed crossings; baselines 8 counts up during
        the pedestal run; a return at ``DECIM`` 3 with L1As around it, ``CH_NOISE`` read after
        the update of a saturated return crossing (``NOISE_DEFAULT``) and after the third
-       restart update, with updates in RUN on every eighth crossing only; a third return on
+       restart update, with updates in RUN on every eighth crossing only; a return on
        crossing ``B`` of a commit of ``DECIM`` 0, with ``CH_NOISE`` read after its update, 19
        updates later and past the 64 updates of the restart; a last return with a pass through
        OFF ten crossings later, whose acquisition ends the restart; no acquisition started by a
