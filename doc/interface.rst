@@ -951,12 +951,14 @@ return:
   skipped by the rules of Gating, and ``A`` and ``R`` follow those rules as usual;
 - the next 64 applied updates of the slot update ``N`` and ``RN`` with ``k = 4``, while ``A``
   and ``R`` take ``PEDESTAL.K`` as usual. This *noise restart* neither suppresses ``H`` nor
-  counts as acquiring.
+  counts as acquiring. Its updates follow Gating, so with ``DECIM`` left nonzero in RUN it
+  lasts about ``64 * 2^DECIM`` crossings.
 
 A change between PEDESTAL and RUN starts no acquisition, and a change from RUN to PEDESTAL
-restarts nothing. When the update of ``t_r`` belongs to an acquisition (steps 2 and 3 of
-Acquisition apply to it), it follows Acquisition, whose load sets the noise anyway, and the
-noise restart does not take place. A later acquisition start ends a noise restart in progress,
+restarts nothing. When the update of ``t_r`` belongs to an acquisition (one is in progress for
+it, from the acquisition's start, through any wait for its load, to its 64th fast update), it
+follows Acquisition, whose load sets the noise anyway, and the noise restart does not take
+place. A later acquisition start ends a noise restart in progress,
 and a later return starts it again from its first update. A slot of a gated lane processes
 nothing and does not return. A return whose sample a realignment drops (slots 0 to ``p - 1`` of
 crossing ``n``, see Phase lock) is taken by the slot's next presented crossing, as an
