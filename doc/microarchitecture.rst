@@ -353,7 +353,8 @@ History banks
 
 ``dky_lane_history`` keeps, for each slot of the lane, the records and ``y`` of crossings ``t``
 to ``t + 7`` and the ``over`` bits of ``t - 2`` to ``t + 6``. Each record entry also holds the
-slot's mask, acquisition prime and return bits. A physics slot of a skipped crossing writes
+slot's mask, acquisition prime and return bits, which a realignment reads, and each ``y`` entry
+the start and return bits that the update reads. A physics slot of a skipped crossing writes
 none of its banks, so its entries keep older values. The lane masks its ``over`` bits in the
 gate window, and the history masks its prime and return bits where a realignment reads them. The update of crossing ``t`` reads
 ``over(t - 2)`` to ``over(t + 2)`` after ``over(t + 6)`` of the same slot has been written, so
@@ -375,8 +376,8 @@ update of another slot, and the packer reads four records at once:
      - 1,672 (11 x 8 x 19)
      - 1
      - 1, or 5 in a packing cycle
-   * - ``y``
-     - 1,936 (11 x 8 x 22)
+   * - ``y`` with start and return bits
+     - 2,112 (11 x 8 x 24)
      - 1
      - 1
    * - ``over``
@@ -385,8 +386,8 @@ update of another slot, and the packer reads four records at once:
      - 5
 
 We keep all three in flops, because the ASAP7 fakeram macros have one port and cannot take a
-write and a read in the same cycle. The ``y`` bank is the largest. Its 1,936 flops per lane are
-reset flops of 0.379 um2 each in the slow RVT library, 734 um2 in all, while two
+write and a read in the same cycle. The ``y`` bank is the largest. Its 1,936 flops of ``y`` per
+lane are reset flops of 0.379 um2 each in the slow RVT library, 734 um2 in all, while two
 ``fakeram_64x22`` macros, which would hold its 88 words, have 118 um2 in their Liberty files. A
 macro would therefore save area only with a banking scheme that keeps the write and the read of
 every cycle in different macros.
