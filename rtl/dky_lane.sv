@@ -62,6 +62,18 @@ module dky_lane
   localparam logic [SLOTS_PER_LANE-1:0] PHYSICS = physics_slots();
   localparam logic [SLOT_RANGE-1:0] PHYSICS_VECTOR = SLOT_RANGE'(PHYSICS);  // padded to the slot index range
 
+  // Physics slot of the pedestal update prepared at each phase: slot p - 5 from
+  // phase 5 on, slot p + 6 before it
+  function automatic logic [SLOT_RANGE-1:0] physics_update_phases();
+    physics_update_phases = '0;
+    for (int phase = 0; phase < SLOTS_PER_LANE; phase++) begin
+      physics_update_phases[phase] = PHYSICS[(phase >= PHASE_LAST - 5) ? phase - (PHASE_LAST - 5)
+                                                                      : phase + 6];
+    end
+  endfunction
+
+  localparam logic [SLOT_RANGE-1:0] PHYSICS_UPDATE = physics_update_phases();
+
   // LANE CLOCK
   logic lane_clk;
   logic bank_hf_clear;
@@ -625,7 +637,8 @@ module dky_lane
   assign upd_bcid = hist_lane_upd_late ? bcid_held : tt_lane_ped_bcid;
   assign upd_decim_mask = ~({BCID_LOW_W{1'b1}} << upd_settings.decim);
   assign upd_work = hist_lane_upd_late ? work_past[D_GATE] : work_past[D_GATE-1];
-  assign upd_physics = PHYSICS_VECTOR[hist_lane_upd_slot];
+  // Taken from the phase, not the update slot, to keep it off the gate bit's path
+  assign upd_physics = PHYSICS_UPDATE[pl_lane_phase];
   assign upd_skipped = upd_physics && (hist_lane_upd_late ? skip_past[D_GATE] : skip_past[D_GATE-1]);
 
   // Over bits of crossings without work are stale, because the lane was gated,
@@ -669,7 +682,8 @@ module dky_lane
     upd_next.noise_default = upd_settings.noise_default;
   end
 
-  // The update fields clock only for an update, its valid bit every cycle
+  // The update fields clock only for an update, its valid bit every cycle. The
+  // gate alone holds the fields, so the valid stays off their data path.
   logic update_clk;
   logic cut_clk;
 
@@ -686,7 +700,7 @@ module dky_lane
   always_ff @(posedge update_clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_fields_s0 <= '0;
-    end else if (upd_next.valid) begin
+    end else begin
       upd_fields_s0 <= upd_next;
     end
   end
