@@ -509,7 +509,8 @@ DKY_TEST(peak_only_gate) {
   setup.orbit_length = 64;
   setup.peak_only = true;
   setup.pedestal_crossings = 300;
-  review::start(bench, setup, false);
+  // In RUN, because PEDESTAL mode bypasses the tail-cancelling filter that the gate is meant for
+  review::start(bench, setup, true);
 
   // Large pulses on every channel, staggered, and the pedestal sampled between them
   double sum = 0, count = 0;
