@@ -108,7 +108,7 @@ double AdcBank::shape(int64_t index) const {
 
 double AdcBank::true_baseline(int channel, int64_t crossing) const {
   const double phase = 2 * M_PI * double(crossing) / drift_period + double(channel);
-  return baseline[size_t(channel)] + drift_amplitude * std::sin(phase);
+  return baseline[size_t(channel)] + drift_amplitude * std::sin(phase) + drift_slope * double(crossing);
 }
 
 void AdcBank::add_pulse(int channel, int64_t crossing, double amplitude) {

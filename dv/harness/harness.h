@@ -61,6 +61,7 @@ class AdcBank {
   double noise_rms = 1.2;
   double drift_amplitude = 1.5;  // counts
   double drift_period = 20000;   // crossings
+  double drift_slope = 0;        // counts per crossing
   double tail = 0.875;           // ratio of successive tail samples
   double seed_probability = 0;   // per channel per crossing
   double seed_low = 40, seed_high = 200, share = 0.1;

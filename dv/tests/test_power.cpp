@@ -129,9 +129,11 @@ DKY_TEST(power_run) {
 }
 
 // PEDESTAL: THE SAME TRAFFIC WITHOUT TRIGGERS
+// A pedestal run, with DECIM = 3 and the reset weight k = 8
 DKY_TEST(power_pedestal) {
   settle(bench);
   dky::set_mode(bench, dky::MODE_PEDESTAL);
+  review::commit_value(bench, reg::PEDESTAL, 8 | 3 << 4);
   bench.run_crossings(LATENCY + 20);
   review::drain(bench);
   if (review::read(bench, reg::OUTSTANDING) != 0) bench.error("events outstanding before the window");

@@ -100,6 +100,105 @@ DKY_TEST(ped_accuracy) {
   review::stop_and_check(bench);
 }
 
+// PEDESTAL-RUN ACCURACY
+// The pedestal-run configuration (PEDESTAL mode, DECIM = 3, no L1A) with the filter of the pulse
+// shape, which the physics slots bypass. The drift is the slow one of the requirements: a ramp
+// of 2.5e-6 counts per crossing and a 1.5-count swing over 4e6 crossings.
+namespace {
+constexpr int PEDESTAL_RUN_DECIM = 3;
+
+uint32_t pedestal_value(int k, int decim) { return uint32_t(k) | uint32_t(decim) << 4; }
+
+// Mean noise estimate of the physics channels, in counts RMS
+double noise_counts(Bench& bench) {
+  double sum = 0;
+  for (int c = 0; c < bench.params.channels; c++)
+    sum += 1.25 * double(review::read(bench, reg::lane_value(c, reg::CH_NOISE)) & 0xFFFF) / 1024.0;
+  return sum / bench.params.channels;
+}
+
+// Sweeps of every channel's pedestal error, half a time constant apart
+std::vector<double> error_sweeps(Bench& bench, int sweeps, int64_t spacing) {
+  std::vector<double> errors;
+  for (int sweep = 0; sweep < sweeps; sweep++) {
+    if (sweep > 0) bench.run_crossings(spacing);
+    for (double error : pedestal_errors(bench)) errors.push_back(error);
+  }
+  return errors;
+}
+}  // namespace
+
+DKY_TEST(ped_run_accuracy) {
+  bench.budget = 3000000;
+  bench.adc.drift_period = 4e6;
+  bench.adc.drift_slope = 2.5e-6;
+  RunSetup setup;
+  setup.orbit_length = 64;
+  setup.peak_only = false;
+
+  // Acquisition of 64 fast updates, then three time constants at k = 4
+  const int decim = PEDESTAL_RUN_DECIM;
+  setup.pedestal_crossings = int((72 << decim) + (3 << (4 + decim)));
+  bench.reset();
+  bench.write(reg::PEDESTAL, pedestal_value(4, decim));
+  review::lock(bench, setup, false);
+
+  for (int k : {4, 8}) {
+    const int64_t constant = int64_t(1) << (k + decim);
+    if (k != 4) {
+      review::commit_value(bench, reg::PEDESTAL, pedestal_value(k, decim));
+      bench.run_crossings(3 * constant);
+    }
+    const std::vector<double> errors = error_sweeps(bench, 4, constant / 2);
+    double sum = 0, square = 0;
+    for (double error : errors) {
+      sum += error;
+      square += error * error;
+    }
+    const double count = double(errors.size());
+    std::printf("k = %d, DECIM = %d: %zu reads, bias %+.4f counts, noise estimate %.3f counts RMS\n", k, decim,
+                errors.size(), sum / count, noise_counts(bench));
+    target(bench, "ped_run_rms_k" + std::to_string(k), std::sqrt(square / count), 0.3, true);
+  }
+  review::stop_and_check(bench);
+}
+
+// PEDESTAL-RUN LAG
+// Lag of the tracked pedestal behind a baseline that rises by 2e-5 counts per crossing (the ramp
+// of the fast drift of the pedestal unit test), at k = 12 in PEDESTAL mode with DECIM = 0 and
+// then DECIM = 3. Each is measured after five of its time constants, as the mean error over
+// every channel and sweep divided by the ramp, in crossings. It is a figure, not a target.
+DKY_TEST(ped_run_lag) {
+  bench.budget = 3000000;
+  const double ramp = 2e-5;
+  bench.adc.drift_amplitude = 0;
+  bench.adc.drift_slope = ramp;
+  RunSetup setup;
+  setup.orbit_length = 64;
+  setup.peak_only = false;
+  const int k = 12;
+  setup.pedestal_crossings = 72 + (5 << k);
+  bench.reset();
+  bench.write(reg::PEDESTAL, pedestal_value(k, 0));
+  review::lock(bench, setup, false);
+
+  for (int decim : {0, PEDESTAL_RUN_DECIM}) {
+    const int64_t constant = int64_t(1) << (k + decim);
+    if (decim != 0) {
+      review::commit_value(bench, reg::PEDESTAL, pedestal_value(k, decim));
+      bench.run_crossings(5 * constant);
+    }
+    const std::vector<double> errors = error_sweeps(bench, 8, constant / 8);
+    double sum = 0;
+    for (double error : errors) sum += error;
+    const double mean = sum / double(errors.size());
+    std::printf("FIGURE ped_run_lag k = %d, DECIM = %d: %.0f crossings behind the baseline (mean error %+.4f counts "
+                "over %zu reads, ramp %.1e counts per crossing; the time constant is %lld crossings)\n",
+                k, decim, -mean / ramp, mean, errors.size(), ramp, (long long)constant);
+  }
+  review::stop_and_check(bench);
+}
+
 // CLUSTER RETENTION AND OUTPUT VOLUME
 DKY_TEST(retention_volume) {
   bench.budget = 2000000;
