@@ -344,6 +344,44 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        Point ``pedestal_k`` (bins ``k4``, ``k8`` and ``k12``). Drift and occupancy are
        stimulus.
+   * - Pedestal-run accuracy within 0.3 counts RMS at ``PEDESTAL.DECIM = 3``
+     - ``ped_run_accuracy``
+     - written
+     - PEDESTAL mode with no L1A and the short filter, which the physics slots bypass, under the
+       slow drift of the pedestal unit test; k = 4 after the acquisition and k = 8 after a
+       commit, each measured after three time constants of ``2^(k + 3)`` crossings over four
+       sweeps of every channel half a time constant apart; the mean noise estimate is printed
+       against the 1.2 counts of the raw samples
+
+       The targets are measured by the test, and the lane values are checked against the model
+       at the end.
+   * - Lag of the pedestal at k = 12 in a pedestal run
+     - ``ped_run_lag``, in ``make long``
+     - written
+     - a ramp of 2e-5 counts per crossing on the minimum build, PEDESTAL mode with
+       ``DECIM = 0`` and then ``DECIM = 3``, each after five time constants; the mean error over
+       eight sweeps divided by the ramp is printed in crossings for both. It is a figure, not a
+       target, and the run takes about 200,000 crossings
+   * - Activity of a pedestal run for the power estimate
+     - ``power_pedestal``, in ``make power``
+     - written
+     - the traffic of ``power_run`` without triggers, switched to PEDESTAL mode with
+       ``PEDESTAL.DECIM = 3`` and k = 8 committed before the activity window of 2,200
+       crossings; no frame in the window, and frames and lane values against the model
+   * - Random decimated pedestal runs
+     - ``random_pedestal_run``
+     - written
+     - per seed: K over the whole field and ``DECIM`` 0 to 3, drawn at the start and committed
+       again while running; masks and unmasks of single channels and whole lanes committed in
+       PEDESTAL and RUN; segments of PEDESTAL and RUN phases in any order, Poisson L1As in RUN,
+       ending in OFF; BCR and RESYNC off the DECIM pattern, ECR, CAL and scripted L1As in any
+       mode; pulses at up to 20% occupancy, pile-up and the adjacent chips' bits; filter sets,
+       thresholds and calibration settings committed while running. Every frame, edge output
+       and counter against the model, and at the end of each segment, with the lanes stopped
+       in OFF, ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of every channel and
+       ``TMR_CORRECTED``. Seeds 1 to 5 of each build
+
+       Counted by the test, seed by seed.
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written
