@@ -483,8 +483,8 @@ void Model::lane_pass() {
       }
 
       // An acquisition start ends a noise restart in progress. A return whose update belongs
-      // to an acquisition restarts nothing, because the load sets the noise. We read an update
-      // as belonging to one from the start on, also before the load and while a reload waits.
+      // to an acquisition, from its start through a wait for the load to its 64th fast update,
+      // restarts nothing, because the load sets the noise.
       if (slot.next_start < slot.starts.size() && slot.starts[slot.next_start] == int64_t(t)) {
         slot.next_start++;
         slot.acquire = ACQ_WAIT_LOAD;
