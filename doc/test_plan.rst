@@ -755,6 +755,17 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        processed crossing, and one back to ``DECIM`` 0, whose ``B`` stays skipped
 
        Counted by the test, as in ``pedrun_pulses``.
+   * - Noise restart next to a realignment
+     - ``pedrun_cut_corners``
+     - written
+     - returns on a crossing whose update decimation gates, eight crossings before cuts at
+       phases 1 and 2, so that the close update of ``n - 7`` in slot 6 (and 7) follows a skipped
+       update that sets the noise; acquisition starts from OFF on the cut crossing itself, into
+       RUN at phase 3 and into PEDESTAL at phase 5, while an earlier return's noise restart is
+       in progress, read in dropped and unprocessed slots after the load
+
+       Counted by the test, which compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
 
 Line and branch coverage
 ------------------------

@@ -977,3 +977,141 @@ DKY_TEST(pedrun_commit) {
   still.check(bench);
   compare(bench);
 }
+
+// CUT CORNERS OF THE NOISE RESTART
+// Two returns to RUN on a crossing whose BCID decimation gates, eight crossings before a cut at
+// phases 1 and 2, so that the update of the return in slot 6, and at phase 2 in slot 7, is
+// skipped but sets the noise, and the close update of n - 7 that follows it is applied. Then two
+// acquisition starts from OFF on the cut crossing itself, into RUN at phase 3 and into PEDESTAL at
+// phase 5, while the noise restart of an earlier return is still in progress. The cut drops that
+// crossing in every slot, and the start must still end the restart.
+DKY_TEST(pedrun_cut_corners) {
+  constexpr uint32_t NOISE_DEFAULT = 6000;
+  bench.budget = 60000;
+  const dky::Params& params = bench.params;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  setup.pileup = PILEUP;
+  start_decimated(bench, setup, {{reg::NOISE_DEFAULT, NOISE_DEFAULT}});
+  ModeWriter mode;
+  mode.probe(bench, dky::MODE_PEDESTAL);
+  StillReads still;
+  auto in_slot = [&](int s) {
+    for (int lane = 0; lane < params.lanes(); lane++) {
+      const int index = params.index_of_slot(s * params.lanes() + lane);
+      if (index >= 0 && index < params.channels) return index;
+    }
+    throw dky::Failure("no physics channel in slot " + std::to_string(s));
+  };
+  auto cut_at = [&](int64_t n, int phase) {
+    while (bench.captured() + 3 < n) bench.step();
+    if (bench.realign(phase) - 1 != n) throw dky::Failure("the cut missed crossing " + std::to_string(n));
+  };
+  struct Corner {
+    int64_t r, n;
+    int phase;
+    std::vector<int> channels;
+    dky::Model seen;
+  };
+  std::vector<Corner> skipped_returns, starts;
+
+  // Returns on BCID 7 mod 8 before cuts at phases 1 and 2. The saturated sample of n + 1 gates
+  // the next applied update, which leaves a long still window after the update of n - 7.
+  for (int phase : {1, 2}) {
+    if (phase == 2) {
+      mode.at(bench, bench.captured() + 14, dky::MODE_PEDESTAL, dky::MODE_RUN);
+      run_to(bench, bench.captured() + 30);
+    }
+    const int64_t r = next_processed(bench, bench.captured() + 14) - 1, n = r + 8;
+    std::vector<int> channels = {in_slot(6), in_slot(7)};
+    for (int c : channels) saturate(bench, c, n + 1, n + 1);
+    review::l1a_at(bench, r + 2);
+    for (int64_t t = r + 11; t < r + 40; t += 5) review::l1a_at(bench, t);
+    mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    cut_at(n, phase);
+    const dky::Model seen = still.read(bench, channels, n - 3, n + 8, "update after a skipped return, cut at phase " +
+                                                                          std::to_string(phase));
+    skipped_returns.push_back({r, n, phase, channels, seen});
+    run_to(bench, r + 50);
+  }
+
+  // Leaving OFF into RUN on the cut crossing, during the restart of the second return. The
+  // saturated samples of n + 2 to n + 7 hold the slots still after the load of n + 1.
+  {
+    const int64_t off = bench.captured() + 14, n = off + 10;
+    const std::vector<int> channels = {in_slot(1), in_slot(8)};
+    for (int c : channels) saturate(bench, c, n + 2, n + 7);
+    for (int64_t t = n + 12; t < n + 60; t += 5) review::l1a_at(bench, t);
+    mode.at(bench, off, dky::MODE_OFF, dky::MODE_RUN);
+    cut_at(n, 3);
+    mode.at(bench, n, dky::MODE_RUN, dky::MODE_OFF);
+    const dky::Model seen = still.read(bench, channels, n + 2, n + 7, "start into RUN on the cut crossing");
+    starts.push_back({-1, n, 3, channels, seen});
+    run_to(bench, n + 120);
+  }
+
+  // A return at DECIM 3, then leaving OFF into PEDESTAL on a cut processed crossing, which
+  // loads at the next processed crossing
+  {
+    mode.at(bench, bench.captured() + 14, dky::MODE_PEDESTAL, dky::MODE_RUN);
+    run_to(bench, bench.captured() + 30);
+    const int64_t r = bench.captured() + 14;
+    for (int64_t t = r + 2; t < r + 30; t += 5) review::l1a_at(bench, t);
+    mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    run_to(bench, r + 40);
+    const int64_t off = bench.captured() + 14, n = next_processed(bench, off + 8);
+    const std::vector<int> channels = {in_slot(2), in_slot(9)};
+    mode.at(bench, off, dky::MODE_OFF, dky::MODE_RUN);
+    cut_at(n, 5);
+    mode.at(bench, n, dky::MODE_PEDESTAL, dky::MODE_OFF);
+    const dky::Model seen = still.read(bench, channels, n + 9, n + 15, "start into PEDESTAL on the cut crossing");
+    starts.push_back({r, n, 5, channels, seen});
+    run_to(bench, n + 30);
+  }
+
+  // The model against the rules: each corner reached as aimed
+  const dky::Model& model = end_run(bench);
+  auto slot = [&](int c) { return size_t(params.slot_of_index(c)); };
+  mode.check(bench);
+  check_skip_rules(bench, model, 0, bench.captured(), "cut corners");
+  for (const Corner& corner : skipped_returns) {
+    const size_t r = size_t(corner.r);
+    if (model.realign_phase[size_t(corner.n) + 1] != corner.phase)
+      bench.error("the model has no cut at phase " + std::to_string(corner.phase) + " of crossing " +
+                  std::to_string(corner.n));
+    for (int s = 6; s <= 5 + corner.phase; s++) {
+      const int c = in_slot(s);
+      const size_t q = slot(c);
+      if (!model.returned[r][q] || model.updated[r][q] || model.noise_history[q][r] != int32_t(NOISE_DEFAULT) ||
+          model.noise_restart[r][q] != 64)
+        bench.error("stimulus: the update of the return " + std::to_string(r) + " of " + name(bench, c) +
+                    " is not a skipped one that sets the noise");
+      if (!model.updated[r + 1][q] || model.noise_restart[r + 1][q] != 63 ||
+          model.noise_history[q][r + 1] == int32_t(NOISE_DEFAULT))
+        bench.error("the model does not make the close update of " + std::to_string(r + 1) + " of " +
+                    name(bench, c) + " after the skipped update of the return");
+    }
+  }
+  for (const Corner& corner : starts) {
+    const size_t n = size_t(corner.n);
+    if (model.realign_phase[n + 1] != corner.phase || model.mode[n - 1] != dky::MODE_OFF ||
+        model.mode[n] == dky::MODE_OFF)
+      bench.error("stimulus: crossing " + std::to_string(n) + " is not a cut crossing that leaves OFF");
+    for (int c : corner.channels) {
+      const size_t q = slot(c);
+      const int restart = model.noise_restart[n - 1][q];
+      if (restart < 1 || restart > 64)
+        bench.error("stimulus: no noise restart of " + name(bench, c) + " in progress before crossing " +
+                    std::to_string(n));
+      if (!model.dropped[n][q] || !model.acquiring[n][q] || model.noise_restart[n][q] != 0)
+        bench.error("the model does not start an acquisition of " + name(bench, c) + " that ends the restart at " +
+                    "the cut crossing " + std::to_string(n));
+      if (!corner.seen.acquiring_now[q] || corner.seen.pedestal[q].noise != int64_t(NOISE_DEFAULT))
+        bench.error("the model does not load " + name(bench, c) + " after the start at " + std::to_string(n));
+    }
+  }
+  still.check(bench);
+  compare(bench, true);
+  review::expect_register(bench, review::PHASE_REALIGNS, 4, "PHASE_REALIGNS");
+}
