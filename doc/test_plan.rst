@@ -760,9 +760,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - returns on a crossing whose update decimation gates, eight crossings before cuts at
        phases 1 and 2, so that the close update of ``n - 7`` in slot 6 (and 7) follows a skipped
-       update that sets the noise; acquisition starts from OFF on the cut crossing itself, into
-       RUN at phase 3 and into PEDESTAL at phase 5, while an earlier return's noise restart is
-       in progress, read in dropped and unprocessed slots after the load
+       update that sets the noise; acquisition starts on the cut crossing itself, from OFF into
+       RUN at phase 3, by an unmask committed for it at phase 4 and from OFF into PEDESTAL at
+       phase 5, while an earlier return's noise restart is in progress, read in dropped and
+       unprocessed slots after the load
 
        Counted by the test, which compares frames, counters, every lane-resident value and
        ``PHASE_REALIGNS`` with the model.

@@ -981,10 +981,11 @@ DKY_TEST(pedrun_commit) {
 // CUT CORNERS OF THE NOISE RESTART
 // Two returns to RUN on a crossing whose BCID decimation gates, eight crossings before a cut at
 // phases 1 and 2, so that the update of the return in slot 6, and at phase 2 in slot 7, is
-// skipped but sets the noise, and the close update of n - 7 that follows it is applied. Then two
-// acquisition starts from OFF on the cut crossing itself, into RUN at phase 3 and into PEDESTAL at
-// phase 5, while the noise restart of an earlier return is still in progress. The cut drops that
-// crossing in every slot, and the start must still end the restart.
+// skipped but sets the noise, and the close update of n - 7 that follows it is applied. Then three
+// acquisition starts on the cut crossing itself, while the noise restart of an earlier return is
+// still in progress: from OFF into RUN at phase 3, by an unmask committed for it at phase 4, and
+// from OFF into PEDESTAL at phase 5. The cut drops that crossing in every slot, and the start must
+// still end the restart.
 DKY_TEST(pedrun_cut_corners) {
   constexpr uint32_t NOISE_DEFAULT = 6000;
   bench.budget = 60000;
@@ -1040,7 +1041,7 @@ DKY_TEST(pedrun_cut_corners) {
   // saturated samples of n + 2 to n + 7 hold the slots still after the load of n + 1.
   {
     const int64_t off = bench.captured() + 14, n = off + 10;
-    const std::vector<int> channels = {in_slot(1), in_slot(8)};
+    const std::vector<int> channels = {in_slot(1), in_slot(6)};
     for (int c : channels) saturate(bench, c, n + 2, n + 7);
     for (int64_t t = n + 12; t < n + 60; t += 5) review::l1a_at(bench, t);
     mode.at(bench, off, dky::MODE_OFF, dky::MODE_RUN);
@@ -1048,6 +1049,26 @@ DKY_TEST(pedrun_cut_corners) {
     mode.at(bench, n, dky::MODE_RUN, dky::MODE_OFF);
     const dky::Model seen = still.read(bench, channels, n + 2, n + 7, "start into RUN on the cut crossing");
     starts.push_back({-1, n, 3, channels, seen});
+    run_to(bench, n + 120);
+  }
+
+  // An unmask committed for the cut crossing in RUN, during the restart of a third return
+  {
+    mode.at(bench, bench.captured() + 14, dky::MODE_PEDESTAL, dky::MODE_RUN);
+    run_to(bench, bench.captured() + 30);
+    const int64_t r = bench.captured() + 14;
+    mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    run_to(bench, r + 10);
+    const std::vector<int> channels = {in_slot(0), in_slot(5)};
+    for (int c : channels) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+    review::commit_ahead(bench, 2);
+    review::wait_commit(bench);
+    for (int c : channels) bench.write(reg::channel(c, reg::CH_CTRL), 0);
+    const int64_t n = review::commit_ahead(bench, 4);
+    for (int c : channels) saturate(bench, c, n + 2, n + 7);
+    cut_at(n, 4);
+    const dky::Model seen = still.read(bench, channels, n + 2, n + 7, "unmask on the cut crossing");
+    starts.push_back({r, n, 4, channels, seen});
     run_to(bench, n + 120);
   }
 
@@ -1061,7 +1082,7 @@ DKY_TEST(pedrun_cut_corners) {
     mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
     run_to(bench, r + 40);
     const int64_t off = bench.captured() + 14, n = next_processed(bench, off + 8);
-    const std::vector<int> channels = {in_slot(2), in_slot(9)};
+    const std::vector<int> channels = {in_slot(2), in_slot(7)};
     mode.at(bench, off, dky::MODE_OFF, dky::MODE_RUN);
     cut_at(n, 5);
     mode.at(bench, n, dky::MODE_PEDESTAL, dky::MODE_OFF);
@@ -1095,11 +1116,15 @@ DKY_TEST(pedrun_cut_corners) {
   }
   for (const Corner& corner : starts) {
     const size_t n = size_t(corner.n);
-    if (model.realign_phase[n + 1] != corner.phase || model.mode[n - 1] != dky::MODE_OFF ||
-        model.mode[n] == dky::MODE_OFF)
-      bench.error("stimulus: crossing " + std::to_string(n) + " is not a cut crossing that leaves OFF");
+    const bool leaves_off = model.mode[n - 1] == dky::MODE_OFF && model.mode[n] != dky::MODE_OFF;
+    if (model.realign_phase[n + 1] != corner.phase || (corner.phase == 4) == leaves_off)
+      bench.error("stimulus: crossing " + std::to_string(n) + " is not a cut crossing that leaves OFF or unmasks");
     for (int c : corner.channels) {
       const size_t q = slot(c);
+      if (!leaves_off && (!model.config_at(int64_t(n) - 1).of_slot(params, int(q)).mask ||
+                          model.config_at(int64_t(n)).of_slot(params, int(q)).mask))
+        bench.error("stimulus: the unmask of " + name(bench, c) + " is not committed for crossing " +
+                    std::to_string(n));
       const int restart = model.noise_restart[n - 1][q];
       if (restart < 1 || restart > 64)
         bench.error("stimulus: no noise restart of " + name(bench, c) + " in progress before crossing " +
@@ -1113,5 +1138,5 @@ DKY_TEST(pedrun_cut_corners) {
   }
   still.check(bench);
   compare(bench, true);
-  review::expect_register(bench, review::PHASE_REALIGNS, 4, "PHASE_REALIGNS");
+  review::expect_register(bench, review::PHASE_REALIGNS, 5, "PHASE_REALIGNS");
 }
