@@ -977,3 +977,77 @@ DKY_TEST(pedrun_commit) {
   still.check(bench);
   compare(bench);
 }
+
+// REALIGNMENT BESIDE A SKIPPED CROSSING AFTER A RETURN
+// A return to RUN, eight crossings of RUN and one or two skipped crossings of PEDESTAL before RUN
+// comes back, so the slots return once only. The return crossing is eight before the first
+// skipped one. A cut at phase 9 of that skipped crossing drops slots 0 to 8 of it, and a cut at
+// phase 0 of the RUN crossing after a single skipped one drops slots 2 to 10 of the skipped one.
+// Neither dropped crossing was presented, so neither cut leaves a return to take, and the noise
+// read after the next update must be that of the restart begun at the return.
+DKY_TEST(pedrun_skipped_cut) {
+  bench.budget = 60000;
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = ORBIT;
+  setup.pileup = PILEUP;
+  start_decimated(bench, setup, {{reg::NOISE_DEFAULT, 6000}});
+  ModeWriter mode;
+  mode.probe(bench, dky::MODE_PEDESTAL);
+  StillReads still;
+  const int lanes = bench.params.lanes();
+  auto channels_of = [&](std::initializer_list<int> slots) {
+    std::vector<int> found;
+    for (int s : slots)
+      for (int l = 0; l < lanes; l++) {
+        const int index = bench.params.index_of_slot(s * lanes + (s + l) % lanes);
+        if (index >= 0 && index < bench.params.channels) {
+          found.push_back(index);
+          break;
+        }
+      }
+    return found;
+  };
+  auto residue = [&](int64_t t) { return schedule(bench, 0, t)[size_t(t)] % STEP; };
+  std::vector<std::pair<int64_t, std::vector<int>>> returns;
+  int cuts = 0;
+
+  // The return falls three crossings past a processed one, so the crossings eight and nine
+  // later are skipped in PEDESTAL
+  for (const auto& [skips, phase] : std::vector<std::pair<int, int>>{{2, 9}, {1, 0}}) {
+    int64_t r = bench.captured() + 14;
+    while (residue(r) != 3) r++;
+    const int64_t cut = skips == 2 ? r + 8 : r + 9;
+    mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    run_to(bench, cut - 3);
+    if (bench.realign(phase) - 1 != cut) throw dky::Failure("the cut missed crossing " + std::to_string(cut));
+    cuts++;
+    mode.at(bench, r + 8, dky::MODE_PEDESTAL, dky::MODE_RUN);
+    if (skips == 2) run_to(bench, cut + 1);  // capture cycles follow the cut from here
+    mode.at(bench, r + 8 + skips, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    const std::vector<int> read = skips == 2 ? channels_of({0, 3, 6}) : channels_of({2, 5, 8});
+    returns.push_back({r, read});
+    still.read(bench, read, r + 14, r + 20, "cut at phase " + std::to_string(phase) + " after the return at " +
+                                                std::to_string(r));
+    const int64_t pedestal = bench.captured() + 14;
+    mode.at(bench, pedestal, dky::MODE_PEDESTAL, dky::MODE_RUN);
+    run_to(bench, pedestal + 2 * STEP);
+  }
+
+  // The model returns each slot at the return crossing and at no later crossing before the read
+  const dky::Model& model = end_run(bench);
+  mode.check(bench);
+  check_skip_rules(bench, model, 0, bench.captured(), "cuts beside skipped crossings");
+  for (const auto& [r, read] : returns)
+    for (int c : read) {
+      const size_t q = size_t(bench.params.slot_of_index(c));
+      if (!model.returned[size_t(r)][q])
+        bench.error("stimulus: the model does not return " + name(bench, c) + " at " + std::to_string(r));
+      for (int64_t t = r + 1; t <= r + 20; t++)
+        if (model.returned[size_t(t)][q])
+          bench.error("the model returns " + name(bench, c) + " again at " + std::to_string(t));
+    }
+  still.check(bench);
+  compare(bench, true);
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
+}
