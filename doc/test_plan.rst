@@ -755,6 +755,18 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        processed crossing, and one back to ``DECIM`` 0, whose ``B`` stays skipped
 
        Counted by the test, as in ``pedrun_pulses``.
+   * - Realignment beside a skipped crossing after a return to RUN
+     - ``pedrun_skipped_cut``
+     - written
+     - a return three crossings past a processed one, eight crossings of RUN and then skipped
+       PEDESTAL crossings before RUN again, so the slots return once; a cut at phase 9 of the
+       first skipped crossing, eight after the return, and after a second return a cut at
+       phase 0 of the RUN crossing that follows a single skipped one; ``CH_NOISE`` and
+       ``CH_PEDESTAL`` read between the RUN updates at ``DECIM`` 3 that follow each cut
+
+       Counted by the test, which also checks that the model returns the slots read at the
+       return crossing and at no later one, and compares every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
 
 Line and branch coverage
 ------------------------
