@@ -187,8 +187,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - first cycle after reset; all channels of a lane masked
 
        Point ``request_at_reset_release``. The read from a lane with every channel masked is
-       counted by the test, because the lane's gate is seen only inside the lane, whose checker
-       holds no covergroup.
+       counted by the test, because the lane's gate is seen only inside the lane, and the lane
+       checker's covergroup has no point for it.
    * - Framing and CRC, the worked example
      - ``model_selftest``
      - written
@@ -728,9 +728,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        the return on; a channel that rises on that processed crossing and again at the return,
        shipped with its pile-up flag in a window of three crossings from the return
 
-       Counted by the test, which compares frames, counters, every lane-resident value and the
-       values read between processed crossings with the model, and the model's results with
-       the rules of skipped crossings.
+       Points ``capture_skipped``, ``skipped_at_decim`` (bin ``decim_3``),
+       ``bypassed_sample``, ``slot_returns_to_run``, ``return_primed`` and
+       ``noise_restart_begun``. The pulses and the pile-up at the return are counted by the
+       test, which compares frames, counters, every lane-resident value and the values read
+       between processed crossings with the model, and the model's results with the rules of
+       skipped crossings.
    * - Updates of a decimated run frozen only by what its processed crossings see
      - ``pedrun_isolated``
      - written
@@ -744,7 +747,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        so the hit is no peak and does not count. Before the RESYNC the hit comes from the
        look-ahead and its peak counts. L1As are rejected in PEDESTAL
 
-       Counted by the test, as in ``pedrun_pulses``.
+       Points ``capture_skipped``, ``skipped_at_decim`` (bin ``decim_3``) and
+       ``bypassed_sample``. The BCR and the RESYNC fall on processed crossings. Which updates
+       are gated, and the hit of each pair, are counted by the test, as in ``pedrun_pulses``.
    * - Edge bits of decimated chips
      - ``pedrun_edges``
      - written
@@ -755,8 +760,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        adjacent bits of processed crossings alone, with a count of updates left ungated beside
        bits of skipped crossings; then both in RUN with L1As
 
-       Counted by the test, which also fails when the mixed part gives no update of either
-       kind.
+       Points ``capture_skipped``, ``skipped_at_decim`` (bin ``decim_3``),
+       ``edge_input_in_skipped_crossing`` and ``bypassed_sample``. The edge outputs and the
+       gating by the adjacent bits are counted by the test, which also fails when the mixed
+       part gives no update of either kind.
    * - Run-mode changes around a decimated run and the return to RUN
      - ``pedrun_modes``
      - written
@@ -772,7 +779,11 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        OFF ten crossings later, whose acquisition ends the restart; no acquisition started by a
        return
 
-       Counted by the test, as in ``pedrun_pulses``.
+       Points ``slot_returns_to_run``, ``return_primed``, ``noise_restart_begun``,
+       ``noise_restart_done``, ``capture_skipped``, ``skipped_at_decim`` (bin ``decim_3``) and
+       ``mode_change_with_events_outstanding`` (bins ``run_to_pedestal`` and
+       ``pedestal_to_run``). The return inside an acquisition, which restarts nothing, and the
+       noise read at each return are counted by the test, as in ``pedrun_pulses``.
    * - Realignment in a decimated run and across a return to RUN
      - ``pedrun_realign``
      - written
@@ -781,7 +792,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        RUN at the cut crossing; returns seven and eight crossings before a cut at phases 2 and
        1, whose updates of the return crossing are not made in slots 0 to 5 and 7 to 10
 
-       Counted by the test, which compares frames, counters, every lane-resident value and
+       Points ``return_taken_late`` (the return at the cut crossing), ``noise_restart_after_cut``
+       (the returns before a cut), ``edge_input_in_skipped_crossing`` and ``capture_skipped``.
+       The cut at each phase is counted by the test, because only the phase lock's checker sees
+       it, and the test compares frames, counters, every lane-resident value and
        ``PHASE_REALIGNS`` with the model.
    * - Commits of ``DECIM``, unmask and lane ungating in a decimated run
      - ``pedrun_commit``
@@ -792,7 +806,10 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        every slot of a gated lane, whose acquisitions load with the sample of the next
        processed crossing, and one back to ``DECIM`` 0, whose ``B`` stays skipped
 
-       Counted by the test, as in ``pedrun_pulses``.
+       Points ``skipped_at_decim`` (bins ``decim_1`` and ``decim_3``),
+       ``skipped_after_command`` (bin ``bcr``, a BCR to ``BCID_PRESET`` 23 in PEDESTAL) and
+       ``capture_skipped``. The commits whose ``B`` is skipped and the first load after the
+       unmask are counted by the test, as in ``pedrun_pulses``.
    * - Noise restart next to a realignment
      - ``pedrun_cut_corners``
      - written
@@ -1076,11 +1093,11 @@ instance to the simulator's load, not one per point. Each point is a bin, named 
 the counts over instances, builds and runs. The simulator of ``make test`` builds the
 covergroups but writes no counts.
 
-Every lane has its own pedestal tracker, so its checker is the one bound to many instances. Its
-covergroup takes its values as sample arguments, and the checker samples it once a cycle. In
-Verilator, a covergroup that reads the module's signals itself reads those of one lane in every
-lane (the last lane, in the minimum build), so every lane counted that lane's updates and none
-of its own.
+Every lane has its own pedestal tracker, so the tracker and lane checkers are the ones bound to
+many instances. Their covergroups take their values as sample arguments, and each checker
+samples its covergroup once a cycle. In Verilator, a covergroup that reads the module's signals
+itself reads those of one lane in every lane (the last lane, in the minimum build), so every
+lane counted that lane's updates and none of its own.
 
 ``cover_saturated_alone`` on the minimum build holds seven updates for saturation alone and
 eight for saturation with another cause. Its run in ``make test-plain`` counts 7 in
@@ -1100,7 +1117,10 @@ A sweep of settings is counted where the design holds it, as the register values
 the reset through the reset, and count only after the first cycle out of reset, so that the
 random start state gives no hit.
 
-The six covergroups hold 167 points, 128 of them added with the rest of the feature table.
+The eight covergroups hold 182 points. 128 of them were added with the rest of the feature
+table, and 15 with decimated pedestal runs, in the trigger timing, input capture,
+neighbor-keep, lane and pedestal tracker checkers. The timings below are of the 167 points
+before the pedestal runs.
 ``e2e_basic`` seed 1 of the default build ran in the simulator twice, each time with and
 without the added points side by side:
 
@@ -1143,7 +1163,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - trigger timing
      - the run mode of a crossing differs from that of the crossing before, with events
        outstanding, for each of the six changes between OFF, PEDESTAL and RUN
-     - ``mode_pause``, ``pause_refill``, ``random_config``
+     - ``mode_pause``, ``pause_refill``, ``pedrun_modes``, ``random_config``
    * - ``truncated_with_lane_full``
      - event builder
      - a truncated event in which a lane started with no free item in its derandomizer memory
@@ -1354,6 +1374,65 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - configuration registers
      - a reset with a commit pending in the cycle before it
      - ``reset_traffic``
+   * - ``skipped_at_decim.BIN``
+     - trigger timing
+     - the capture cycle of a skipped crossing with ``PEDESTAL.DECIM`` 1, 2 or 3 in place
+       (``decim_1``, ``decim_2``, ``decim_3``)
+     - ``pedrun_commit`` (``decim_1`` and ``decim_3``), ``pedestal_commit`` (``decim_1``
+       and ``decim_2``), ``shadow_pedestal`` (``decim_1``), ``pedrun_pulses``,
+       ``pedrun_isolated``, ``pedrun_edges``, ``pedrun_modes`` and ``pedrun_realign``
+       (``decim_3``), ``random_config``, ``random_pedestal_run``
+   * - ``skipped_after_command.BIN``
+     - trigger timing
+     - a skipped crossing whose capture cycle carries a BCR (``bcr``) or a RESYNC (``resync``),
+       which happens when ``BCID_PRESET`` is not a multiple of ``2^DECIM``
+     - ``pedrun_commit`` (``bcr``), ``random_pedestal_run``
+   * - ``capture_skipped``
+     - input capture
+     - a capture cycle whose crossing is skipped, so the capture register takes no clock edge
+     - the ``pedrun`` tests, ``pedestal_commit``, ``shadow_pedestal``, ``random_config``
+   * - ``slot_returns_to_run``
+     - input capture
+     - a physics sample presented as the return of its slot to RUN
+     - ``pedrun_pulses``, ``pedrun_modes``, ``pedrun_edges``, ``mode_pause``, and every test
+       that goes from PEDESTAL to RUN
+   * - ``edge_input_in_skipped_crossing``
+     - neighbor-keep
+     - an edge bit of either adjacent chip for a skipped crossing, which is not taken
+     - ``pedrun_edges``, ``pedrun_realign``, ``shadow_pedestal``, ``random_config``
+   * - ``shadow_spatial_in_skipped_crossing``
+     - neighbor-keep
+     - an ``S`` bit of a shadow slot in a skipped crossing, where shadow slots are not skipped
+     - ``shadow_pedestal``
+   * - ``bypassed_sample``
+     - lane
+     - a physics sample that bypasses the filter in PEDESTAL
+     - ``pedrun_pulses``, ``pedrun_isolated``, ``shadow_pedestal``, ``mode_pause``, and every
+       test that runs in PEDESTAL
+   * - ``return_primed``
+     - lane
+     - a filter primed with the sample of a slot's return crossing
+     - ``pedrun_pulses``, ``pedrun_modes``, ``pedrun_edges``, ``mode_pause``, and every test
+       that goes from PEDESTAL to RUN
+   * - ``return_taken_late``
+     - lane
+     - a return whose sample a realignment dropped, taken by the slot's next presented crossing
+     - ``pedrun_realign``
+   * - ``noise_restart_begun``
+     - pedestal tracker
+     - the update of a return, applied or skipped, that sets ``N`` to ``NOISE_DEFAULT`` outside
+       an acquisition
+     - ``pedrun_modes``, ``pedrun_pulses``, ``pedrun_realign``, ``mode_pause``, and every
+       test that goes to RUN after the acquisition of its pedestal start
+   * - ``noise_restart_done``
+     - pedestal tracker
+     - the 64th applied update of a noise restart
+     - ``pedrun_modes``, and every test that makes 64 updates in RUN after such a return
+   * - ``noise_restart_after_cut``
+     - pedestal tracker
+     - a noise restart whose return update a realignment left unmade, begun by the slot's next
+       made update
+     - ``pedrun_realign``, ``pedrun_cut_corners``, ``pedrun_skipped_cut``
 
 Cover points not hit
 --------------------
