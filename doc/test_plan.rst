@@ -385,7 +385,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        in OFF, ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of every channel and
        ``TMR_CORRECTED``. Seeds 1 to 5 of each build
 
-       Counted by the test, seed by seed.
+       Point ``skipped_after_command`` (bin ``resync``), from a ``BCID_PRESET`` drawn off the
+       ``DECIM`` pattern. The rest is counted by the test, seed by seed, and the settings that a
+       checker sees are also counted by the points of the other rows.
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written
@@ -820,8 +822,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        phase 5, while an earlier return's noise restart is in progress, read in dropped and
        unprocessed slots after the load
 
-       Counted by the test, which compares frames, counters, every lane-resident value and
-       ``PHASE_REALIGNS`` with the model.
+       Point ``noise_restart_after_cut``. The close update after the skipped one and the
+       acquisition starts on the cut crossing are counted by the test, which compares frames,
+       counters, every lane-resident value and ``PHASE_REALIGNS`` with the model.
    * - Realignment beside a skipped crossing after a return to RUN
      - ``pedrun_skipped_cut``
      - written
@@ -831,7 +834,8 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        phase 0 of the RUN crossing that follows a single skipped one; ``CH_NOISE`` and
        ``CH_PEDESTAL`` read between the RUN updates at ``DECIM`` 3 that follow each cut
 
-       Counted by the test, which also checks that the model returns the slots read at the
+       Points ``slot_returns_to_run`` and ``capture_skipped``. That the slots return once is
+       counted by the test, which also checks that the model returns the slots read at the
        return crossing and at no later one, and compares every lane-resident value and
        ``PHASE_REALIGNS`` with the model.
 
@@ -1386,7 +1390,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - trigger timing
      - a skipped crossing whose capture cycle carries a BCR (``bcr``) or a RESYNC (``resync``),
        which happens when ``BCID_PRESET`` is not a multiple of ``2^DECIM``
-     - ``pedrun_commit`` (``bcr``), ``random_pedestal_run``
+     - ``pedrun_commit`` (``bcr``), ``random_pedestal_run`` (``bcr`` and ``resync``)
    * - ``capture_skipped``
      - input capture
      - a capture cycle whose crossing is skipped, so the capture register takes no clock edge
@@ -1432,7 +1436,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - pedestal tracker
      - a noise restart whose return update a realignment left unmade, begun by the slot's next
        made update
-     - ``pedrun_realign``, ``pedrun_cut_corners``, ``pedrun_skipped_cut``
+     - ``pedrun_realign``, ``pedrun_cut_corners``
 
 Cover points not hit
 --------------------
