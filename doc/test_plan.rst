@@ -1447,6 +1447,12 @@ The last two that were, ``cal_while_pending`` and ``accept_soon_after_pause.afte
 hit by ``cover_cal_pending`` and ``cover_after_off`` in plain Verilator on the minimum build,
 and in the last CI run ``make coverage`` over the whole test list hit all 167 points.
 
+Of the 182 points with those of decimated pedestal runs, a ``make coverage`` over the test list
+before ``ped_run_accuracy``, ``random_pedestal_run``, ``pedrun_cut_corners`` and
+``pedrun_skipped_cut`` were added hit 181. The last, ``skipped_after_command.resync``, needs a
+RESYNC on a skipped crossing, which no other test sends. ``random_pedestal_run`` seeds 2 and 4
+of the minimum build hit it in the same coverage build.
+
 Model readings
 --------------
 
