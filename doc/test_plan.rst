@@ -1451,7 +1451,7 @@ Of the 182 points with those of decimated pedestal runs, a ``make coverage`` ove
 before ``ped_run_accuracy``, ``random_pedestal_run``, ``pedrun_cut_corners`` and
 ``pedrun_skipped_cut`` were added hit 181. The last, ``skipped_after_command.resync``, needs a
 RESYNC on a skipped crossing, which no other test sends. ``random_pedestal_run`` seeds 2 and 4
-of the minimum build hit it in the same coverage build.
+of the minimum build hit it in a coverage build with the same options.
 
 Model readings
 --------------
