@@ -1214,3 +1214,98 @@ DKY_TEST(pedrun_skipped_cut) {
   compare(bench, true);
   review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
 }
+
+// REALIGNMENT OF THE FIRST CROSSING OUT OF OFF AFTER RESET
+// After reset the lanes leave OFF into RUN or into PEDESTAL at DECIM 0 on a crossing that a
+// realigning strobe cuts, at phase 1, 5 or 9, so that the cut drops slots of both lanes'
+// channels whose history no lane has written since reset. One channel of each slot has its
+// first samples masked, until a commit at an orbit start, or saturated, for forty crossings,
+// so no acquisition loads or primes with the first sample. With no PEDESTAL crossing before,
+// no slot returns to RUN. The lane values are read in still windows held by saturated samples:
+// before the first load, after the load of the saturated ones, after the unmask and some
+// updates later. Each start is a run of its own from reset, compared with the model before the
+// next.
+DKY_TEST(pedrun_reset_cut) {
+  constexpr uint32_t NOISE_DEFAULT = 6000;
+  bench.budget = 90000;
+  const dky::Params& params = bench.params;
+  const int lanes = params.lanes();
+  for (const auto& [phase, target] : std::vector<std::pair<int, int>>{
+           {1, dky::MODE_RUN}, {5, dky::MODE_PEDESTAL}, {9, dky::MODE_RUN}, {9, dky::MODE_PEDESTAL}}) {
+    const std::string run = std::string(target == dky::MODE_RUN ? "RUN" : "PEDESTAL") + ", cut at phase " +
+                            std::to_string(phase);
+    std::printf("start into %s\n", run.c_str());
+
+    // One channel of each slot, lanes taken in turn; the masked and saturated ones alternate
+    std::vector<int> masked, saturated;
+    for (int s = 0; s < 11; s++) {
+      const int index = params.index_of_slot(s * lanes + s % lanes);
+      if (index < 0 || index >= params.channels) continue;
+      ((s + phase) % 2 == 0 ? masked : saturated).push_back(index);
+    }
+    std::vector<int> all = masked;
+    all.insert(all.end(), saturated.begin(), saturated.end());
+
+    RunSetup setup;
+    setup.latency = LATENCY;
+    setup.orbit_length = ORBIT;
+    setup.pileup = PILEUP;
+    bench.reset();
+    dky::configure(bench, setup);
+    bench.write(reg::NOISE_DEFAULT, NOISE_DEFAULT);
+    bench.write(reg::PEDESTAL, uint32_t(K));
+    for (int c : masked) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+    bench.commit();
+    bench.start_strobes();
+    ModeWriter mode;
+    mode.probe(bench, dky::MODE_OFF);
+    StillReads still;
+
+    // The cut and the start on the same crossing n
+    const int64_t n = bench.captured() + 14;
+    for (int c : saturated) saturate(bench, c, n, n + 39);
+    for (int c : all) saturate(bench, c, n + 42, n + 79);
+    if (target == dky::MODE_RUN)
+      for (int64_t t = n + 3; t < n + 300; t += 5) review::l1a_at(bench, t);
+    while (bench.captured() + 3 < n) bench.step();
+    if (bench.realign(phase) - 1 != n) throw dky::Failure("the cut missed crossing " + std::to_string(n));
+    mode.at(bench, n, target, dky::MODE_OFF);
+    still.read(bench, all, n + 2, n + 39, run + ", before the first load");
+    still.read(bench, all, n + 42, n + 79, run + ", after the first load of the saturated");
+
+    // The unmask at an orbit start u, then reads after its load and many updates later
+    run_to(bench, n + 82);
+    for (int c : masked) bench.write(reg::channel(c, reg::CH_CTRL), 0);
+    const int64_t u = review::commit_ahead(bench, 4);
+    for (int c : all) saturate(bench, c, u + 2, u + 39);
+    for (int c : all) saturate(bench, c, u + 50, u + 87);
+    still.read(bench, all, u + 2, u + 39, run + ", after the load at the unmask");
+    still.read(bench, all, u + 50, u + 87, run + ", updates after the unmask");
+    run_to(bench, u + 100);
+
+    // The model against the stimulus: the cut and the start on n, dropped slots of both kinds
+    // and no return to RUN
+    const dky::Model& model = end_run(bench);
+    mode.check(bench);
+    if (model.realign_phase[size_t(n) + 1] != phase || model.mode[size_t(n) - 1] != dky::MODE_OFF ||
+        model.mode[size_t(n)] != target)
+      bench.error("stimulus: crossing " + std::to_string(n) + " is not a cut crossing that leaves OFF");
+    int dropped_masked = 0, dropped_saturated = 0;
+    for (int c : all) {
+      const size_t q = size_t(params.slot_of_index(c));
+      const bool is_masked = std::find(masked.begin(), masked.end(), c) != masked.end();
+      if (model.dropped[size_t(n)][q]) (is_masked ? dropped_masked : dropped_saturated)++;
+      for (int64_t t = 0; t < int64_t(model.returned.size()); t++)
+        if (model.returned[size_t(t)][q])
+          bench.error("the model returns " + name(bench, c) + " to RUN at crossing " + std::to_string(t) +
+                      " with no PEDESTAL crossing before");
+    }
+    std::printf("%s: cut crossing %lld drops %d masked and %d saturated of the channels read, unmask at %lld\n",
+                run.c_str(), (long long)n, dropped_masked, dropped_saturated, (long long)u);
+    if (dropped_masked + dropped_saturated == 0)
+      bench.error("stimulus: the cut at phase " + std::to_string(phase) + " drops none of the channels read");
+    still.check(bench);
+    compare(bench, true);
+    review::expect_register(bench, review::PHASE_REALIGNS, 1, "PHASE_REALIGNS");
+  }
+}
