@@ -817,6 +817,19 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Counted by the test, which also checks that the model returns the slots read at the
        return crossing and at no later one, and compares every lane-resident value and
        ``PHASE_REALIGNS`` with the model.
+   * - Realignment of the first crossing out of OFF after reset
+     - ``pedrun_reset_cut``
+     - written
+     - four runs from reset, each leaving OFF on a crossing that a realigning strobe cuts:
+       into RUN at phases 1 and 9 and into PEDESTAL at ``DECIM`` 0 at phases 5 and 9; one
+       channel of each slot has its first samples masked until a commit at an orbit start or
+       saturated for forty crossings, so no acquisition loads with the first sample;
+       ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` read in saturated still windows before
+       and after each load
+
+       Counted by the test, which also checks that the cut drops slots of both kinds and that
+       the model returns no slot to RUN, and compares frames, counters, every lane-resident
+       value and ``PHASE_REALIGNS`` with the model after each run.
 
 Line and branch coverage
 ------------------------
