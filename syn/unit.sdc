@@ -38,13 +38,13 @@ set input_classes {
   {^(pz_flush|hf_flush)$}                                  0.6  flop
   {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 flop
   {^lane_hist_xing}                                        0.25 flop
-  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop|load_cut)} 0.85 flop
+  {^hist_lane_(upd_(y|prime|restart|start|saturated|masked)|(prime|restart)_drop|(load|restart|start)_cut)} 0.85 flop
   {^pl_}                                                   0.15 flop
   {^cfg_}                                                  0.25 flop
   {.}                                                      0.4  flop
 }
 set output_classes {
-  {^hist_lane_(upd_(y|prime|saturated|masked)|prime_drop|load_cut)} 0.15 load
+  {^hist_lane_(upd_(y|prime|restart|start|saturated|masked)|(prime|restart)_drop|(load|restart|start)_cut)} 0.15 load
   {^lane_hist_xing}                                     0.75 load
   {^(apb_p\w+|link_(data|valid|last)|cal_inject|alarm)}  0.4  0
   {^edge_(left|right)_out}                              0.4  0
@@ -71,10 +71,11 @@ set output_classes {
 #
 # A few lane ports split the period by what lies on each side. The crossing count leaves the
 # lane through a four-bit increment by the phase lock's start, so the lane has 0.25 of the
-# period for it and the history the rest. The history's dropped-prime bits, the sample fields
-# of its update read and its cut-load bits reach the lane's registers through one gate, so the
-# history has 0.85 for them and the lane the rest. The cut-load bits are formed from the phase
-# lock's realign signal (0.6) in the history's own cycle.
+# period for it and the history the rest. The history's dropped prime and return bits, the
+# sample fields of its update read and its cut bits (load, return and start) reach the lane's
+# registers through one gate, so the history has 0.85 for them and the lane the rest. The
+# dropped and cut bits are formed from the phase lock's realign signal (0.6) in the history's
+# own cycle.
 #
 # Every other unit output leaves a flop through at most a select, a decode or a small compare,
 # and takes up to 0.4 of the period with the wire. A unit input driven by another unit has the
