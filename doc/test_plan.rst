@@ -65,6 +65,10 @@ padding and CRC of each.
 
 The adjacent chips drive their bits for crossing ``t`` for 11 cycles from the start of their
 own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip.
+A test can also name the crossings for which both adjacent chips send zeros, as chips in a
+decimated pedestal run do for the crossings they skip and for those whose next crossing they
+skip. The bits drawn for such a crossing are replaced by zeros, so the random draws of the run
+stay the same.
 
 Cluster model
 ~~~~~~~~~~~~~
@@ -344,6 +348,44 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        Point ``pedestal_k`` (bins ``k4``, ``k8`` and ``k12``). Drift and occupancy are
        stimulus.
+   * - Pedestal-run accuracy within 0.3 counts RMS at ``PEDESTAL.DECIM = 3``
+     - ``ped_run_accuracy``
+     - written
+     - PEDESTAL mode with no L1A and the short filter, which the physics slots bypass, under the
+       slow drift of the pedestal unit test; k = 4 after the acquisition and k = 8 after a
+       commit, each measured after three time constants of ``2^(k + 3)`` crossings over four
+       sweeps of every channel half a time constant apart; the mean noise estimate is printed
+       against the 1.2 counts of the raw samples
+
+       The targets are measured by the test, and the lane values are checked against the model
+       at the end.
+   * - Lag of the pedestal at k = 12 in a pedestal run
+     - ``ped_run_lag``, in ``make long``
+     - written
+     - a ramp of 2e-5 counts per crossing on the minimum build, PEDESTAL mode with
+       ``DECIM = 0`` and then ``DECIM = 3``, each after five time constants; the mean error over
+       eight sweeps divided by the ramp is printed in crossings for both. It is a figure, not a
+       target, and the run takes about 200,000 crossings
+   * - Activity of a pedestal run for the power estimate
+     - ``power_pedestal``, in ``make power``
+     - written
+     - the traffic of ``power_run`` without triggers, switched to PEDESTAL mode with
+       ``PEDESTAL.DECIM = 3`` and k = 8 committed before the activity window of 2,200
+       crossings; no frame in the window, and frames and lane values against the model
+   * - Random decimated pedestal runs
+     - ``random_pedestal_run``
+     - written
+     - per seed: K over the whole field and ``DECIM`` 0 to 3, drawn at the start and committed
+       again while running; masks and unmasks of single channels and whole lanes committed in
+       PEDESTAL and RUN; segments of PEDESTAL and RUN phases in any order, Poisson L1As in RUN,
+       ending in OFF; BCR and RESYNC off the DECIM pattern, ECR, CAL and scripted L1As in any
+       mode; pulses at up to 20% occupancy, pile-up and the adjacent chips' bits; filter sets,
+       thresholds and calibration settings committed while running. Every frame, edge output
+       and counter against the model, and at the end of each segment, with the lanes stopped
+       in OFF, ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of every channel and
+       ``TMR_CORRECTED``. Seeds 1 to 5 of each build
+
+       Counted by the test, seed by seed.
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written
@@ -673,6 +715,108 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - written
      - ``alarm`` in the cycles around ``STICKY`` writes that keep both bits, clear bit 2 alone
        and clear bit 3, and ``STATUS`` before and after, against the model
+   * - Full-scale and calibration pulses in a decimated pedestal run, then RUN
+     - ``pedrun_pulses``
+     - written
+     - ``DECIM`` 3, ``K`` 4 and the short filter set; leaving OFF on a skipped crossing, so the
+       acquisition starts on the first processed one and counts processed crossings only;
+       full-scale pulses peaking on a processed crossing and between two; a CAL whose window
+       covers a processed crossing, with a 300-count pulse on two channels; shadow slots with
+       the short filter set and a small replay every orbit; the pedestal of every pulsed
+       channel within 2 counts of its baseline before the return; RUN seven crossings after a
+       processed crossing, with seeds and an L1A every five crossings from the crossing before
+       the return on; a channel that rises on that processed crossing and again at the return,
+       shipped with its pile-up flag in a window of three crossings from the return
+
+       Counted by the test, which compares frames, counters, every lane-resident value and the
+       values read between processed crossings with the model, and the model's results with
+       the rules of skipped crossings.
+   * - Updates of a decimated run frozen only by what its processed crossings see
+     - ``pedrun_isolated``
+     - written
+     - ``MIN_TOT`` 2 without peak-only; a pulse over threshold on one processed crossing only,
+       which gates the channel's own update and gives no hit; a neighbour over threshold on a
+       processed crossing, which gates nothing; a pulse over threshold on skipped crossings
+       only; a BCR and a RESYNC after a processed crossing, so that two processed crossings
+       follow each other, with a hit on the first of them on a left edge channel and its edge
+       bit, and the gated updates of a neighbour on both. Before the BCR the time over
+       threshold reaches 2 on the processed crossing before the pair, and D falls from there,
+       so the hit is no peak and does not count. Before the RESYNC the hit comes from the
+       look-ahead and its peak counts. L1As are rejected in PEDESTAL
+
+       Counted by the test, as in ``pedrun_pulses``.
+   * - Edge bits of decimated chips
+     - ``pedrun_edges``
+     - written
+     - both adjacent chips decimated like this chip, with bits only for the first crossing of
+       a processed pair, and spikes on this chip's edge channels on lone processed crossings
+       (zero edge outputs) and on the first crossing of a pair (sent); then the adjacent chips
+       in RUN with bits on every crossing, and the gating of every edge channel by the
+       adjacent bits of processed crossings alone, with a count of updates left ungated beside
+       bits of skipped crossings; then both in RUN with L1As
+
+       Counted by the test, which also fails when the mixed part gives no update of either
+       kind.
+   * - Run-mode changes around a decimated run and the return to RUN
+     - ``pedrun_modes``
+     - written
+     - a return while acquiring, with no noise restart; PEDESTAL with two events held by a
+       stalled link and L1As on the crossings around the change; RUN again while they are held,
+       with an L1A whose window lies in the pedestal stretch, which is partial and ships
+       nothing because the lanes wrote only its processed crossings; baselines 8 counts up during
+       the pedestal run; a return at ``DECIM`` 3 with L1As around it, ``CH_NOISE`` read after
+       the update of a saturated return crossing (``NOISE_DEFAULT``) and after the third
+       restart update, with updates in RUN on every eighth crossing only; a return on
+       crossing ``B`` of a commit of ``DECIM`` 0, with ``CH_NOISE`` read after its update, 19
+       updates later and past the 64 updates of the restart; a last return with a pass through
+       OFF ten crossings later, whose acquisition ends the restart; no acquisition started by a
+       return
+
+       Counted by the test, as in ``pedrun_pulses``.
+   * - Realignment in a decimated run and across a return to RUN
+     - ``pedrun_realign``
+     - written
+     - cuts at phase 3 of the period of a processed crossing, at phase 7 before one and at
+       phase 0 between them, each followed by a read between processed crossings; a return to
+       RUN at the cut crossing; returns seven and eight crossings before a cut at phases 2 and
+       1, whose updates of the return crossing are not made in slots 0 to 5 and 7 to 10
+
+       Counted by the test, which compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
+   * - Commits of ``DECIM``, unmask and lane ungating in a decimated run
+     - ``pedrun_commit``
+     - written
+     - ``DECIM`` 0 to 3 and 3 to 1 in PEDESTAL and 1 to 3 in RUN, where it only gates
+       updates; with ``ORBIT_LEN`` 99, ``BCID_PRESET`` 23 and a BCR every 60 crossings, two
+       commits whose ``B`` is ``F + 198`` on a skipped crossing: one that unmasks a channel and
+       every slot of a gated lane, whose acquisitions load with the sample of the next
+       processed crossing, and one back to ``DECIM`` 0, whose ``B`` stays skipped
+
+       Counted by the test, as in ``pedrun_pulses``.
+   * - Noise restart next to a realignment
+     - ``pedrun_cut_corners``
+     - written
+     - returns on a crossing whose update decimation gates, eight crossings before cuts at
+       phases 1 and 2, so that the close update of ``n - 7`` in slot 6 (and 7) follows a skipped
+       update that sets the noise; acquisition starts on the cut crossing itself, from OFF into
+       RUN at phase 3, by an unmask committed for it at phase 4 and from OFF into PEDESTAL at
+       phase 5, while an earlier return's noise restart is in progress, read in dropped and
+       unprocessed slots after the load
+
+       Counted by the test, which compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
+   * - Realignment beside a skipped crossing after a return to RUN
+     - ``pedrun_skipped_cut``
+     - written
+     - a return three crossings past a processed one, eight crossings of RUN and then skipped
+       PEDESTAL crossings before RUN again, so the slots return once; a cut at phase 9 of the
+       first skipped crossing, eight after the return, and after a second return a cut at
+       phase 0 of the RUN crossing that follows a single skipped one; ``CH_NOISE`` and
+       ``CH_PEDESTAL`` read between the RUN updates at ``DECIM`` 3 that follow each cut
+
+       Counted by the test, which also checks that the model returns the slots read at the
+       return crossing and at no later one, and compares every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
 
 Line and branch coverage
 ------------------------
@@ -1301,7 +1445,12 @@ item is prefetched, so ``edges_high_water`` checks the bounds only with a standi
 header word) and with empty lanes.
 
 The lane-resident values other than ``CH_HIT_COUNT`` have no change edge in the specification,
-so no test places a read of ``CH_PEDESTAL``, ``CH_NOISE`` or ``CH_STATUS`` around one.
+so no test places a read of ``CH_PEDESTAL``, ``CH_NOISE`` or ``CH_STATUS`` around one. The
+pedestal-run tests read them while a slot makes no update, between two processed crossings of a
+decimated run or while its samples are saturated. The reads start a period after the update of
+the crossing before that stretch is prepared, and the test fails when they run past the
+preparation of the update after it. The values expected there come from the model run on the
+record up to that update.
 
 ``edges_scrub_load`` and ``edges_scrub_upset`` find the scrub visits of a group from two
 repairs of an upset copy, and the second upset waits two cycles after the first repair.

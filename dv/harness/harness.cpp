@@ -108,7 +108,7 @@ double AdcBank::shape(int64_t index) const {
 
 double AdcBank::true_baseline(int channel, int64_t crossing) const {
   const double phase = 2 * M_PI * double(crossing) / drift_period + double(channel);
-  return baseline[size_t(channel)] + drift_amplitude * std::sin(phase);
+  return baseline[size_t(channel)] + drift_amplitude * std::sin(phase) + drift_slope * double(crossing);
 }
 
 void AdcBank::add_pulse(int channel, int64_t crossing, double amplitude) {
@@ -207,6 +207,7 @@ void Bench::generate(int64_t crossing) {
     if (i < map.rows && random.chance(edge_probability)) input.edge_left |= uint8_t(1 << i);
     if (i < map.rows && random.chance(edge_probability)) input.edge_right |= uint8_t(1 << i);
   }
+  if (adjacent_quiet && adjacent_quiet(crossing)) input.edge_left = input.edge_right = 0;
   model.crossings.push_back(input);
 }
 

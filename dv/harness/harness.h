@@ -61,6 +61,7 @@ class AdcBank {
   double noise_rms = 1.2;
   double drift_amplitude = 1.5;  // counts
   double drift_period = 20000;   // crossings
+  double drift_slope = 0;        // counts per crossing
   double tail = 0.875;           // ratio of successive tail samples
   double seed_probability = 0;   // per channel per crossing
   double seed_low = 40, seed_high = 200, share = 0.1;
@@ -152,6 +153,11 @@ class Bench {
   // Adjacent chips
   int left_offset = 0, right_offset = 0;  // strobe offset in cycles
   double edge_probability = 0;
+
+  // Crossings for which both adjacent chips send zeros, such as those that a chip in a
+  // decimated pedestal run skips or whose next crossing it skips. Given from the test's own
+  // schedule of run modes and BCIDs, and asked once per crossing when its samples are drawn.
+  std::function<bool(int64_t)> adjacent_quiet;
 
   // APB master
   ApbResult write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
