@@ -851,6 +851,19 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Counted by the test, which also checks that the cut drops slots of both kinds and that
        the model returns no slot to RUN, and compares frames, counters, every lane-resident
        value and ``PHASE_REALIGNS`` with the model after each run.
+   * - Realignment beside a lane gated since reset
+     - ``pedrun_gated_cut``
+     - written
+     - every used slot of lane 1 masked from reset, so the lane is gated when it leaves OFF
+       into RUN; the unmask of slot 0 alone committed for an orbit start B, with
+       ``ORBIT_LEN`` 32, and a cut at phase 3 of that crossing, which drops slots 5 to 10 of
+       the crossing before; ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of slots 5 to 7
+       read after the updates that follow, with ``NOISE_DEFAULT`` at 3000
+
+       Counted by the test, which also checks that no slot of the lane acquires before B, that
+       slot 0 starts to acquire at B while slots 5 to 7 stay masked, never acquire or return
+       and keep the noise of reset in the model, and compares frames, counters, every
+       lane-resident value and ``PHASE_REALIGNS`` with the model.
 
 Line and branch coverage
 ------------------------

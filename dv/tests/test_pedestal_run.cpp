@@ -1309,3 +1309,76 @@ DKY_TEST(pedrun_reset_cut) {
     review::expect_register(bench, review::PHASE_REALIGNS, 1, "PHASE_REALIGNS");
   }
 }
+
+// REALIGNMENT BESIDE A LANE GATED SINCE RESET
+// Every used slot of lane 1 is masked before the strobes start, so the lane stays gated out of
+// OFF into RUN and none of its history entries is written. An unmask of slot 0 alone, at the
+// orbit start B, ungates the lane, and a cut at phase 3 of P(B) drops slots 5 to 10 of B - 1.
+// The slots still masked have never acquired or seen a PEDESTAL crossing, so they must keep the
+// noise of reset after the updates that follow.
+DKY_TEST(pedrun_gated_cut) {
+  constexpr uint32_t NOISE_DEFAULT = 3000;
+  bench.budget = 40000;
+  const dky::Params& params = bench.params;
+  const int lanes = params.lanes();
+  RunSetup setup;
+  setup.latency = LATENCY;
+  setup.orbit_length = 32;
+  setup.pileup = PILEUP;
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.write(reg::NOISE_DEFAULT, NOISE_DEFAULT);
+  bench.write(reg::PEDESTAL, uint32_t(K));
+  const std::vector<int> gated = review::lane_slots(params, 1);
+  for (int c : gated) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+  bench.commit();
+  bench.start_strobes();
+  dky::set_mode(bench, dky::MODE_RUN);
+  for (int64_t t = bench.captured() + 10; t < bench.captured() + 150; t += 7) review::l1a_at(bench, t);
+  bench.run_crossings(30);
+
+  // The unmask of slot 0 at B and the cut at phase 3 of P(B)
+  const int opened = params.index_of_slot(0 * lanes + 1);
+  std::vector<int> held;
+  for (int s : {5, 6, 7}) held.push_back(params.index_of_slot(s * lanes + 1));
+  bench.write(reg::channel(opened, reg::CH_CTRL), 0);
+  const int64_t b = review::commit_ahead(bench, 4);
+  while (bench.captured() + 3 < b) bench.step();
+  if (bench.realign(3) - 1 != b) throw dky::Failure("the cut missed crossing " + std::to_string(b));
+  StillReads still;
+  const dky::Model seen = still.read(bench, held, b + 3, b + 30, "masked slots after the cut");
+  run_to(bench, b + 60);
+
+  // The model against the stimulus
+  const dky::Model& model = end_run(bench);
+  const size_t first = size_t(params.slot_of_index(opened));
+  if (model.bcid[size_t(b)] != 0 || model.realign_phase[size_t(b) + 1] != 3 || model.mode[size_t(b)] != dky::MODE_RUN)
+    bench.error("stimulus: crossing " + std::to_string(b) + " is not an orbit start in RUN cut at phase 3");
+  if (!model.config_at(b - 1).of_slot(params, int(first)).mask || model.config_at(b).of_slot(params, int(first)).mask ||
+      !model.acquiring[size_t(b)][first])
+    bench.error("stimulus: " + name(bench, opened) + " does not start to acquire at the unmask at " +
+                std::to_string(b));
+  for (int c : gated) {
+    const size_t q = size_t(params.slot_of_index(c));
+    for (int64_t t = 0; t < b; t++)
+      if (model.acquiring[size_t(t)][q] || model.updated[size_t(t)][q])
+        bench.error("stimulus: the model acquires or updates " + name(bench, c) + " at " + std::to_string(t) +
+                    ", before the unmask");
+  }
+  for (int c : held) {
+    const size_t q = size_t(params.slot_of_index(c));
+    if (!model.config_at(b).of_slot(params, int(q)).mask || !model.dropped[size_t(b) - 1][q])
+      bench.error("stimulus: " + name(bench, c) + " is not masked at B or not dropped at B - 1");
+    for (int64_t t = 0; t < int64_t(model.returned.size()); t++)
+      if (model.returned[size_t(t)][q] || model.acquiring[size_t(t)][q])
+        bench.error("the model returns or acquires " + name(bench, c) + " at crossing " + std::to_string(t));
+    if (seen.pedestal[q].noise != 0 || seen.acquiring_now[q])
+      bench.error("the model leaves " + name(bench, c) + " with noise " + std::to_string(seen.pedestal[q].noise) +
+                  " after the cut");
+  }
+  std::printf("unmask and cut at B = %lld, masked slots of lane 1 read after the update of %lld\n", (long long)b,
+              (long long)b + 2);
+  still.check(bench);
+  compare(bench, true);
+  review::expect_register(bench, review::PHASE_REALIGNS, 1, "PHASE_REALIGNS");
+}
