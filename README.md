@@ -177,7 +177,7 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Cells, registers, area | 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros) on the final RTL (`290a1ce`); by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 11.4 ps on the final RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 55 s of processor time and 19 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
-| Deliberate one-line faults (mutants) | 71 rows, at least two in every unit. The CI run of the first 59 gave 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 956 s of processor time and 147 s of wall time. Of the 12 rows drawn later from the RTL of decimated pedestal runs, run alone, 7 were killed, 4 proved equivalent and m75 survived (see `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
+| Deliberate one-line faults (mutants) | 71 rows, at least two in every unit. The CI run of the first 59 gave 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 956 s of processor time and 147 s of wall time. Of the 12 rows drawn later from the RTL of decimated pedestal runs, run alone, 8 were killed, 4 proved equivalent and none survived (m75 by a test added after the first run, see `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
