@@ -7,7 +7,8 @@ the cases R1 to R6. Cases S1 to S4 came from working the self-test's first descr
 concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
 the later architecture changes added the cases A1 to A5. Cases C1 to C4 came from the checks
 before the release, a stress test that drives every mechanism at once and reasoning on what it
-found. Each row gives
+found. After release 1.0 the plan of the decimated pedestal run was reviewed in the same way and
+gave the cases D1 to D5. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
 the result of the covering test in the last CI run (``make test``), or of the named target.
@@ -304,4 +305,58 @@ the result of the covering test in the last CI run (``make test``), or of the na
        and such a commit applies from crossing 0 but for its BCID and CAL.
      - ``edge_mode_change``, ``edges_unlocked_commit``, and the edge outputs of every
        crossing in every test
+     - passes
+   * - D1
+     - ``DECIM`` 2 with the filter run on processed crossings only. A pulse leaves a 500-count
+       tail, and over steps of four crossings the zero no longer cancels it, so ``y`` settles
+       about 556 counts low and the tracker follows it down. Once the tail is gone ``D`` is
+       +265 on every crossing, the pedestal stays gated 265 counts low and the channel is kept
+       in every event after the return to RUN.
+     - high
+     - Fixed. Physics slots bypass the filter in PEDESTAL mode (its DC gain is one) and their
+       filter state stays still. At the first RUN crossing the filter is primed with the
+       sample, and the specification bounds the pedestal step that the quantized DC gain
+       leaves.
+     - ``pedrun_pulses`` (a full-scale pulse and a calibration pulse in a run at ``DECIM`` 3,
+       then RUN with L1As), ``pedrun_modes``
+     - passes
+   * - D2
+     - The PEDESTAL-mode target is 45% of the 20%-occupancy run. The lanes, channel banks,
+       input capture and neighbour OR draw most of both runs, mostly clock and control, and
+       with the shadow slots processed every crossing a decimation of updates alone still
+       leaves the figure near 57%.
+     - high
+     - Physics slots of skipped crossings stop at lane-level clock gates, the filter's clock
+       stops for physics slots in PEDESTAL mode, and the channel-bank reads hold still. The
+       specification fixes ``DECIM`` 3 for pedestal runs from the power by unit.
+     - ``make power`` and ``make pnr-power``, with ``power_pedestal`` at ``DECIM`` 3
+     - see the known issues of the README
+   * - D3
+     - ``DECIM`` 2 and a minimum time over threshold of 2. A pulse over threshold on crossings
+       99 to 101 is seen only at 100, so it gives no hit and no freeze of its neighbours, and a
+       200-count peak moves the pedestal by 12.5 counts at ``K`` 4.
+     - medium
+     - Specified. A decimated run freezes updates only on what its processed crossings see,
+       the slot's own unqualified over bits among them, and forms no physics hit where the next
+       crossing is skipped. It is meant for running without beam, and calibration windows still
+       gate.
+     - ``pedrun_isolated`` (a pulse over threshold on one processed crossing, a neighbour's
+       pulse, ``MIN_TOT`` 2, and processed pairs after BCR and RESYNC)
+     - passes
+   * - D4
+     - The accuracy target at ``K`` 4 depends on the filter's noise gain, and a slow drift
+       never shows the lag of ``2^(K + DECIM)`` crossings that decimation adds.
+     - medium
+     - With the filter bypassed a pedestal run sees the raw noise. The target is checked at
+       ``K`` 4 and 8 in the pedestal-run configuration, and a drift run at ``K`` 12 reports
+       the lag against ``DECIM`` 0.
+     - ``ped_run_accuracy``, and ``ped_run_lag`` in ``make long``
+     - passes: 0.225 and 0.057 counts RMS at ``K`` 4 and 8 against 0.3
+   * - D5
+     - Chip A in PEDESTAL at ``DECIM`` 2 beside chip B in RUN. A sends zeros for its skipped
+       crossings, so B loses the keep of a cluster tail seeded on A's edge channel.
+     - medium
+     - Specified. Skipped crossings send zeros as OFF crossings do, their edge inputs are not
+       taken, and adjacent chips must share run mode and ``DECIM``.
+     - ``pedrun_edges`` (both adjacent chips decimated, and a mixed pair)
      - passes

@@ -44,6 +44,17 @@ Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
   among them the two targets the release misses (pedestal accuracy at k = 12 under the fast
   drift, and the PEDESTAL-mode power share).
 
+## After release 1.0
+
+Added since release 1.0:
+
+- Decimated pedestal runs. In PEDESTAL mode the physics slots are processed in one crossing of
+  every `2^DECIM` (`PEDESTAL.DECIM`, 3 for a pedestal run) and bypass the pole-zero filter, and
+  the lanes, input capture and neighbour keep stop at lane-level clock gates in the crossings
+  they skip. At the return to RUN the filter restarts from the sample and the noise estimates
+  restart with fast updates. The interface specification (section "Pedestal runs") gives the
+  rules, and the design review gives the cases D1 to D5 that shaped them.
+
 ## Features
 
 - 128 physics and 4 shadow channels of 14 bits, 12 lanes of 11 slots, one slot per cycle per
@@ -63,6 +74,9 @@ Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
   calibration pulse with its gate window at a programmed delay, and a minimum L1A spacing.
 - Phase lock on `adc_strobe` with realignment when the strobe moves, after which every slot's
   pedestal and hit bit are live again within a bounded number of crossings.
+- Decimated pedestal runs, with the physics slots processed in one crossing of `2^DECIM`, the
+  filter bypassed and the skipped work stopped at the clock, and a filter and noise restart at
+  the return to RUN.
 - Saturation and pile-up flags per sample, pedestal decimation, per-channel hit counters and a
   derandomizer high-water mark.
 - Shadow self-test: four stored pulse shapes replayed through the four shadow slots on a
@@ -117,8 +131,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are six unit runs of five benches (the pedestal
-bench runs twice) and 201 top-level runs of 80 tests (76 on the default build, 85 on the minimum
-build, 34 on the partial build and 6 on the fault-injection build), 207 runs in all. The target
+bench runs twice) and 240 top-level runs of 90 tests (90 on the default build, 98 on the minimum
+build, 46 on the partial build and 6 on the fault-injection build), 246 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
@@ -132,7 +146,7 @@ Outside CI:
 | Target | What it runs |
 |---|---|
 | `make test-plain` | the suite on the binaries of `make coverage`, without the coverage summary |
-| `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build, the throughput run over more than 1,000 triggers and the hit counter saturation run |
+| `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build, the throughput run over more than 1,000 triggers, the hit counter saturation run and the drift lag of a pedestal run |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
 | `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
 | `make netlist-test` | the synthesized netlist of `make synth` in the simulator: `e2e_basic` on seed 1 against the model, and the reset bench `dv/netlist/dky_netlist_reset_tb.sv` in four states from an unknown start (test plan, section "Netlist tests") |
@@ -159,6 +173,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 |---|---|---|---|
 | Pedestal error, 1.2 counts RMS noise, slow drift, k = 4 / 8 / 12 | 0.222 / 0.054 / 0.016 counts RMS | at most 0.3 | `pedestal` unit test |
 | Pedestal error, 1.2 counts RMS noise, fast drift (a sine of 1.5 counts amplitude and 20,000 crossings period), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.935 counts RMS | at most 0.3 | `ped_accuracy` |
+| Pedestal error of a pedestal run (`DECIM` 3, filter bypassed), 1.2 counts RMS noise, slow drift, k = 4 / 8 | 0.225 / 0.057 counts RMS, with a bias of -0.017 / -0.002 counts and a noise estimate of 1.25 / 1.23 counts RMS | at most 0.3 | `ped_run_accuracy` |
+| Lag of the tracked pedestal behind a ramp of 2.0e-5 counts per crossing, k = 12, `DECIM` 0 / 3 (figure, no target) | 4,279 / 32,548 crossings (0.086 / 0.651 counts), against time constants of 4,096 / 32,768 crossings | none | `ped_run_lag` in `make long`, simulator, minimum build |
 | Pedestal bias at 20% occupancy | 0.068 counts | under 0.2 | `ped_accuracy` |
 | Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
@@ -338,29 +354,34 @@ out whole and its per-lane part also on its own. The lane's units are in the sec
 below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
-each unit.
+each unit. Every unit was laid out again on the RTL of the decimated pedestal run (`397fd81`),
+and the lane's own logic on `495430c`, after the last change to its file. No RTL file has
+changed since. The SDC's split classes now name the history's return and start ports with its
+other cut and dropped bits, and the lane's own logic is laid out with a setup margin of 20 ps
+(`syn/units/dky_lane.mk`), because the repair stopped 19 ps short on its estimated wires and the
+routed lane missed by 0.6 ps without it.
 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_phase_lock` | 106 | 0 | 10 | 53.8 | 59.2 | 25.4 | 244.3 | 8.6 | 4 (3.8%) | 0 | 0 | 0 | 0 / 0 | 0.017 | pass | yes | 545056c |
-| `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | 545056c |
-| `dky_commit_ctrl` | 205 | 0 | 21 | 53.2 | 88.7 | 39.0 | 263.7 | 19.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.015 | pass | yes | 290a1ce |
-| `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 545056c |
-| `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 545056c |
-| `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 545056c |
-| `dky_self_test` | 3576 | 0 | 394 | 57.0 | 418.9 | 16.0 | 650.9 | 13.2 | 14 (0.4%) | 0 | 0 | 0 | 1 / 18 | 0.093 | pass | yes | 6c4276b |
-| `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 6c4276b |
-| `dky_cfg_global` | 7071 | 0 | 914 | 43.7 | 335.8 | 50.2 | 555.2 | 26.9 | 7 (0.1%) | 0 | 0 | 0 | 5 / 40 | 0.474 | pass | yes | 545056c |
-| `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 545056c |
-| `dky_cfg_regs` | 39804 | 0 | 5386 | 43.5 | 136.4 | 11.9 | 288.8 | 10.7 | 324 (0.8%) | 0 | 0 | 0 | 31 / 50 | 0.952 | pass | yes | 290a1ce |
-| `dky_trigger_timing` | 10155 | 0 | 1436 | 43.4 | 352.5 | 37.2 | 619.1 | 5.8 | 110 (1.1%) | 0 | 0 | 0 | 1 / 24 | 1.359 | pass | yes | ea6c8a6 |
-| `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 545056c |
-| `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 545056c |
-| `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 545056c |
-| `dky_input_capture` | 30507 | 0 | 4115 | 50.5 | 84.8 | 57.6 | 262.1 | 8.3 | 5597 (18.3%) | 0 | 0 | 0 | 133 / 28 | 1.978 | pass | yes | 6c4276b |
-| `dky_neighbor_keep` | 21498 | 0 | 2563 | 45.0 | 409.8 | 43.1 | 686.1 | 8.6 | 411 (1.9%) | 0 | 0 | 0 | 14 / 29 | 1.482 | pass | yes | 6c4276b |
-| `dky_latency_buffer` | 36825 | 24 | 84383 | 50.9 | 264.5 | 81.1 | 578.0 | 3.6 | 9231 (25.1%) | 0 | 0 | 0 | 15 / 24 | 12.065 | pass | yes | 6c4276b |
-| `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 545056c |
+| `dky_phase_lock` | 106 | 0 | 10 | 53.8 | 59.2 | 25.4 | 244.3 | 8.6 | 4 (3.8%) | 0 | 0 | 0 | 0 / 0 | 0.017 | pass | yes | 397fd81 |
+| `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | 397fd81 |
+| `dky_commit_ctrl` | 205 | 0 | 21 | 53.2 | 88.7 | 39.0 | 263.7 | 19.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.015 | pass | yes | 397fd81 |
+| `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 397fd81 |
+| `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 397fd81 |
+| `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 397fd81 |
+| `dky_self_test` | 3584 | 0 | 394 | 57.0 | 400.9 | 17.7 | 645.5 | 12.1 | 13 (0.4%) | 0 | 0 | 0 | 1 / 20 | 0.093 | pass | yes | 397fd81 |
+| `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 397fd81 |
+| `dky_cfg_global` | 7176 | 0 | 922 | 43.6 | 333.9 | 52.5 | 551.2 | 27.4 | 9 (0.1%) | 0 | 0 | 0 | 5 / 26 | 0.451 | pass | yes | 397fd81 |
+| `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 397fd81 |
+| `dky_cfg_regs` | 39505 | 0 | 5388 | 43.5 | 94.2 | 42.4 | 271.6 | 13.8 | 328 (0.8%) | 0 | 0 | 0 | 31 / 43 | 0.988 | pass | yes | 397fd81 |
+| `dky_trigger_timing` | 10356 | 0 | 1446 | 43.6 | 169.8 | 41.9 | 536.2 | 5.6 | 121 (1.2%) | 0 | 0 | 0 | 1 / 23 | 1.400 | pass | yes | 397fd81 |
+| `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 397fd81 |
+| `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 397fd81 |
+| `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 397fd81 |
+| `dky_input_capture` | 29253 | 0 | 4095 | 49.0 | 104.8 | 33.0 | 262.4 | 3.8 | 3715 (12.7%) | 0 | 0 | 0 | 134 / 43 | 1.809 | pass | yes | 397fd81 |
+| `dky_neighbor_keep` | 21563 | 0 | 2609 | 45.0 | 483.0 | 40.8 | 676.2 | 15.2 | 320 (1.5%) | 0 | 0 | 0 | 31 / 42 | 0.977 | pass | yes | 397fd81 |
+| `dky_latency_buffer` | 39427 | 24 | 84362 | 50.9 | 337.0 | 90.8 | 609.8 | 17.9 | 7644 (19.4%) | 0 | 0 | 0 | 15 / 38 | 12.082 | pass | yes | 397fd81 |
+| `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 397fd81 |
 
 - Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
   without fillers. Utilization is that of the core.
@@ -402,17 +423,18 @@ was proved equal to the RTL with the units pasted back.
 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_lane` (own logic) | 3163 | 0 | 360 | 60.3 | 43.4 | 15.3 | 119.1 | 9.5 | 222 (7.0%) | 0 | 0 | 0 | 1 / 22 | 0.255 | pass | yes | ea6c8a6 |
-| `dky_channel_bank` | 35680 | 0 | 5093 | 42.9 | 492.9 | 31.9 | 685.6 | 17.9 | 110 (0.3%) | 0 | 0 | 0 | 5 / 42 | 0.359 | pass | yes | 6c4276b |
-| `dky_pz_filter` | 7718 | 0 | 1109 | 42.5 | 748.6 | 34.5 | 807.5 | 17.7 | 9 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.837 | pass | yes | 545056c |
-| `dky_pedestal_tracker` | 6610 | 0 | 973 | 43.5 | 69.7 | 25.8 | 248.9 | 13.0 | 37 (0.6%) | 0 | 0 | 0 | 12 / 34 | 0.645 | pass | yes | ea6c8a6 |
-| `dky_hit_finder` | 3654 | 0 | 508 | 43.2 | 114.9 | 40.9 | 273.0 | 16.0 | 7 (0.2%) | 0 | 0 | 0 | 0 / 0 | 0.403 | pass | yes | 545056c |
-| `dky_lane_history` | 16648 | 0 | 2526 | 42.9 | 142.6 | 20.9 | 377.9 | 17.9 | 130 (0.8%) | 0 | 0 | 0 | 34 / 25 | 0.822 | pass | yes | 6c4276b |
+| `dky_lane` (own logic) | 3352 | 0 | 352 | 66.6 | 23.4 | 11.2 | 111.6 | 15.1 | 455 (13.6%) | 0 | 0 | 0 | 7 / 40 | 0.182 | pass | yes | 495430c |
+| `dky_channel_bank` | 35888 | 0 | 5093 | 42.9 | 456.8 | 20.6 | 669.7 | 19.0 | 83 (0.2%) | 0 | 0 | 0 | 6 / 28 | 0.315 | pass | yes | 397fd81 |
+| `dky_pz_filter` | 7798 | 0 | 1130 | 42.8 | 748.6 | 21.4 | 809.6 | 12.5 | 15 (0.2%) | 0 | 0 | 0 | 26 / 42 | 0.180 | pass | yes | 397fd81 |
+| `dky_pedestal_tracker` | 7004 | 0 | 1048 | 43.7 | 87.6 | 23.8 | 258.8 | 15.2 | 73 (1.0%) | 0 | 0 | 0 | 13 / 30 | 0.793 | pass | yes | 397fd81 |
+| `dky_hit_finder` | 3703 | 0 | 511 | 43.4 | 120.5 | 28.2 | 274.0 | 17.8 | 10 (0.3%) | 0 | 0 | 0 | 24 / 50 | 0.251 | pass | yes | 397fd81 |
+| `dky_lane_history` | 18123 | 0 | 2750 | 43.0 | 140.8 | 33.6 | 386.4 | 18.0 | 142 (0.8%) | 0 | 0 | 0 | 46 / 25 | 0.927 | pass | yes | 397fd81 |
 
 Cells and area are those of one lane; the default build has twelve.
 
-The synthesized netlists, before layout, have these sizes (`make pnr-synth UNIT=NAME`, slow
-corner, ideal clocks):
+The synthesized netlists, before layout, had these sizes on the release RTL (`make pnr-synth
+UNIT=NAME`, slow corner, ideal clocks). This table was not rebuilt for the decimated pedestal
+run:
 
 | Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) |
 |---|---|---|---|---|
@@ -475,6 +497,11 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
 | Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the release tree (`bf09741`) and the minimum build it passed in `make long` in the simulator (581 s of processor time) and in plain Verilator (96 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
+| Close update after a skipped return at a realignment | By the interface specification (Updates around a realignment, Return to RUN) the update of a return crossing sets the noise estimate even when Gating skips it, and when the update of `n - 8` was skipped the close update of `n - 7` is made. After a realigning strobe at phase 1 or 2, eight crossings after a return whose update was skipped, the pedestal tracker takes the skipped update as applied and drops the close update of slots 6 (and 7), so those slots miss one update of their pedestal and noise. `pedrun_cut_corners` drives it on the minimum and default builds and fails as listed in `dv/tests/known_issues.list`. Only a return skipped by decimation was driven, not one skipped for saturation or a calibration window. The RTL was not changed. |
+| Pedestal-run cases not tested | Read from the specification and the tests, not driven: a return whose update falls while an acquisition still waits for its load; a slot masked at its return; acquisition starts on a cut crossing at phases other than 3, 4 and 5; the edge inputs of a chip that realigns while both chips are decimated. A return taken late after a realignment was driven only at the phases of `pedrun_realign` and `pedrun_skipped_cut`. |
+| Lane values in pedestal runs | The specification gives `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` no edge at which they change, so the pedestal-run tests read them only between processed crossings or while samples saturate, and fail when a read runs past an update. |
+| Drift lag of pedestal runs | `ped_run_lag` (k = 12, `DECIM` 3 against 0) runs in `make long` only, because it takes several time constants of 2^15 crossings (2.4 million cycles). It was run once, in the simulator on the minimum build, and not in plain Verilator. At `DECIM` 3 the pedestal lags a drift by 2^15 crossings, eight times as long as in RUN. |
+| Stale return bits in the lane history | Found by reasoning while a planted fault was hunted, not tested. The history marks a return with each record and masks the entries of skipped crossings, but not those of crossings in which a gated lane or an OFF crossing wrote nothing. A realigning strobe on the crossing that ungates a lane drops slots whose entry of the crossing before still holds the bit of an earlier crossing. If that crossing was a return, a slot that stays masked takes a return it never had, and its noise estimate is set to `NOISE_DEFAULT`. `pedrun_gated_cut` drives the same path with entries not written since reset. |
 | Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`, because the specification gives no edge at which `CH_PEDESTAL`, `CH_NOISE` or `CH_STATUS` change; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
 | Edge inputs at a realignment from a leading chip | The specification (Phase lock) gives which bits are taken for the crossings around a cut: at phase 5 to 8, an adjacent chip whose strobe leads ours by enough cycles within the tolerance gives its bits of `n - 2` at the sampling edge of `n - 3`, and the keep and gate of the crossings around the cut see them. The harness moves its adjacent chips to the new alignment at our strobe and keeps one edge value per period, so the model cannot follow this, and `stress_mix` drives edge offsets of 0 to 4 only. The rule is read from the RTL and not tested. |
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
