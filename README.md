@@ -160,7 +160,10 @@ The tools behind each step are listed in the tools notes in `tools/`.
 
 ## Measured results
 
-Only what was measured is listed, with the target or test that measured it. The simulation
+Only what was measured is listed, with the target or test that measured it. The rows of the
+decimated pedestal run name the run and the RTL that measured them. The coverage, formal and
+mutant rows and the run counts of the CI run are still those of the release tree, because the
+`.ci/run` of the decimated pedestal run had not finished when this was written. The simulation
 figures come from `make test` (the test named in the last column); the synthesis figures from
 `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
 coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
@@ -184,20 +187,20 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (205 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,719 of 2,730), 98.1% of branches (781 of 796), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
-| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.8 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.6) on the final RTL (`290a1ce`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,079 of 924,626 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
-| Power, PEDESTAL mode with no triggers over the same traffic | 32.4 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the final RTL (`290a1ce`), 73.9% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.8 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.6) on the release RTL (`290a1ce`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,079 of 924,626 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
+| Power, PEDESTAL mode with no triggers over the same traffic | 32.4 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the release RTL (`290a1ce`), 73.9% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on `ea6c8a6`, layouts of the layout tables before the commit control's last change (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the final RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
-| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros) on the final RTL (`290a1ce`); by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | 11.4 ps on the final RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
+| Cells, registers, area | 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 55 s of processor time and 19 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 71 rows, at least two in every unit. The CI run of the first 59 gave 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 956 s of processor time and 147 s of wall time. Of the 12 rows drawn later from the RTL of decimated pedestal runs, run alone, 8 were killed, 4 proved equivalent and none survived (m75 by a test added after the first run, see `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
-Power of each unit from one `make power` on the final RTL (`290a1ce`) in the two runs above
+Power of each unit from one `make power` on the release RTL (`290a1ce`) in the two runs above
 (synthesized netlist, slow corner, ideal clocks). "Other" is the top level's own cells and nets.
 
 | Unit | 20%-occupancy run (mW) | PEDESTAL mode (mW) |
@@ -284,7 +287,7 @@ instances, gives 0.846 mW of wire, buffers not counted. With these estimates the
 
 ### Size by unit
 
-Flops, cells and area of each unit from `make synth` on the final RTL (`290a1ce`) (`units.txt`), summed over its copies;
+Flops, cells and area of each unit from `make synth` on the release RTL (`290a1ce`) (`units.txt`), summed over its copies;
 the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
@@ -477,21 +480,21 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | After two rounds of RTL changes the PEDESTAL-mode run draws 32.4 mW, 73.9% of the 43.8 mW of the 20%-occupancy run, against at most 45% (`make power` on the final RTL, `290a1ce`, both runs reported in one run of the target). The first round gated every configuration copy and the idle back end; the second gated the clock of each latency-buffer memory, which took its macros from 28.4 mW to 0 in PEDESTAL mode and to 8.9 mW in the run. The lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and they alone draw about 26 mW, more than 45% of the run figure. The PEDESTAL figure is below 45% of the 120 mW target. |
-| Routed power | `make pnr-power` reports 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode over every instance of every routed unit, with the activity of `ea6c8a6` on the layouts of the layout tables, 81.2% against at most 45%. With the estimated top-level wiring and clock the runs come to 79.294 and 65.687 mW (82.8%). The miss has the reason given for the synthesized figure: the lanes, channel banks, capture and neighbour OR run in PEDESTAL mode by the specification's run-mode table, and the twelve lanes' units alone draw about the same in both runs. The top-level wiring, the clock between units and the top level's own cells are estimates or left out. `make pnr-power` was not run again after the commit control and configuration registers were laid out on `290a1ce`, so those two rows of the routed power table are of the configuration registers' layout on `6c4276b` and the commit control's on `545056c`; the commit control grew from 116 to 205 cells and the configuration registers from 38,386 to 39,804. |
-| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the final RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
+| Power in PEDESTAL mode | The decimated pedestal run (`DECIM` 3, physics slots processed one crossing in eight, their work stopped at lane-level clock gates, filter bypassed) is built to bring the PEDESTAL-mode run within 45% of the 20%-occupancy run, but its share is not measured yet. `make power` on the RTL of `397fd81` (the lane's own logic changed after it, in `50d0c6d`) gave 51.04 mW for the 20%-occupancy run (34.18 internal, 10.35 switching, 6.52 leakage), 7.2 mW more than on the release RTL, and its PEDESTAL-mode report had not finished when this landing was made, so the by-unit tables below are still those of the release RTL. Until both runs are reported the release figures stand: 32.4 mW, 73.9% of 43.8 mW (`make power` on `290a1ce`), against at most 45%. Why the 20%-occupancy run rose is not analysed; the new stage clock gates of the lanes and the flops they keep on the free clock are the first place to look. |
+| Routed power | Every unit was laid out again on the final RTL (layout tables above), and `make pnr-power` over the new layouts with the activity of the two runs on `397fd81` was started but had not finished when this landing was made (5 of 17 units reported), so the routed power table is still that of the release: 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode, 81.2% against at most 45%, with the activity of `ea6c8a6` on the release layouts. With the estimated top-level wiring and clock the release runs came to 79.294 and 65.687 mW (82.8%). The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
+| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the release RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
 | Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (43.4 ps of setup at WC, 9.5 ps of hold at BC). Hold at BC is between 9.5 and 17.9 ps in every lane unit (`make pnr`). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
-| Drive limits in the synthesis report | The synthesis report of the final RTL (`290a1ce`) lists 4,595 nets over the slew limit and 21 over the capacitance limit, the worst being clock-gate outputs of the ideal clock network, and 17 nets of the latency buffer of up to 467 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
+| Drive limits in the synthesis report | The synthesis report of the release RTL (`290a1ce`) lists 4,595 nets over the slew limit and 21 over the capacitance limit, the worst being clock-gate outputs of the ideal clock network, and 17 nets of the latency buffer of up to 467 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. A load of an acquisition among the updates not made is taken by the slot's next made update with a clean sample, so a cut slot with clean samples is live again from crossing n + 67 (n + 68 in slots p + 2 to 5 for p up to 3). Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested on the three shipped builds with a pile-up window, edge selects and driven edge inputs by `phase_realign`, `realign_l1a` and `realign_acquire`. |
 | Counter edges seen only inside | `counter_clear_edge` lands a `COUNTER_CLEAR` with the event in each of the last three cycles of the access for every counter whose event is seen at the ports. `TRUNCATED_EVENTS`, the ECC counters and `TMR_CORRECTED` have events that the ports do not show at a known cycle, so their edge rule is checked only by the monitor checker's assertions. |
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column is written as 167 cover points in the bound checkers, and `make coverage` counts each from the coverage data. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
 | Time of CI | `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
-| Synthesis and power of the synthesized netlist | `make synth`, `make netlist-test` and `make power` were run on the final RTL (`290a1ce`). The synthesized netlist meets setup before repair with 11.4 ps at its worst end in the link walker, whose RTL did not change since `ea6c8a6`, where the same target gave 81.1 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
+| Synthesis and power of the synthesized netlist | `make synth`, `make netlist-test` and `make power` were run on the release RTL (`290a1ce`). The synthesized netlist meets setup before repair with 11.4 ps at its worst end in the link walker, whose RTL did not change since `ea6c8a6`, where the same target gave 81.1 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
