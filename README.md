@@ -187,8 +187,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (205 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,719 of 2,730), 98.1% of branches (781 of 796), by unit and by reason in the test plan | 90% each | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
-| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 43.8 mW (lanes 21.1, latency-buffer macros 12.0, channel banks 2.6, derandomizer macros 2.4, input capture 1.6) on the release RTL (`290a1ce`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout; 198,079 of 924,626 nets annotated from the run (every flop output but one, every clock gate output, macro read port and input), the rest propagated | at most 120 mW, routed | `make power` |
-| Power, PEDESTAL mode with no triggers over the same traffic | 32.4 mW (lanes 21.0, latency-buffer macros 3.1 of leakage, channel banks 2.6) on the release RTL (`290a1ce`), 73.9% of the run above, both runs reported in one `make power` | at most 45% of the run figure | `make power` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 51.0 mW (lanes 29.0, latency-buffer macros 11.7, channel banks 2.6, derandomizer macros 2.3, input capture 1.6) on the RTL of the decimated pedestal run (`397fd81`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 43.8 mW on the release RTL (`290a1ce`) | at most 120 mW, routed | `make power` |
+| Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 13.9 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 1.8, derandomizer macros 1.5), 27.1% of the run above, both runs reported in one `make power` on `397fd81`. 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on `ea6c8a6`, layouts of the layout tables before the commit control's last change (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
@@ -200,29 +200,42 @@ only the bound checkers, which drive no design net. The layout tables name the R
 
 ### Power by unit
 
-Power of each unit from one `make power` on the release RTL (`290a1ce`) in the two runs above
-(synthesized netlist, slow corner, ideal clocks). "Other" is the top level's own cells and nets.
+Power of each unit from one `make power` on the RTL of the decimated pedestal run (`397fd81`;
+the lane's own logic changed after it, in `50d0c6d`, which holds its update fields by their gate
+alone) in the two runs above (synthesized netlist, slow corner, ideal clocks). The PEDESTAL-mode
+run is a pedestal run at `DECIM` 3. "Other" is the top level's own cells and nets. On the release
+RTL (`290a1ce`) the same target gave 43.796 and 32.356 mW (73.9%), of which the lanes drew
+21.101 and 21.025 mW, the channel banks 2.561 in both and the input capture 1.565 in both.
 
 | Unit | 20%-occupancy run (mW) | PEDESTAL mode (mW) |
 |---|---|---|
-| channel bank | 2.561 | 2.561 |
-| configuration | 0.163 | 0.163 |
-| derandomizer | 0.164 | 0.057 |
-| derandomizer, macros | 2.434 | 1.547 |
-| event builder | 0.233 | 0.058 |
-| input capture | 1.565 | 1.565 |
-| lane | 21.101 | 21.025 |
-| latency buffer | 0.734 | 0.098 |
-| latency buffer, macros | 11.971 | 3.094 |
-| link framer | 0.689 | 0.022 |
-| neighbour keep | 0.608 | 0.597 |
-| other | 1.189 | 1.182 |
+| channel bank | 2.620 | 1.759 |
+| configuration | 0.162 | 0.162 |
+| derandomizer | 0.149 | 0.056 |
+| derandomizer, macros | 2.345 | 1.547 |
+| event builder | 0.225 | 0.059 |
+| input capture | 1.566 | 0.845 |
+| lane | 28.964 | 5.126 |
+| latency buffer | 0.730 | 0.100 |
+| latency buffer, macros | 11.696 | 3.094 |
+| link framer | 0.617 | 0.023 |
+| neighbour keep | 0.568 | 0.112 |
+| other | 1.016 | 0.582 |
 | self-test | 0.012 | 0.012 |
-| trigger and timing | 0.382 | 0.378 |
-| total | 43.796 | 32.356 |
-| PEDESTAL mode against the run | | 73.9% |
+| trigger and timing | 0.381 | 0.378 |
+| total | 51.044 | 13.855 |
+| PEDESTAL mode against the run | | 27.1% |
+
+The lanes, channel banks, input capture and neighbour keep, whose work scales with the slots
+processed, drew 25.8 of the release's 32.4 mW in PEDESTAL mode and now draw 7.8 mW. What stays
+on every cycle is mostly leakage (6.6 mW of the 13.9, 3.1 of it in the latency-buffer macros)
+and the trigger timing. The lanes draw 7.9 mW more than on the release RTL in the
+20%-occupancy run, which has not been analysed.
 
 ### Routed power by unit
+
+This table is still that of the release. The units were laid out again on the final RTL, and
+`make pnr-power` over those layouts had reported 5 of 17 units when this landing was made.
 
 Power of the routed units from `make pnr-power`, with the activity of the two runs above
 simulated on `ea6c8a6` and the layouts of the two layout tables below as they stood then.
@@ -480,7 +493,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | The decimated pedestal run (`DECIM` 3, physics slots processed one crossing in eight, their work stopped at lane-level clock gates, filter bypassed) is built to bring the PEDESTAL-mode run within 45% of the 20%-occupancy run, but its share is not measured yet. `make power` on the RTL of `397fd81` (the lane's own logic changed after it, in `50d0c6d`) gave 51.04 mW for the 20%-occupancy run (34.18 internal, 10.35 switching, 6.52 leakage), 7.2 mW more than on the release RTL, and its PEDESTAL-mode report had not finished when this landing was made, so the by-unit tables below are still those of the release RTL. Until both runs are reported the release figures stand: 32.4 mW, 73.9% of 43.8 mW (`make power` on `290a1ce`), against at most 45%. Why the 20%-occupancy run rose is not analysed; the new stage clock gates of the lanes and the flops they keep on the free clock are the first place to look. |
+| Power in PEDESTAL mode | The synthesized figure now meets the target: a pedestal run at `DECIM` 3 draws 13.855 mW, 27.1% of the 51.044 mW of the 20%-occupancy run (`make power` on `397fd81`; the lane's own logic changed after it in `50d0c6d`, which only holds the update fields by their gate). The routed figure is not yet measured (see Routed power), and the row stays here until it meets 45% too. The 20%-occupancy run rose by 7.2 mW from the release, in the lanes, which has not been analysed; the new stage clock gates and the flops they keep on the free clock are the first place to look. |
 | Routed power | Every unit was laid out again on the final RTL (layout tables above), and `make pnr-power` over the new layouts with the activity of the two runs on `397fd81` was started but had not finished when this landing was made (5 of 17 units reported), so the routed power table is still that of the release: 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode, 81.2% against at most 45%, with the activity of `ea6c8a6` on the release layouts. With the estimated top-level wiring and clock the release runs came to 79.294 and 65.687 mW (82.8%). The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
 | Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the release RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
