@@ -41,6 +41,10 @@ Derived values:
 - ``NUM_SLOTS = 11 * NUM_LANES``.
 - ``BUFFER_CROSSINGS = LATENCY_DEPTH + 160``.
 - ``BITMAP_WORDS = ceil(NUM_CHANNELS / 32)``.
+- ``NUM_TOWERS = ceil(NUM_CHANNELS / 4)``, 32 for the default build, 8 for 32 channels and 25
+  for 100 channels.
+- ``TP_WORDS = ceil(7 * NUM_TOWERS / 32)``, the tower words of a trigger-primitive frame: 7, 2
+  and 6 for the three shipped builds.
 
 Three builds are shipped and tested: the default build, the minimum build (``NUM_CHANNELS =
 32``, ``NUM_NEIGHBORS = 4``, ``LATENCY_DEPTH = 128``) and the partial build (``NUM_CHANNELS =
@@ -125,6 +129,18 @@ on the rising edge of ``clk``.
      - in
      - 8 each
      - hit bits from the left and right chips
+   * - ``tp_data``
+     - out
+     - 32
+     - trigger-primitive frame word
+   * - ``tp_valid``
+     - out
+     - 1
+     - ``tp_data`` holds a word; the serializer takes every such word, there is no ready
+   * - ``tp_first``
+     - out
+     - 1
+     - the word is the header of its frame
    * - ``cal_inject``
      - out
      - 1
@@ -143,6 +159,7 @@ synchronised release, no port accepts a transfer:
 
 - ``apb_pready`` is low, ``apb_prdata`` and ``apb_pslverr`` are zero;
 - ``link_valid``, ``link_last`` and ``link_data`` are zero;
+- ``tp_valid``, ``tp_first`` and ``tp_data`` are zero;
 - ``edge_left_out``, ``edge_right_out``, ``cal_inject`` and ``alarm`` are zero;
 - ``adc_strobe`` and the fast commands are ignored.
 
@@ -218,6 +235,8 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
   Because the fill counts restart, no event ever reads them.
 - The physics slots of a skipped crossing are neither presented nor processed, cut or not, so
   for them the rules above apply in processed crossings only.
+- The trigger-primitive frame sent in ``P(n)`` is cut, and the frames of ``n - 1`` and ``n``
+  lose the slots above (see Trigger primitives).
 
 Crossings are numbered in the order of their capture cycles. Every crossing has a BCID, an
 orbit number and a run mode, fixed at its capture cycle, and so is whether it is skipped (see
@@ -249,7 +268,8 @@ Crossing timeline
    * - ``P(t+1)``
      - local-peak look-ahead with crossing ``t+1``; hit bits final
    * - ``P(t+3)``
-     - ``H(t)`` driven on the edge outputs for the whole period; edge inputs sampled at phase 5
+     - ``H(t)`` driven on the edge outputs for the whole period; edge inputs sampled at phase 5;
+       trigger-primitive frame of ``t`` sent (``D_TP = 3``)
    * - ``P(t+4)``
      - spatial OR ``S(t)``
    * - ``P(t+6)``
@@ -979,6 +999,127 @@ and the pedestal follows the step at the rate of ``PEDESTAL.K``. With ``g`` roun
 nearest U6.10 value of ``(1 - b) / (1 - a)``, ``|G - 1|`` is at most ``2^-11 / g``. For the three
 coefficient sets of Pole-zero filter ``G`` is exactly one and the step is under 0.04 counts.
 
+Trigger primitives
+------------------
+
+Every crossing in RUN can send one trigger-primitive frame with the energy of each trigger tower
+on ``tp_data``. The frame goes to a dedicated serializer that takes a word on 8 fixed cycles of
+every 11 and has no flow control, so every word is sent in a fixed cycle.
+
+Tower sums
+~~~~~~~~~~
+
+Tower ``j`` (0 to ``NUM_TOWERS - 1``) is the physics channels ``4j`` to ``4j + 3`` that the
+build has, at every build. Shadow and unused slots belong to no tower.
+
+The contribution of physics channel ``c`` (slot ``q = c``) in crossing ``t`` uses
+``d(q, t) = D(t) >>> 10``, the pedestal-subtracted value of the hit finder in whole counts
+(floor). The channel is *qualified* for ``t`` when all of these hold:
+
+- the slot is unmasked for ``t`` (a slot that a realignment drops or never processes counts as
+  masked, see Phase lock);
+- ``CH_CTRL.TP_ENABLE`` of the channel, as active for ``t``, is 1;
+- the slot is not acquiring for ``t`` (see Acquisition). A noise restart after a pedestal run
+  does not count as acquiring.
+
+Then
+
+::
+
+    v(c, t)    = d(q, t)     when qualified and d(q, t) >= TP_THRESHOLD, else 0
+    mark(c, t) = sat(q, t)   when qualified, else 0
+    E(j, t)    = sum of v(c, t) over the channels of tower j        (at most 65532)
+    M(j, t)    = OR of mark(c, t) over the channels of tower j
+
+``TP_THRESHOLD`` is unsigned, so no contribution is negative. A saturated sample marks its tower
+whatever its value and the threshold.
+
+Tower code
+~~~~~~~~~~
+
+The 7-bit code of tower ``j`` is a floating code, a 4-bit exponent ``e`` over a 3-bit mantissa
+``m`` (code ``= 8e + m``), of ``V = E(j, t) >> TP_CTRL.SHIFT``, truncated:
+
+- ``M(j, t)`` set: code 127;
+- ``V < 8``: ``e = 0``, ``m = V``;
+- otherwise, with ``n = floor(log2(V))`` (3 to 15): ``e = n - 2``, ``m = (V >> (n - 3)) mod 8``.
+
+Exponents 1 to 13 are used by sums, so codes 112 to 126 never occur. The value a code stands
+for is ``m`` for ``e = 0`` and ``(8 + m) << (e - 1)`` otherwise, shifted left by ``SHIFT``.
+
+Frame format
+~~~~~~~~~~~~
+
+A frame is one header word followed by ``TP_WORDS`` tower words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits
+     - Field
+   * - ``[31:24]``
+     - marker 0xB5
+   * - ``[23:12]``
+     - BCID of crossing ``t``
+   * - ``[11]``
+     - SATURATED: some tower of the frame is marked
+   * - ``[10]``
+     - LOST: a realignment dropped or never processed slots of crossing ``t``
+   * - ``[9:8]``
+     - 0
+   * - ``[7:0]``
+     - CRC-8
+
+The tower codes, tower 0 first, are concatenated into a string of ``7 * NUM_TOWERS`` bits,
+most significant bit of each code first, and zeros are appended up to ``32 * TP_WORDS`` bits.
+Tower word ``w`` (1 to ``TP_WORDS``) carries bits ``32(w - 1)`` to ``32w - 1`` of the string,
+the first of them at ``[31]``. Tower 0 is therefore at ``[31:25]`` of word 1.
+
+The CRC-8 has the polynomial ``x^8 + x^2 + x + 1`` (0x07), starts from 0xFF and takes header
+bits ``[31:8]`` and then every tower word, most significant bit first, with no reflection and no
+final inversion. Taken bytewise, that is the CRC-8 with polynomial 0x07 and initial value 0xFF of
+the bytes ``[31:24]``, ``[23:16]``, ``[15:8]`` of the header followed by each tower word's bytes
+from ``[31:24]`` down.
+
+Timing
+~~~~~~
+
+Crossing ``t`` is *TP-active* when its run mode is RUN and ``TP_CTRL.ENABLE`` is 1 in its
+capture cycle. As for every value formed in the capture cycle, that is the value active for
+crossing ``t - 1``, so after a commit that changes ``ENABLE`` for crossing ``B``, ``B`` itself
+still takes the old value and ``B + 1`` the new one.
+
+The frame of a TP-active crossing ``t`` goes out in ``P(t + 3)`` (``D_TP = 3``): word ``i``
+(0 for the header, 1 to ``TP_WORDS`` for the tower words) in the cycle at phase ``i``, with
+``tp_valid`` high and ``tp_first`` high on the header only. In every other cycle ``tp_valid``,
+``tp_first`` and ``tp_data`` are zero. A period whose crossing ``t - 3`` is not TP-active sends
+nothing, so no frame is sent for a crossing in OFF or PEDESTAL, and a change of run mode or of
+``ENABLE`` never cuts a frame. ``TP_THRESHOLD``, ``CH_CTRL.TP_ENABLE`` and ``TP_CTRL.SHIFT`` as
+active for crossing ``t`` are used for the whole frame of ``t``, so a commit never mixes two
+configurations in one frame. The frames of ``t - 3``, ``t - 2`` and ``t - 1`` are sent as
+formed when crossing ``t`` is the first one that is not TP-active.
+
+While a slot is acquiring its channel contributes nothing, so after leaving OFF the frames
+carry zero towers until the acquisition ends. A slot of a gated lane is masked and contributes
+nothing.
+
+Realignment
+~~~~~~~~~~~
+
+A realigning strobe at phase ``p`` of ``P(n)`` (see Phase lock) affects three frames:
+
+- the frame of ``n - 3``, sent in ``P(n)``, goes out only up to the word at phase ``p``,
+  because the strobe cycle is the last cycle of ``P(n)``. Its later words are never sent, so it
+  is whole only when ``p >= TP_WORDS``;
+- the frame of ``n - 1``, sent in ``P(n + 2)``, has only the contributions of slots 0 to
+  ``p + 1``. Its LOST bit is set when ``p <= 8``;
+- the frame of ``n``, sent in ``P(n + 3)``, has no contribution (every code is 0) and its LOST
+  bit is set.
+
+Every other frame, that of ``n - 2`` in ``P(n + 1)`` included, is sent in full, and each frame
+starts with ``tp_first`` on its header. A reset abandons the frame in progress, and no frame is
+sent until crossings of a new lock have become TP-active.
+
 Configuration
 -------------
 
@@ -1232,6 +1373,16 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
      - RW
      - staged
      - as ``EDGE_LEFT`` (0)
+   * - 0x00C0
+     - ``TP_CTRL``
+     - RW
+     - staged
+     - ``[0]`` ENABLE (0), ``[6:4]`` SHIFT (0); see Trigger primitives
+   * - 0x00C4
+     - ``TP_THRESHOLD``
+     - RW
+     - staged
+     - ``[11:0]`` contribution threshold in counts (4)
    * - 0x0100
      - ``ACCEPTED``
      - RO
@@ -1408,7 +1559,7 @@ Reads of staged registers, global and per-channel, return the staged value.
      - ``CH_CTRL``
      - RW
      - staged
-     - ``[0]`` MASK (0), ``[1]`` THR_NOISE_MODE (0)
+     - ``[0]`` MASK (0), ``[1]`` THR_NOISE_MODE (0), ``[2]`` TP_ENABLE (1)
    * - 0x04
      - ``CH_THRESHOLD``
      - RW

@@ -43,7 +43,8 @@ module dky_channel_bank
       thr_mult: THR_MULT_W'(8'h50),
       coef_a: '0,
       coef_b: '0,
-      coef_g: COEF_W'(16'h0400)
+      coef_g: COEF_W'(16'h0400),
+      tp_enable: 1'b1
   };
   localparam chan_cfg_t CFG_UNUSED = '{
       mask: 1'b1,
@@ -52,7 +53,8 @@ module dky_channel_bank
       thr_mult: THR_MULT_W'(8'h50),
       coef_a: '0,
       coef_b: '0,
-      coef_g: COEF_W'(16'h0400)
+      coef_g: COEF_W'(16'h0400),
+      tp_enable: 1'b0
   };
   localparam logic [MAP_BITS-1:0] MAP_RESET = {NUM_NEIGHBORS{MAP_NONE}};
 

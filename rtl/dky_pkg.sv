@@ -95,6 +95,23 @@ package dky_pkg;
   localparam logic [7:0] FRAME_MARKER = 8'hDC;
   localparam logic [3:0] FRAME_VERSION = 4'h1;
 
+  // TRIGGER PRIMITIVES
+  localparam int TOWER_CHANNELS = 4;
+  localparam int TP_VALUE_W = SAMPLE_W;  // contribution in whole counts
+  localparam int TP_SUM_W = 16;
+  localparam int TP_CODE_W = 7;
+  localparam int TP_MANTISSA_W = 3;
+  localparam int TP_SHIFT_W = 3;
+  localparam int TP_THRESHOLD_W = 12;
+  localparam int TP_THRESHOLD_RESET = 4;
+  localparam int D_TP = 3;
+  localparam logic [7:0] TP_MARKER = 8'hB5;
+  localparam logic [TP_CODE_W-1:0] TP_CODE_MARKED = 7'd127;
+  localparam int TP_CRC_W = 8;
+  localparam logic [TP_CRC_W-1:0] TP_CRC_POLY = 8'h07;
+  localparam logic [TP_CRC_W-1:0] TP_CRC_INIT = 8'hFF;
+  localparam int TP_LANE_LATENCY = 10;  // phase s of P(t) to the lane's contribution of slot s
+
   // CONFIGURATION BUS
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
@@ -117,6 +134,14 @@ package dky_pkg;
 
   function automatic int bitmap_words(input int num_channels);
     return (num_channels + LINK_W - 1) / LINK_W;
+  endfunction
+
+  function automatic int num_towers(input int num_channels);
+    return (num_channels + TOWER_CHANNELS - 1) / TOWER_CHANNELS;
+  endfunction
+
+  function automatic int tp_words(input int num_channels);
+    return (TP_CODE_W * num_towers(num_channels) + LINK_W - 1) / LINK_W;
   endfunction
 
   // Global slot of a register channel index; physics channel c is slot c,
@@ -143,6 +168,7 @@ package dky_pkg;
     logic                 cal_gate;
     logic                 back_end_active;
     logic                 skip;  // physics slots not processed, decimated pedestal run
+    logic                 tp_active;  // RUN with TP_CTRL.ENABLE at capture, frame sent
   } xing_info_t;
 
   // LANE INPUT
@@ -173,6 +199,7 @@ package dky_pkg;
     logic [COEF_W-1:0]       coef_a;
     logic [COEF_W-1:0]       coef_b;
     logic [COEF_W-1:0]       coef_g;
+    logic                    tp_enable;
   } chan_cfg_t;
 
   typedef logic [MAX_NEIGHBORS-1:0][MAP_W-1:0] chan_map_t;
@@ -189,6 +216,7 @@ package dky_pkg;
     logic [DECIM_W-1:0]         ped_decim;
     logic [NOISE_W-1:0]         noise_default;
     logic                       keep_all;
+    logic [TP_THRESHOLD_W-1:0]  tp_threshold;
     logic [EDGE_W-1:0][EDGE_SEL_W-1:0] edge_left_sel;
     logic [EDGE_W-1:0][EDGE_SEL_W-1:0] edge_right_sel;
   } lane_global_cfg_t;
@@ -204,7 +232,21 @@ package dky_pkg;
     logic [CAL_DELAY_W-1:0] cal_delay;
     logic [CAL_GATE_W-1:0]  cal_gate_len;
     logic [DECIM_W-1:0]     ped_decim;  // copy for the skip decision at capture
+    logic                   tp_enable;  // copy for the TP-active bit at capture
   } trig_cfg_t;
+
+  // TRIGGER-PRIMITIVE SETTINGS AND LANE CONTRIBUTION
+  typedef struct packed {
+    logic [TP_SHIFT_W-1:0] shift;
+  } tp_cfg_t;
+
+  // Slot `slot` of a processed crossing; value and mark are zero unless the channel qualifies
+  typedef struct packed {
+    logic                  valid;
+    logic [SLOT_W-1:0]     slot;
+    logic                  mark;
+    logic [TP_VALUE_W-1:0] value;
+  } lane_tp_t;
 
   // LATENCY BUFFER PORTS
   typedef struct packed {

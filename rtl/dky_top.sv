@@ -30,6 +30,9 @@ module dky_top
   output logic                             link_valid,
   output logic                             link_last,
   input  logic                             link_ready,
+  output logic [LINK_W-1:0]                tp_data,
+  output logic                             tp_valid,
+  output logic                             tp_first,
   output logic [EDGE_W-1:0]                edge_left_out,
   output logic [EDGE_W-1:0]                edge_right_out,
   input  logic [EDGE_W-1:0]                edge_left_in,
@@ -447,5 +450,10 @@ module dky_top
     .link_ready            (link_ready),
     .lf_tt_frame_done      (lf_tt_frame_done)
   );
+
+  // TRIGGER PRIMITIVES
+  assign tp_data  = '0;
+  assign tp_valid = 1'b0;
+  assign tp_first = 1'b0;
 
 endmodule
