@@ -92,11 +92,13 @@ bool Model::memory_alarm(uint64_t cycle) const {
 }
 
 void Model::run() {
+  run_record = {crossings.size(), writes.size()};
   timing_pass();
   selftest.schedule(*this);
   lane_pass();
   selftest.judge(*this);
   build_events();
+  trigger_pass();
   for (size_t i = 0; i < events.size() && i < frame_start.size(); i++)
     events[i].selftest = selftest.status_at(frame_start[i]).sticky;
 }
@@ -110,6 +112,7 @@ void Model::timing_pass() {
   config_of_.assign(count, 0);
   mode.assign(count, MODE_OFF);
   skipped.assign(count, 0);
+  tp_active.assign(count, 0);
   decision.assign(count, L1A_NONE);
   bcid.assign(count, 0);
   orbit.assign(count, 0);
@@ -251,6 +254,7 @@ void Model::timing_pass() {
     const Config& held = n > 0 ? active_[size_t(config_of_[n - 1])].second : capture_zero;
     const uint32_t decimation = (1u << held.ped_decim) - 1;
     skipped[n] = mode[n] == MODE_PEDESTAL && (bcid[n] & decimation) != 0;
+    tp_active[n] = mode[n] == MODE_RUN && held.tp_enable;
     if (strobe && in.cal) {
       cal_pending = true;
       cal_pulse = int64_t(n) + held.cal_delay;
@@ -422,6 +426,8 @@ void Model::lane_pass() {
   noise_restart = grid8();
   edge_left_out.assign(count, 0);
   edge_right_out.assign(count, 0);
+  tp_sum.assign(count, {});
+  tp_marked.assign(count, {});
 
   // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
   // dropped. H(n - 1) and, in slots p + 2 to 10, H(n - 2) lose their look-ahead; slot p + 1
@@ -684,6 +690,23 @@ void Model::lane_pass() {
         slot.last_d = d;
         slot.last_tot = tot[n][size_t(q)];
         acquiring[n][size_t(q)] = slot.last_start >= 0 && (slot.last_start > slot.machine_start || !slot.machine_done);
+      }
+
+      // Tower sums of crossing n. A slot that a realignment drops counts as masked.
+      if (tp_active[n]) {
+        std::vector<uint32_t>& sums = tp_sum[n];
+        std::vector<uint8_t>& marks = tp_marked[n];
+        sums.assign(size_t(params_.towers()), 0);
+        marks.assign(size_t(params_.towers()), 0);
+        for (int q = 0; q < channels; q++) {
+          const ChannelConfig& ch = config.of_slot(params_, q);
+          const bool qualified = !ch.mask && ch.tp_enable && !dropped[n][size_t(q)] &&
+                                 !tp_slot_lost(int64_t(n), q) && !acquiring[n][size_t(q)];
+          if (!qualified) continue;
+          const int64_t d = d_value[n][size_t(q)] >> 10;
+          if (d >= config.tp_threshold) sums[size_t(q / 4)] += uint32_t(d);
+          marks[size_t(q / 4)] |= sat[n][size_t(q)];
+        }
       }
     }
 

@@ -20,6 +20,8 @@ struct Params {
   int slots() const { return 11 * lanes(); }
   int bitmap_words() const { return (channels + 31) / 32; }
   int buffer_crossings() const { return latency_depth + 160; }
+  int towers() const { return (channels + 3) / 4; }
+  int tp_words() const { return (7 * towers() + 31) / 32; }
   int slot_of_index(int index) const;  // channel index to global slot, -1 when absent
   int index_of_slot(int slot) const;   // global slot to channel index, -1 when unused
 };
@@ -51,6 +53,7 @@ constexpr uint32_t NOISE_DEFAULT = 0x0068, SHADOW_BASELINE = 0x006C;
 constexpr uint32_t EDGE_LEFT_0 = 0x0070, EDGE_RIGHT_0 = 0x0078;
 constexpr uint32_t ST_CTRL = 0x0080, ST_PED_LOW = 0x0084, ST_PED_HIGH = 0x0088, ST_COUNT = 0x008C;
 constexpr uint32_t ST_EXPECT_0 = 0x0090, ST_MISMATCH_0 = 0x00A0, ST_SHAPE = 0x0400;
+constexpr uint32_t TP_CTRL = 0x00C0, TP_THRESHOLD = 0x00C4;
 constexpr uint32_t ACCEPTED = 0x0100, REJECTED_MODE = 0x0104, REJECTED_FULL = 0x0108;
 constexpr uint32_t REJECTED_SPACING = 0x010C, TRUNCATED_EVENTS = 0x0110;
 constexpr uint32_t DR_HIGH_WATER = 0x0134, BCID = 0x0138, ORBIT = 0x013C;
@@ -67,6 +70,7 @@ inline uint32_t lane_value(int index, uint32_t offset) { return LANE_BASE + LANE
 struct ChannelConfig {
   bool mask = false;
   bool noise_mode = false;
+  bool tp_enable = true;
   int thr_counts = 20;
   int thr_mult = 0x50;
   int coef_a = 0, coef_b = 0, coef_g = 0x400;
@@ -87,6 +91,8 @@ struct Config {
   int st_shape[4][16] = {};
   uint32_t st_expect[4] = {};
   int64_t st_ped_low = 0, st_ped_high = 0xFFFFFF;
+  bool tp_enable = false;
+  int tp_shift = 0, tp_threshold = 4;
   std::vector<ChannelConfig> channel;  // by channel index: physics then shadow 0..3
 
   ChannelConfig& of_index(const Params& params, int index);
@@ -132,6 +138,13 @@ bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Even
                   std::string& error);
 uint32_t crc32(const std::vector<uint32_t>& words, size_t count);
 
+// TRIGGER PRIMITIVES
+constexpr uint32_t TP_MARKER = 0xB5;
+uint8_t tower_code(uint32_t sum, bool marked, int shift);
+std::vector<uint32_t> tower_words(const Params& params, const std::vector<uint8_t>& codes);
+uint8_t crc8_serial(uint32_t header, const std::vector<uint32_t>& words);
+uint8_t crc8_bytes(const std::vector<uint8_t>& bytes);
+
 // LANE ARITHMETIC
 struct FilterState {
   int64_t x1 = 0, y1 = 0;
@@ -171,6 +184,7 @@ class Model {
   bool memory_alarm(uint64_t cycle) const;
 
   void run();
+  std::pair<size_t, size_t> run_record{SIZE_MAX, SIZE_MAX};  // crossings and writes of the last run
 
   // Results per crossing
   std::vector<int> mode;
@@ -192,6 +206,31 @@ class Model {
   std::vector<uint32_t> event_count;  // [crossing] event counter after its fast commands
   std::vector<uint8_t> back_end;      // [crossing] back end active
   SelfTestModel selftest;
+
+  // TRIGGER PRIMITIVES
+  // A crossing is TP-active with RUN and the ENABLE held in its capture cycle. Its frame is
+  // formed with the settings active for it, and each word is due at phase i of P(t + 3) unless
+  // a realigning strobe ends that period first.
+  struct TpFrame {
+    int64_t crossing = 0;
+    std::vector<uint32_t> words;  // header first
+  };
+  struct TpDue {
+    uint64_t cycle = 0;
+    int64_t crossing = 0;
+    int word = 0;
+    uint32_t data = 0;
+  };
+  std::vector<uint8_t> tp_active;               // [crossing]
+  std::vector<std::vector<uint32_t>> tp_sum;    // [crossing][tower] E, empty when not TP-active
+  std::vector<std::vector<uint8_t>> tp_marked;  // [crossing][tower] M
+  std::vector<TpFrame> tp_frames;               // every TP-active crossing, in order
+  std::vector<TpDue> tp_schedule;               // every word sent, in cycle order
+  int tp_crc_disagreements = 0;                 // frames whose two CRC-8 computations differ
+  bool tp_lost(int64_t crossing) const;
+  bool tp_slot_lost(int64_t crossing, int slot) const;
+  bool tp_possible() const;  // some write sets TP_CTRL.ENABLE
+
   uint32_t accepted = 0, rejected_mode = 0, rejected_full = 0, rejected_spacing = 0;
   uint32_t bcr_misaligned = 0, event_counter = 0;
 
@@ -255,6 +294,7 @@ class Model {
   void timing_pass();
   void lane_pass();
   void build_events();
+  void trigger_pass();
   uint64_t capture_of(int64_t crossing) const;
   bool commit_waiting_ = false;  // a commit whose crossing B had not come by the last crossing
   uint64_t commit_waiting_cycle_ = 0;

@@ -63,6 +63,8 @@ RegInfo reg_info(const Params& params, uint32_t address) {
     case reg::ST_COUNT: return make(REG_RO, false, 0xFFFFFFFF, 0);
     case 0x90: case 0x94: case 0x98: case 0x9C: return make(REG_RW, true, 0xFFFFFFFF, 0);
     case 0xA0: case 0xA4: case 0xA8: case 0xAC: return make(REG_RO, false, 0xFFFF, 0);
+    case reg::TP_CTRL: return make(REG_RW, true, 0x71, 0);
+    case reg::TP_THRESHOLD: return make(REG_RW, true, 0xFFF, 4);
     case reg::DR_HIGH_WATER: return make(REG_RO, false, 0x1FF, 0);
     case reg::BCID: return make(REG_RO, false, 0xFFF, 0);
     case reg::ORBIT: return make(REG_RO, false, 0xFFFFF, 0);
@@ -81,7 +83,7 @@ RegInfo reg_info(const Params& params, uint32_t address) {
     if (!channel_exists(params, index)) return RegInfo();
     RegInfo info;
     switch (offset) {
-      case reg::CH_CTRL: info = make(REG_RW, true, 0x3, 0); break;
+      case reg::CH_CTRL: info = make(REG_RW, true, 0x7, 0x4); break;
       case reg::CH_THRESHOLD: info = make(REG_RW, true, 0x00FF0FFF, 0x00500014); break;
       case reg::CH_COEF_A: info = make(REG_RW, true, 0xFFFF, 0); break;
       case reg::CH_COEF_B: info = make(REG_RW, true, 0xFFFF, 0); break;
@@ -172,6 +174,9 @@ Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& r
   for (int j = 0; j < 4; j++) config.st_expect[j] = value(reg::ST_EXPECT_0 + 4 * uint32_t(j));
   config.st_ped_low = value(reg::ST_PED_LOW);
   config.st_ped_high = value(reg::ST_PED_HIGH);
+  config.tp_enable = value(reg::TP_CTRL) & 1;
+  config.tp_shift = int(value(reg::TP_CTRL) >> 4 & 7);
+  config.tp_threshold = int(value(reg::TP_THRESHOLD));
 
   config.channel.resize(size_t(params.channels + 4));
   for (int k = 0; k < params.channels + 4; k++) {
@@ -180,6 +185,7 @@ Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& r
     const uint32_t ctrl = value(reg::channel(index, reg::CH_CTRL));
     ch.mask = ctrl & 1;
     ch.noise_mode = ctrl >> 1 & 1;
+    ch.tp_enable = ctrl >> 2 & 1;
     const uint32_t threshold = value(reg::channel(index, reg::CH_THRESHOLD));
     ch.thr_counts = int(threshold & 0xFFF);
     ch.thr_mult = int(threshold >> 16 & 0xFF);
