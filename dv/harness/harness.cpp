@@ -349,6 +349,19 @@ void Bench::monitor() {
   pslverr_ = top->apb_pslverr;
   prdata_ = top->apb_prdata;
 
+  // Trigger-primitive port, every cycle
+  const bool tp_valid = top->tp_valid, tp_first = top->tp_first;
+  const uint32_t tp_data = top->tp_data;
+  if (tp_valid || tp_first || tp_data) tp_seen_.push_back({cycle, tp_valid, tp_first, tp_data});
+  if (tp_valid) tp_words_.push_back({cycle, period_phase(), tp_data, tp_first});
+
+  // A reset that reset() did not drive leaves the record behind: from there on only zeros are
+  // expected until the next reset()
+  if (!top->rst_n && !resetting_ && tp_record_valid_) {
+    check_trigger_primitives();
+    tp_record_valid_ = false;
+  }
+
   // Link protocol and frame assembly
   if (!top->rst_n) {
     link_waiting_ = false;
@@ -406,10 +419,13 @@ void Bench::assert_reset_outputs() {
   if (top->link_valid || top->link_last || top->link_data) error("link not idle in reset");
   if (top->edge_left_out || top->edge_right_out || top->cal_inject || top->alarm)
     error("edge, cal_inject or alarm not zero in reset");
+  if (top->tp_valid || top->tp_first || top->tp_data) error("trigger-primitive port not idle in reset");
 }
 
 // The block unlocks, so the record of the model starts again after a reset
 void Bench::reset(int cycles, bool access_in_reset) {
+  check_trigger_primitives();
+  resetting_ = true;
   strobing_ = false;
   rebase_pending_ = false;
   silent_crossings.clear();
@@ -447,7 +463,81 @@ void Bench::reset(int cycles, bool access_in_reset) {
     assert_reset_outputs();
     step();
   }
+  resetting_ = false;
+  tp_record_valid_ = true;
 }
+
+// TRIGGER-PRIMITIVE CHECK
+int Bench::period_phase() const {
+  if (!strobing_ || last_capture_ < 0 || size_t(last_capture_) >= model.crossings.size()) return -1;
+  int64_t n = last_capture_;
+  if (model.crossings[size_t(n)].capture_cycle >= cycle) n--;
+  if (n < 0) return -1;
+  return int(cycle - model.crossings[size_t(n)].capture_cycle - 1);
+}
+
+// Compares the cycles monitored since the last check, those below the current cycle, with the
+// words that the model predicts from the record. The model runs only when some write set
+// TP_CTRL.ENABLE, and not again on a record that the test already ran it on.
+void Bench::check_trigger_primitives() {
+  const uint64_t from = tp_checked_until_, end = cycle;
+  if (end <= from) return;
+  tp_checked_until_ = end;
+  if (tp_failed_) return;
+
+  static const std::vector<Model::TpDue> none;
+  const std::vector<Model::TpDue>* due = &none;
+  if (tp_record_valid_ && strobing_ && last_capture_ >= 0 && model.tp_possible()) {
+    const size_t keep = std::min(model.crossings.size(), size_t(last_capture_ + 1));
+    if (model.run_record != std::make_pair(keep, model.writes.size()) || model.crossings.size() != keep) {
+      std::vector<CrossingInput> ahead(model.crossings.begin() + long(keep), model.crossings.end());
+      model.crossings.resize(keep);
+      model.run();
+      model.crossings.insert(model.crossings.end(), ahead.begin(), ahead.end());
+    }
+    if (model.tp_crc_disagreements)
+      error("model: serial and bytewise CRC-8 differ in " + std::to_string(model.tp_crc_disagreements) + " frames");
+    due = &model.tp_schedule;
+  }
+
+  auto first_due = std::lower_bound(due->begin(), due->end(), from,
+                                    [](const Model::TpDue& word, uint64_t at) { return word.cycle < at; });
+  size_t d = size_t(first_due - due->begin());
+  while (tp_seen_next_ < tp_seen_.size() && tp_seen_[tp_seen_next_].cycle < from) tp_seen_next_++;
+  auto word_text = [](bool valid, bool first, uint32_t data) {
+    char text[48];
+    std::snprintf(text, sizeof text, "valid %d first %d data 0x%08X", int(valid), int(first), data);
+    return std::string(text);
+  };
+
+  for (;;) {
+    const bool have_due = d < due->size() && (*due)[d].cycle < end;
+    const bool have_seen = tp_seen_next_ < tp_seen_.size() && tp_seen_[tp_seen_next_].cycle < end;
+    if (!have_due && !have_seen) break;
+    const uint64_t at = !have_due ? tp_seen_[tp_seen_next_].cycle
+                        : !have_seen ? (*due)[d].cycle
+                                     : std::min((*due)[d].cycle, tp_seen_[tp_seen_next_].cycle);
+    const Model::TpDue* want = have_due && (*due)[d].cycle == at ? &(*due)[d] : nullptr;
+    const TpSeen* seen = have_seen && tp_seen_[tp_seen_next_].cycle == at ? &tp_seen_[tp_seen_next_] : nullptr;
+    const bool want_valid = want != nullptr, want_first = want && want->word == 0;
+    const uint32_t want_data = want ? want->data : 0;
+    const bool seen_valid = seen && seen->valid, seen_first = seen && seen->first;
+    const uint32_t seen_data = seen ? seen->data : 0;
+    if (want_valid != seen_valid || want_first != seen_first || want_data != seen_data) {
+      const std::string where = want ? "crossing " + std::to_string(want->crossing) + " word " + std::to_string(want->word)
+                                     : std::string("no frame due");
+      error("trigger primitives: cycle " + std::to_string(at) + " " + where + ": expected " +
+            word_text(want_valid, want_first, want_data) + ", seen " + word_text(seen_valid, seen_first, seen_data));
+      tp_failed_ = true;
+      return;
+    }
+    if (want && (d + 1 == due->size() || (*due)[d + 1].crossing != want->crossing)) tp_frames_checked_++;
+    if (want) d++;
+    if (seen) tp_seen_next_++;
+  }
+}
+
+void Bench::finish() { check_trigger_primitives(); }
 
 // CROSSING HELPERS
 void Bench::run_crossings(int64_t count) { steps(uint64_t(count) * 11); }

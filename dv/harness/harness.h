@@ -93,6 +93,14 @@ struct Frame {
   Event decoded;
 };
 
+// TRIGGER-PRIMITIVE PORT
+struct TpWord {
+  uint64_t cycle;
+  int phase;  // phase of the period, -1 while unlocked
+  uint32_t data;
+  bool first;
+};
+
 // BENCH
 struct ApbResult {
   uint32_t data = 0;
@@ -181,6 +189,14 @@ class Bench {
 
   std::vector<CrossingInput>& recorded() { return model.crossings; }
 
+  // Trigger primitives. Every cycle of tp_valid, tp_first and tp_data is compared with the
+  // model at each reset and at the end of the test, and the first difference fails the test.
+  const std::vector<TpWord>& tp_words() const { return tp_words_; }
+  uint64_t tp_frames_checked() const { return tp_frames_checked_; }
+  void check_trigger_primitives();
+  void finish();  // end of the test body
+  int period_phase() const;
+
  private:
   VerilatedContext* context_;
   bool strobing_ = false;
@@ -203,11 +219,27 @@ class Bench {
   uint64_t link_first_cycle_ = 0;  // cycle in which the link took the H0 word
   uint8_t period_left_ = 0, period_right_ = 0, period_cal_ = 0;
 
+  struct TpSeen {
+    uint64_t cycle;
+    bool valid, first;
+    uint32_t data;
+  };
+  std::vector<TpSeen> tp_seen_;  // cycles with any of the three outputs nonzero
+  size_t tp_seen_next_ = 0;
+  std::vector<TpWord> tp_words_;
+  uint64_t tp_checked_until_ = 0;  // cycles below it are compared
+  uint64_t tp_frames_checked_ = 0;
+  bool tp_failed_ = false;
+  bool tp_record_valid_ = true;  // cleared by a reset that reset() did not drive
+  bool resetting_ = false;
+
   void generate(int64_t crossing);
   void drive_samples(int64_t crossing);
   void decide_commands(CrossingInput& input, int64_t crossing);
   bool ready_now();
   void monitor();
 };
+
+using Harness = Bench;
 
 }  // namespace dky

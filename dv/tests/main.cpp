@@ -38,6 +38,7 @@ int main(int argc, char** argv) {
     dky::Bench bench(context.get(), params, seed);
     try {
       found->second(bench);
+      bench.finish();
     } catch (const dky::Failure& failure) {
       reason = failure.what();
     }
