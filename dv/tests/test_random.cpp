@@ -28,7 +28,7 @@ double seed_probability(const dky::Params& params, double kept) {
 // DRAWN SETTINGS
 struct ChannelDraw {
   int set = 0;
-  bool mask = false, noise_mode = false;
+  bool mask = false, noise_mode = false, tp_enable = true;
   int thr_counts = 20, thr_mult = 0x50;
   uint8_t map[8] = {0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF};
 };
@@ -85,13 +85,26 @@ void draw_threshold(Bench& bench, ChannelDraw& draw) {
                                              : std::min(4095, int(std::lround(noise * bench.random.range(4, 12))));
 }
 
+uint32_t channel_control(const ChannelDraw& draw) {
+  return uint32_t(draw.mask) | uint32_t(draw.noise_mode) << 1 | uint32_t(draw.tp_enable) << 2;
+}
+
+// Trigger primitives on, with a drawn shift and threshold
+void write_trigger_primitives(Bench& bench, bool enable) {
+  const uint32_t shift = uint32_t(bench.random.range(0, 7));
+  const uint32_t threshold = bench.random.chance(0.2) ? uint32_t(bench.random.range(0, 4095)) : uint32_t(bench.random.range(0, 40));
+  bench.write(reg::TP_CTRL, uint32_t(enable) | shift << 4);
+  bench.write(reg::TP_THRESHOLD, threshold);
+  std::printf(" trigger primitives %d shift %u threshold %u", int(enable), shift, threshold);
+}
+
 // Registers at their reset value are left alone at the start, to save bus time
 void write_channel(Bench& bench, int index, const ChannelDraw& draw, bool all = true) {
   const Coefficients& set = SETS[draw.set];
   uint32_t words[2] = {0, 0};
   for (int i = 0; i < 8; i++) words[i / 4] |= uint32_t(draw.map[i]) << (8 * (i % 4));
   const std::pair<uint32_t, uint32_t> values[] = {
-      {reg::CH_CTRL, uint32_t(draw.mask) | uint32_t(draw.noise_mode) << 1},
+      {reg::CH_CTRL, channel_control(draw)},
       {reg::CH_THRESHOLD, uint32_t(draw.thr_counts) | uint32_t(draw.thr_mult) << 16},
       {reg::CH_COEF_A, set.a},
       {reg::CH_COEF_B, set.b},
@@ -147,7 +160,7 @@ void random_commit(Bench& bench, RunState& state) {
   const int changes = bench.random.range(1, 3);
   std::printf("random_config: commit %d at crossing %lld:", state.commits, (long long)bench.captured());
   for (int change = 0; change < changes; change++) {
-    const int kind = bench.random.range(0, 9);
+    const int kind = bench.random.range(0, 10);
     std::printf(" %d", kind);
     switch (kind) {
       case 0:
@@ -170,7 +183,7 @@ void random_commit(Bench& bench, RunState& state) {
         for (int index : picked) {
           ChannelDraw& draw = draw_of(params, state, index);
           draw.mask = mask;
-          bench.write(reg::channel(index, reg::CH_CTRL), uint32_t(draw.mask) | uint32_t(draw.noise_mode) << 1);
+          bench.write(reg::channel(index, reg::CH_CTRL), channel_control(draw));
         }
         break;
       }
@@ -202,6 +215,15 @@ void random_commit(Bench& bench, RunState& state) {
       case 8:
         bench.write(reg::SAT_LEVEL, bench.random.chance(0.5) ? 16383 : uint32_t(bench.random.range(1500, 16000)));
         bench.write(reg::PILEUP, uint32_t(bench.random.range(200, 3000)) | uint32_t(bench.random.range(0, 15)) << 16);
+        break;
+      case 10:
+        // Now and then switched off, so that B keeps the old ENABLE and B + 1 takes the new
+        write_trigger_primitives(bench, bench.random.chance(0.8));
+        for (int index : some(8)) {
+          ChannelDraw& draw = draw_of(params, state, index);
+          draw.tp_enable = !draw.tp_enable;
+          bench.write(reg::channel(index, reg::CH_CTRL), channel_control(draw));
+        }
         break;
       default:
         bench.write(reg::EDGE_LEFT_0, edge_word(bench, true, 0));
@@ -330,10 +352,14 @@ DKY_TEST(random_config) {
     draw.set = bench.random.chance(0.8) ? common_set : bench.random.range(0, 2);
     draw.mask = bench.random.chance(0.05) ||
                 std::find(lane_indices.begin(), lane_indices.end(), index) != lane_indices.end();
+    draw.tp_enable = !bench.random.chance(0.1);
     draw_threshold(bench, draw);
     draw_map(bench, index, draw);
     write_channel(bench, index, draw, false);
   }
+  std::printf("random_config:");
+  write_trigger_primitives(bench, true);
+  std::printf("\n");
   bench.commit();
 
   // Traffic: occupancy 0 to 40%, pile-up, adjacent chips, ready pattern
@@ -372,4 +398,7 @@ DKY_TEST(random_config) {
               state.commits, state.pauses, state.bursts, state.stalls, bench.model.accepted,
               bench.model.rejected_mode, bench.model.rejected_full, bench.model.rejected_spacing);
   if (result.frames_checked == 0 && bench.model.accepted > 0) bench.error("no frame was checked");
+  bench.check_trigger_primitives();
+  std::printf("random_config: %llu trigger-primitive frames checked\n", (unsigned long long)bench.tp_frames_checked());
+  if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
 }

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <set>
 #include <vector>
 
 #include "Vdky_top.h"
@@ -22,6 +23,7 @@ struct PedestalRun {
   double l1a_rate = 0;
   int k = 8, decim = 0;
   std::vector<int> indices;  // physics then shadow
+  std::set<int> masked, tp_off;  // channels with CH_CTRL.MASK set, TP_ENABLE clear
   int segments = 0, phases = 0, returns = 0, commits = 0, masks = 0, unmasks = 0, sweeps = 0, commands_sent = 0;
 };
 
@@ -39,6 +41,19 @@ uint32_t threshold_value(Bench& bench) {
 
 uint32_t cal_value(Bench& bench) {
   return uint32_t(bench.random.range(0, 12)) | uint32_t(bench.random.range(0, 10)) << 8;
+}
+
+uint32_t channel_control(const PedestalRun& run, int index) {
+  return uint32_t(run.masked.count(index)) | uint32_t(run.tp_off.count(index) == 0) << 2;
+}
+
+// Trigger primitives on in RUN, with a drawn shift and threshold
+void write_trigger_primitives(Bench& bench, bool enable) {
+  const uint32_t shift = uint32_t(bench.random.range(0, 7));
+  const uint32_t threshold = bench.random.chance(0.2) ? uint32_t(bench.random.range(0, 4095)) : uint32_t(bench.random.range(0, 40));
+  bench.write(reg::TP_CTRL, uint32_t(enable) | shift << 4);
+  bench.write(reg::TP_THRESHOLD, threshold);
+  std::printf(" trigger primitives %d shift %u threshold %u", int(enable), shift, threshold);
 }
 
 void write_set(Bench& bench, int index, int set) {
@@ -86,11 +101,17 @@ void configure(Bench& bench, PedestalRun& run) {
     const int set = bench.random.chance(0.85) ? common : bench.random.range(0, 2);
     if (set != 0) write_set(bench, index, set);
     if (bench.random.chance(0.3)) bench.write(reg::channel(index, reg::CH_THRESHOLD), threshold_value(bench));
-    if (bench.random.chance(0.05)) bench.write(reg::channel(index, reg::CH_CTRL), 1);
+    if (bench.random.chance(0.1)) run.tp_off.insert(index);
+    if (bench.random.chance(0.05)) run.masked.insert(index);
+    if (run.masked.count(index) || run.tp_off.count(index))
+      bench.write(reg::channel(index, reg::CH_CTRL), channel_control(run, index));
     if (index >= 128) continue;
     bench.write(reg::channel(index, reg::CH_NEIGHBORS_0), bench.map.neighbor_word(index, 0));
     if (params.neighbors == 8) bench.write(reg::channel(index, reg::CH_NEIGHBORS_1), bench.map.neighbor_word(index, 1));
   }
+  std::printf("random_pedestal_run:");
+  write_trigger_primitives(bench, true);
+  std::printf("\n");
   bench.commit();
 
   // Pulses, pile-up and the adjacent chips' bits
@@ -118,11 +139,15 @@ void random_commit(Bench& bench, PedestalRun& run) {
   std::vector<int> picked = bench.random.chance(0.3) ? review::lane_slots(params, bench.random.range(0, params.lanes() - 1))
                                                     : some(bench, run, 6);
   const bool mask = bench.random.chance(0.4);
-  for (int index : picked) bench.write(reg::channel(index, reg::CH_CTRL), uint32_t(mask));
+  for (int index : picked) {
+    if (mask) run.masked.insert(index);
+    else run.masked.erase(index);
+    bench.write(reg::channel(index, reg::CH_CTRL), channel_control(run, index));
+  }
   (mask ? run.masks : run.unmasks) += int(picked.size());
   std::printf("random_pedestal_run: commit %d at crossing %lld, %zu channels %s", run.commits,
               (long long)bench.captured(), picked.size(), mask ? "masked" : "unmasked");
-  switch (bench.random.range(0, 4)) {
+  switch (bench.random.range(0, 5)) {
     case 0:
     case 1:
       bench.write(reg::PEDESTAL, pedestal_value(bench, run));
@@ -133,6 +158,13 @@ void random_commit(Bench& bench, PedestalRun& run) {
       break;
     case 3:
       bench.write(reg::CAL, cal_value(bench));
+      break;
+    case 4:
+      write_trigger_primitives(bench, bench.random.chance(0.8));
+      for (int index : some(bench, run, 8)) {
+        if (!run.tp_off.erase(index)) run.tp_off.insert(index);
+        bench.write(reg::channel(index, reg::CH_CTRL), channel_control(run, index));
+      }
       break;
     default:
       for (int index : some(bench, run, 8)) write_set(bench, index, bench.random.range(0, 2));
@@ -241,4 +273,7 @@ DKY_TEST(random_pedestal_run) {
               run.sweeps, bench.model.accepted, bench.model.rejected_mode, bench.model.rejected_full,
               bench.model.rejected_spacing);
   if (result.frames_checked == 0 && bench.model.accepted > 0) bench.error("no frame was checked");
+  bench.check_trigger_primitives();
+  std::printf("random_pedestal_run: %llu trigger-primitive frames checked\n", (unsigned long long)bench.tp_frames_checked());
+  if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
 }

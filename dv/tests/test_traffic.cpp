@@ -23,6 +23,31 @@ int64_t crossing_now(Bench& bench) { return bench.captured() + 2; }
 
 void schedule_l1a(Bench& bench, int64_t crossing) { bench.scripted[crossing].l1a = true; }
 
+// Trigger primitives on from the first commit, with a drawn shift and threshold and a few
+// channels left out of their towers
+void start(Bench& bench, const RunSetup& setup) {
+  bench.reset();
+  const uint32_t shift = uint32_t(bench.random.range(0, 7));
+  const uint32_t threshold = uint32_t(bench.random.range(0, 30));
+  bench.write(dky::reg::TP_CTRL, 1 | shift << 4);
+  bench.write(dky::reg::TP_THRESHOLD, threshold);
+  std::printf("trigger primitives: shift %u threshold %u, off in channels", shift, threshold);
+  for (int c = 0; c < bench.params.channels; c++) {
+    if (!bench.random.chance(0.1)) continue;
+    bench.write(dky::reg::channel(c, dky::reg::CH_CTRL), 0);
+    std::printf(" %d", c);
+  }
+  std::printf("\n");
+  review::lock(bench, setup);
+}
+
+void finish(Bench& bench, int latency) {
+  review::finish(bench, latency);
+  bench.check_trigger_primitives();
+  std::printf("trigger primitives: %llu frames checked\n", (unsigned long long)bench.tp_frames_checked());
+  if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
+}
+
 void commit_register(Bench& bench, uint32_t address, uint32_t value) {
   bench.write(address, value);
   bench.commit();
@@ -39,10 +64,10 @@ DKY_TEST(e2e_basic) {
   bench.left_offset = -2;
   bench.right_offset = 3;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
-  review::start(bench, setup);
+  start(bench, setup);
   bench.l1a_rate = 1.0 / 40;
   bench.run_crossings(bench.params.latency_depth + 4500);
-  review::finish(bench, bench.params.latency_depth);
+  finish(bench, bench.params.latency_depth);
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
 
@@ -52,10 +77,10 @@ DKY_TEST(e2e_backpressure) {
   RunSetup setup;
   cluster_stimulus(bench);
   bench.ready_pattern = dky::READY_RANDOM;
-  review::start(bench, setup);
+  start(bench, setup);
   bench.l1a_rate = 1.0 / 20;
   bench.run_crossings(bench.params.latency_depth + 2500);
-  review::finish(bench, bench.params.latency_depth);
+  finish(bench, bench.params.latency_depth);
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
 
@@ -69,7 +94,7 @@ DKY_TEST(windows) {
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  review::start(bench, setup);
+  start(bench, setup);
   bench.l1a_rate = 1.0 / 12;
   for (int w = 1; w <= 8; w++) {
     for (int offset = 0; offset <= 7; offset++) {
@@ -78,7 +103,7 @@ DKY_TEST(windows) {
       bench.run_crossings(setup.orbit_length);
     }
   }
-  review::finish(bench, setup.latency);
+  finish(bench, setup.latency);
 }
 
 // LATENCY LIMITS
@@ -91,7 +116,7 @@ DKY_TEST(latency_edges) {
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  review::start(bench, setup);
+  start(bench, setup);
   bench.l1a_rate = 1.0 / 30;
   const int depth = bench.params.latency_depth;
   // Each commit is asked for about 40 crossings before the next orbit boundary
@@ -99,7 +124,7 @@ DKY_TEST(latency_edges) {
     commit_register(bench, dky::reg::LATENCY, uint32_t(latency));
     bench.run_crossings(depth + 50);
   }
-  review::finish(bench, depth);
+  finish(bench, depth);
 }
 
 // OVERLAPPING WINDOWS
@@ -113,7 +138,7 @@ DKY_TEST(overlap) {
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  review::start(bench, setup);
+  start(bench, setup);
   bench.run_crossings(setup.latency + 20);
 
   // Pairs at every distance inside the window, then a burst past the queue depth
@@ -136,7 +161,7 @@ DKY_TEST(overlap) {
     base += distance;
   }
   bench.run_crossings(base + 20 - crossing_now(bench));
-  review::finish(bench, setup.latency);
+  finish(bench, setup.latency);
 }
 
 // CROSSING COUNTER WRAP
@@ -150,7 +175,7 @@ DKY_TEST(bcid_wrap) {
   bench.adc.seed_low = 10;
   bench.adc.seed_high = 60;
   bench.adc.share = 0.05;
-  review::start(bench, setup);
+  start(bench, setup);
   bench.run_crossings(setup.latency + 20);
 
   // Short orbit: the crossing number modulo 100 is the BCID
@@ -173,5 +198,5 @@ DKY_TEST(bcid_wrap) {
   bench.orbit_length = 4095;
   for (int64_t delta : {4093, 4094, 4095, 4096, 4095 + 39, 4095 + 40}) schedule_l1a(bench, start + delta);
   bench.run_crossings(start + 4095 + 60 - crossing_now(bench));
-  review::finish(bench, setup.latency);
+  finish(bench, setup.latency);
 }
