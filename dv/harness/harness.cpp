@@ -200,6 +200,13 @@ void Bench::error(const std::string& message) {
 // STIMULUS PER CROSSING
 void Bench::generate(int64_t crossing) {
   if (int64_t(model.crossings.size()) > crossing) return;
+
+  // A check that cuts the record back to the captured crossings drops the next one, whose
+  // samples may already be on the port, so its input is put back rather than drawn again
+  if (crossing == ahead_crossing_ && int64_t(model.crossings.size()) == crossing) {
+    model.crossings.push_back(ahead_);
+    return;
+  }
   CrossingInput input;
   input.capture_cycle = strobing_ ? capture_cycle(crossing) : 0;
   input.samples = adc.sample(crossing);
@@ -208,6 +215,8 @@ void Bench::generate(int64_t crossing) {
     if (i < map.rows && random.chance(edge_probability)) input.edge_right |= uint8_t(1 << i);
   }
   if (adjacent_quiet && adjacent_quiet(crossing)) input.edge_left = input.edge_right = 0;
+  ahead_ = input;
+  ahead_crossing_ = crossing;
   model.crossings.push_back(input);
 }
 
@@ -249,6 +258,7 @@ void Bench::start_strobes() {
   silent_crossings.clear();
   first_strobe_ = cycle;
   model.crossings.clear();
+  ahead_crossing_ = -1;
   drive_samples(0);
   model.crossings[0].capture_cycle = cycle;
 }
@@ -435,6 +445,7 @@ void Bench::reset(int cycles, bool access_in_reset) {
   commit_written = false;
   bcid_set_since_commit = false;
   model.crossings.clear();
+  ahead_crossing_ = -1;
   model.writes.clear();
   model.frame_done.clear();
   model.frame_start.clear();

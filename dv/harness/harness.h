@@ -207,6 +207,8 @@ class Bench {
   bool rebase_pending_ = false;
   uint64_t rebase_cycle_ = 0, rebase_first_ = 0;
   uint64_t cut_start_cycle_ = 0;  // a realigning strobe at phase 0 is the whole cut period
+  CrossingInput ahead_;           // input of the latest crossing drawn
+  int64_t ahead_crossing_ = -1;
 
   bool apb_sel_ = false, apb_enable_ = false, apb_write_ = false;
   uint32_t apb_address_ = 0, apb_data_ = 0, apb_strobe_ = 0;
