@@ -494,7 +494,11 @@ void Bench::check_trigger_primitives() {
   const uint64_t from = tp_checked_until_, end = cycle;
   if (end <= from) return;
   tp_checked_until_ = end;
-  if (tp_failed_) return;
+  if (tp_failed_) {
+    tp_seen_.clear();
+    tp_seen_next_ = 0;
+    return;
+  }
 
   static const std::vector<Model::TpDue> none;
   const std::vector<Model::TpDue>* due = &none;
@@ -546,6 +550,8 @@ void Bench::check_trigger_primitives() {
     if (want) d++;
     if (seen) tp_seen_next_++;
   }
+  tp_seen_.erase(tp_seen_.begin(), tp_seen_.begin() + long(tp_seen_next_));
+  tp_seen_next_ = 0;
 }
 
 void Bench::finish() { check_trigger_primitives(); }
