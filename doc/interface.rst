@@ -980,11 +980,17 @@ it, from the acquisition's start, through any wait for its load, to its 64th fas
 follows Acquisition, whose load sets the noise anyway, and the noise restart does not take
 place. A later acquisition start ends a noise restart in progress,
 and a later return starts it again from its first update. A slot of a gated lane processes
-nothing and does not return. A return whose sample a realignment drops (slots 0 to ``p - 1`` of
-crossing ``n``, see Phase lock) is taken by the slot's next presented crossing, as an
-acquisition prime is. When the update of ``t_r`` is one that a realignment does not make (see
-Updates around a realignment), the noise restart is taken by the slot's next update that is
-made, as the load of an acquisition is.
+nothing and does not return, so a lane that is gated at the crossing that would be a return
+loses the return. A return whose sample a realignment drops (slots 0 to ``p - 1`` of crossing
+``n`` and slots ``p + 2`` to 10 of crossing ``n - 1``, see Phase lock) is taken by the slot's
+next presented crossing, as an acquisition prime is, when that crossing is in RUN. When it is
+not, the return is dropped. When the update of ``t_r`` is one that a realignment does not make
+(see Updates around a realignment), the noise restart is taken by the slot's next update that is
+made, whatever its sample, as the update of ``t_r`` itself would be.
+
+In a PEDESTAL crossing the sample that would prime the filter for an acquisition leaves the
+filter as it is (see Bypass), but it still counts as the acquisition's prime ``t_p``, so the
+update of that crossing loads (step 2 of Acquisition).
 
 During the pedestal run ``A`` tracks the raw baseline ``P``. After the return the filtered
 baseline is ``G * P`` with the quantized DC gain ``G = g * (1 - a) / (1 - b)`` (``a``, ``b`` and
