@@ -330,7 +330,8 @@ the result of the covering test in the last CI run (``make test``), or of the na
        stops for physics slots in PEDESTAL mode, and the channel-bank reads hold still. The
        specification fixes ``DECIM`` 3 for pedestal runs from the power by unit.
      - ``make power`` and ``make pnr-power``, with ``power_pedestal`` at ``DECIM`` 3
-     - synthesized: 13.9 mW, 27.1% of 51.0 mW (`make power`); routed not yet reported
+     - meets: synthesized 13.9 mW, 27.1% of 51.0 mW (``make power``); routed 18.7 mW, 29.3%
+       of 63.8 mW (``make pnr-power``)
    * - D3
      - ``DECIM`` 2 and a minimum time over threshold of 2. A pulse over threshold on crossings
        99 to 101 is seen only at 100, so it gives no hit and no freeze of its neighbours, and a

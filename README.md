@@ -41,8 +41,8 @@ Release 1.0, of 2026-12-21, is the first full release of the block. It contains:
   netlist with its RTL, and the routed power of every instance (of two units, from their
   layouts before the last RTL change);
 - the measured results below, each with the target that measured it, and the known issues,
-  among them the two targets the release misses (pedestal accuracy at k = 12 under the fast
-  drift, and the PEDESTAL-mode power share).
+  among them the two targets the release missed (pedestal accuracy at k = 12 under the fast
+  drift, and the PEDESTAL-mode power share, which the decimated pedestal run now meets).
 
 ## After release 1.0
 
@@ -189,8 +189,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 51.0 mW (lanes 29.0, latency-buffer macros 11.7, channel banks 2.6, derandomizer macros 2.3, input capture 1.6) on the RTL of the decimated pedestal run (`397fd81`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 43.8 mW on the release RTL (`290a1ce`) | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 13.9 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 1.8, derandomizer macros 1.5), 27.1% of the run above, both runs reported in one `make power` on `397fd81`. 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 68.453 mW (9.479 mW of it clock trees); 79.294 mW with the estimated top-level wiring and clock. Activity simulated on `ea6c8a6`, layouts of the layout tables before the commit control's last change (RTL `545056c`, `6c4276b` and `ea6c8a6`, by unit in the routed power table) | at most 120 mW | `make pnr-power` |
-| Routed power, PEDESTAL mode | 55.604 mW, 81.2% of the run above (82.8% with the estimates), same activity and layouts | at most 45% of the run figure | `make pnr-power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 63.808 mW (9.521 mW of it clock trees); 74.743 mW with the estimated top-level wiring and clock. Activity simulated on `495430c`, layouts on `397fd81` and `495430c` (by unit in the routed power table). 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.665 mW, 29.3% of the run above (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
@@ -230,73 +230,64 @@ The lanes, channel banks, input capture and neighbour keep, whose work scales wi
 processed, drew 25.8 of the release's 32.4 mW in PEDESTAL mode and now draw 7.8 mW. What stays
 on every cycle is mostly leakage (6.6 mW of the 13.9, 3.1 of it in the latency-buffer macros)
 and the trigger timing. The lanes draw 7.9 mW more than on the release RTL in the
-20%-occupancy run, which has not been analysed.
+20%-occupancy run of the synthesized netlist, which has not been analysed. Their routed units
+draw 3.9 mW less than on the release layouts (Routed power by unit).
 
 ### Routed power by unit
 
-This table is still that of the release. The units were laid out again on the final RTL, and
-`make pnr-power` over those layouts had reported 5 of 17 units when this landing was made.
-
 Power of the routed units from `make pnr-power`, with the activity of the two runs above
-simulated on `ea6c8a6` and the layouts of the two layout tables below as they stood then.
-After that run the commit control and the configuration registers were changed and laid out
-again (`290a1ce`), and the target was not run again, so their rows are of the earlier layouts. Each unit's routed
-netlist is read with its parasitics at the slow corner, its own clock tree included, and its
-power is reported once for every instance of the unit in the top, with that instance's activity
-from each run. Rows are summed over the instances. The clock tree columns are OpenSTA's clock
-group of each unit: the buffers before a clock gate switch with the clock, and those behind a
-gate with the activity propagated from the gate output. The last column is the last RTL commit
-of the unit's layout run. Every unit laid out before `ea6c8a6` has the same RTL files in its
-layout's commit as in `ea6c8a6`, but for a comment in the neighbour keep. The lane's units were
-laid out for lane 0, and each lane's activity is mapped onto that layout (in the default build
-the lanes differ only in constants). The walker and packer are counted in the link framer and
-the builder lanes in the event builder.
+simulated on `495430c` and the layouts of the layout tables below (last column: the last RTL
+commit of each unit's layout run; the lane's own logic and pole-zero filter on `495430c`, every
+other unit on `397fd81`, and the lane's own logic changed after it only in `50d0c6d`). The
+target was run in the layout worktree with `PNR_POWER_FROM` naming its two layout folders, and
+took 31 minutes for the last 7 units. Each unit's routed netlist is read with its parasitics at
+the slow corner, its own clock tree included, and its power is reported once for every instance
+of the unit in the top, with that instance's activity from each run. Rows are summed over the
+instances. The clock tree columns are OpenSTA's clock group of each unit. The lane's units were
+laid out for lane 0, and each lane's activity is mapped onto that layout. The walker and packer
+are counted in the link framer and the builder lanes in the event builder. The PEDESTAL-mode run
+is a pedestal run at `DECIM` 3.
 
 | Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
 |---|---|---|---|---|---|---|
-| phase lock | 1 | 0.012 | 0.002 | 0.012 | 0.002 | `545056c` |
-| trigger timing | 1 | 0.516 | 0.141 | 0.511 | 0.140 | `ea6c8a6` |
-| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | `545056c` |
-| configuration registers with their submodules | 1 | 0.236 | 0.089 | 0.236 | 0.089 | `6c4276b` |
-| input capture | 1 | 2.546 | 0.304 | 2.546 | 0.304 | `6c4276b` |
-| lane, own logic | 12 | 3.984 | 0.687 | 3.948 | 0.687 | `ea6c8a6` |
-| lane, channel bank | 12 | 3.596 | 0.703 | 3.596 | 0.703 | `6c4276b` |
-| lane, pole-zero filter | 12 | 14.116 | 2.613 | 14.113 | 2.613 | `545056c` |
-| lane, pedestal tracker | 12 | 9.323 | 1.576 | 9.416 | 1.588 | `ea6c8a6` |
-| lane, hit finder | 12 | 6.727 | 1.253 | 6.729 | 1.253 | `545056c` |
-| lane, history | 12 | 8.164 | 1.368 | 7.898 | 1.304 | `6c4276b` |
-| neighbour keep | 1 | 1.456 | 0.092 | 1.444 | 0.089 | `6c4276b` |
-| self-test | 1 | 0.022 | 0.007 | 0.022 | 0.007 | `6c4276b` |
-| latency buffer with macros | 1 | 13.713 | 0.364 | 3.341 | 0.122 | `6c4276b` |
-| event builder with its lanes | 1 | 0.540 | 0.134 | 0.067 | 0.003 | `545056c` |
-| derandomizer with macros | 1 | 2.714 | 0.098 | 1.678 | 0.051 | `545056c` |
-| link framer with walker and packer | 1 | 0.757 | 0.042 | 0.016 | 0.001 | `545056c` |
-| sum of the routed instances | | 68.453 | 9.479 | 55.604 | 8.961 | |
+| phase lock | 1 | 0.012 | 0.002 | 0.012 | 0.002 | `397fd81` |
+| trigger timing | 1 | 0.518 | 0.145 | 0.514 | 0.144 | `397fd81` |
+| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | `397fd81` |
+| configuration registers with their submodules | 1 | 0.246 | 0.091 | 0.246 | 0.090 | `397fd81` |
+| input capture | 1 | 2.535 | 0.370 | 1.435 | 0.287 | `397fd81` |
+| lane, own logic | 12 | 3.038 | 0.507 | 1.026 | 0.288 | `495430c` |
+| lane, channel bank | 12 | 3.559 | 0.755 | 2.227 | 0.588 | `397fd81` |
+| lane, pole-zero filter | 12 | 13.460 | 3.064 | 1.554 | 0.606 | `495430c` |
+| lane, pedestal tracker | 12 | 9.612 | 1.602 | 1.670 | 0.400 | `397fd81` |
+| lane, hit finder | 12 | 3.636 | 0.657 | 0.830 | 0.364 | `397fd81` |
+| lane, history | 12 | 8.673 | 1.557 | 3.681 | 0.802 | `397fd81` |
+| neighbour keep | 1 | 1.363 | 0.089 | 0.296 | 0.055 | `397fd81` |
+| self-test | 1 | 0.022 | 0.007 | 0.022 | 0.007 | `397fd81` |
+| latency buffer with macros | 1 | 13.413 | 0.441 | 3.361 | 0.144 | `397fd81` |
+| event builder with its lanes | 1 | 0.414 | 0.099 | 0.067 | 0.003 | `397fd81` |
+| derandomizer with macros | 1 | 2.605 | 0.093 | 1.678 | 0.051 | `397fd81` |
+| link framer with walker and packer | 1 | 0.670 | 0.037 | 0.016 | 0.001 | `397fd81` |
+| sum of the routed instances | | 63.808 | 9.521 | 18.665 | 3.837 | |
 
-Over the routed instances the PEDESTAL-mode run draws 81.2% of the 20%-occupancy run, against at
-most 45% (see the known issues). Every written pin of every instance was annotated. In the event
-builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
+Over the routed instances the PEDESTAL-mode run draws 29.3% of the 20%-occupancy run, against at
+most 45%. The lanes' units, input capture and neighbour keep went from 48.5 mW in the release's
+PEDESTAL-mode run to 12.7 mW. The 20%-occupancy run fell from the release's 68.453 mW, the
+lanes' units from 45.910 to 41.978 mW, so the rise of the lanes in the synthesized run (Power
+by unit) is not seen after layout. Every written pin of every instance was annotated. In the
+event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
 `saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next
 state, so the synthesized netlist has no path from it to an output, and the layout's floorplan
-step deleted them with their 8 gates (16 cells, as its log counts). They are named in the event
-builder's mapping reports and draw no power.
-
-The two earlier reports used the activity of the same runs simulated on `6c4276b`. With the
-first layouts of the trigger timing, self-test, input capture, latency buffer and configuration
-registers they gave 68.459 and 55.648 mW, and with those units' second layouts (the trigger
-timing's of `2ff9e11`) 68.526 and 55.674 mW (81.2%). From that report to this one, in the
-20%-occupancy run, the lanes' own logic went from 3.828 to 3.984 mW, their pedestal trackers
-from 9.557 to 9.323 mW and the trigger timing from 0.511 to 0.516 mW. The other units drew the
-same.
+step deleted them with their gates. They are named in the event builder's mapping reports and
+draw no power.
 
 The sum leaves out the top level's own cells (the reset synchroniser and the logic that
 synthesis keeps at the top) and the wiring and clock tree between units, which are estimates.
-From the routed units' own wires (0.158 fF/um, 547,741 um2 of dies) we take each input bit of
-every instance as one net half the side of a square holding every die long (370 um). That gives
-9.995 mW of top-level wiring in the 20%-occupancy run (1,962 input toggles a cycle) and 9.237 mW
-in PEDESTAL mode (1,813 toggles). The clock between units, one such branch for each of the 83
-instances, gives 0.846 mW of wire, buffers not counted. With these estimates the runs come to
-79.294 mW and 65.687 mW (82.8%), against at most 120 mW for the 20%-occupancy run.
+From the routed units' own wires (0.156 fF/um, 558,644 um2 of dies) we take each input bit of
+every instance as one net half the side of a square holding every die long (374 um). That gives
+10.091 mW of top-level wiring in the 20%-occupancy run (1,983 input toggles a cycle) and 1.989 mW
+in PEDESTAL mode (391 toggles). The clock between units, one such branch for each of the 83
+instances, gives 0.845 mW of wire, buffers not counted. With these estimates the runs come to
+74.743 mW and 21.499 mW (28.8%), against at most 120 mW for the 20%-occupancy run.
 
 ### Size by unit
 
@@ -493,8 +484,6 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Power in PEDESTAL mode | The synthesized figure now meets the target: a pedestal run at `DECIM` 3 draws 13.855 mW, 27.1% of the 51.044 mW of the 20%-occupancy run (`make power` on `397fd81`; the lane's own logic changed after it in `50d0c6d`, which only holds the update fields by their gate). The routed figure is not yet measured (see Routed power), and the row stays here until it meets 45% too. The 20%-occupancy run rose by 7.2 mW from the release, in the lanes, which has not been analysed; the new stage clock gates and the flops they keep on the free clock are the first place to look. |
-| Routed power | Every unit was laid out again on the final RTL (layout tables above), and `make pnr-power` over the new layouts with the activity of the two runs on `397fd81` was started but had not finished when this landing was made (5 of 17 units reported), so the routed power table is still that of the release: 68.453 mW in the 20%-occupancy run and 55.604 mW in PEDESTAL mode, 81.2% against at most 45%, with the activity of `ea6c8a6` on the release layouts. With the estimated top-level wiring and clock the release runs came to 79.294 and 65.687 mW (82.8%). The top-level wiring, the clock between units and the top level's own cells are estimates or left out. |
 | Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the release RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
