@@ -19,7 +19,8 @@ module dky_cfg_global
   output logic                          glb_cfg_tmr_corrected,
   output run_mode_e                     cfg_all_mode,
   output lane_global_cfg_t              cfg_all_global,
-  output trig_cfg_t                     cfg_tt_trig
+  output trig_cfg_t                     cfg_tt_trig,
+  output tp_cfg_t                       cfg_tp_cfg
 );
 
   localparam int WORD_W = APB_DATA_W;
@@ -42,6 +43,8 @@ module dky_cfg_global
   localparam int STAGED_EDGE_LEFT_1 = 13;
   localparam int STAGED_EDGE_RIGHT_0 = 14;
   localparam int STAGED_EDGE_RIGHT_1 = 15;
+  localparam int STAGED_TP_CTRL = 16;
+  localparam int STAGED_TP_THRESHOLD = 17;
 
   typedef logic [NUM_STAGED-1:0][WORD_W-1:0] staged_words_t;
 
@@ -63,6 +66,8 @@ module dky_cfg_global
     mask[STAGED_EDGE_LEFT_1] = 32'hFFFF_FFFF;
     mask[STAGED_EDGE_RIGHT_0] = 32'hFFFF_FFFF;
     mask[STAGED_EDGE_RIGHT_1] = 32'hFFFF_FFFF;
+    mask[STAGED_TP_CTRL] = 32'h0000_0071;
+    mask[STAGED_TP_THRESHOLD] = 32'h0000_0FFF;
     return mask;
   endfunction
 
@@ -78,6 +83,7 @@ module dky_cfg_global
     value[STAGED_PEDESTAL] = 32'd8;
     value[STAGED_NOISE_DEFAULT] = 32'd1024;
     value[STAGED_SHADOW_BASELINE] = 32'd400;
+    value[STAGED_TP_THRESHOLD] = 32'(TP_THRESHOLD_RESET);
     return value;
   endfunction
 
@@ -122,6 +128,7 @@ module dky_cfg_global
     trig.cal_delay = words[STAGED_CAL][7:0];
     trig.cal_gate_len = words[STAGED_CAL][11:8];
     trig.ped_decim = words[STAGED_PEDESTAL][6:4];
+    trig.tp_enable = words[STAGED_TP_CTRL][0];
     return trig;
   endfunction
 
@@ -155,11 +162,17 @@ module dky_cfg_global
     ped.noise_default = words[STAGED_NOISE_DEFAULT][NOISE_W-1:0];
     return ped;
   endfunction
+
+  function automatic tp_cfg_t tp_code_from_words(input staged_words_t words);
+    tp_cfg_t tp_code;
+    tp_code.shift = words[STAGED_TP_CTRL][6:4];
+    return tp_code;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam int NUM_GROUPS = 7;
+  localparam int NUM_GROUPS = 9;
   localparam int GROUP_VECTOR_W = 128;
-  localparam int GROUP_INDEX_W = 3;
+  localparam int GROUP_INDEX_W = 4;
   localparam int GROUP_TRIG = 0;
   localparam int GROUP_FRONT = 1;
   localparam int GROUP_HIT = 2;
@@ -167,6 +180,8 @@ module dky_cfg_global
   localparam int GROUP_KEEP = 4;
   localparam int GROUP_PED = 5;
   localparam int GROUP_MODE = 6;
+  localparam int GROUP_TP_QUALIFY = 7;
+  localparam int GROUP_TP_CODE = 8;
   localparam int GROUP_WIDTH[NUM_GROUPS] = '{
       $bits(trig_cfg_t),
       $bits(front_cfg_t),
@@ -174,9 +189,11 @@ module dky_cfg_global
       $bits(edge_cfg_t),
       1,
       $bits(ped_cfg_t),
-      $bits(run_mode_e)
+      $bits(run_mode_e),
+      TP_THRESHOLD_W,
+      $bits(tp_cfg_t)
   };
-  localparam int GROUP_STAGE[NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0};
+  localparam int GROUP_STAGE[NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0, 0, 1};
 
   typedef logic [NUM_GROUPS-1:0][GROUP_VECTOR_W-1:0] group_vectors_t;
 
@@ -188,6 +205,8 @@ module dky_cfg_global
     vectors[GROUP_EDGE] = GROUP_VECTOR_W'(edge_from_words(words));
     vectors[GROUP_KEEP] = GROUP_VECTOR_W'(words[STAGED_WINDOW][8]);
     vectors[GROUP_PED] = GROUP_VECTOR_W'(ped_from_words(words));
+    vectors[GROUP_TP_QUALIFY] = GROUP_VECTOR_W'(words[STAGED_TP_THRESHOLD][TP_THRESHOLD_W-1:0]);
+    vectors[GROUP_TP_CODE] = GROUP_VECTOR_W'(tp_code_from_words(words));
     return vectors;
   endfunction
 
@@ -236,7 +255,11 @@ module dky_cfg_global
     );
   end
 
-  assign glb_cfg_staged_value = staged_q[cfg_glb_index];
+  // Padded to a power of two, so that an index never runs past the end
+  logic [2**GLOBAL_INDEX_W-1:0][WORD_W-1:0] staged_padded;
+
+  assign staged_padded = (2**GLOBAL_INDEX_W * WORD_W)'(staged_q);
+  assign glb_cfg_staged_value = staged_padded[cfg_glb_index];
 
   // TRIPLICATED ACTIVE COPIES
   staged_words_t        dirty_words;
@@ -330,6 +353,7 @@ module dky_cfg_global
   assign edge_active = edge_cfg_t'(group_voted[GROUP_EDGE][$bits(edge_cfg_t)-1:0]);
   assign ped_active = ped_cfg_t'(group_voted[GROUP_PED][$bits(ped_cfg_t)-1:0]);
   assign cfg_all_mode = run_mode_e'(group_voted[GROUP_MODE][$bits(run_mode_e)-1:0]);
+  assign cfg_tp_cfg = tp_cfg_t'(group_voted[GROUP_TP_CODE][$bits(tp_cfg_t)-1:0]);
 
   always_comb begin
     cfg_all_global.sat_level = front_active.sat_level;
@@ -342,6 +366,7 @@ module dky_cfg_global
     cfg_all_global.ped_decim = ped_active.ped_decim;
     cfg_all_global.noise_default = ped_active.noise_default;
     cfg_all_global.keep_all = group_voted[GROUP_KEEP][0];
+    cfg_all_global.tp_threshold = group_voted[GROUP_TP_QUALIFY][TP_THRESHOLD_W-1:0];
     cfg_all_global.edge_left_sel = edge_active.left_sel;
     cfg_all_global.edge_right_sel = edge_active.right_sel;
   end

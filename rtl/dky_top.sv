@@ -82,6 +82,7 @@ module dky_top
   run_mode_e                               cfg_all_mode;
   lane_global_cfg_t                        cfg_all_global;
   trig_cfg_t                               cfg_tt_trig;
+  tp_cfg_t                                 cfg_tp_cfg;
   cfg_bus_req_t                            cfg_lane_req;
   cfg_bus_rsp_t [NUM_LANES-1:0]            lane_cfg_rsp;
   logic [NUM_LANES-1:0]                    lane_cfg_tmr_corrected;
@@ -205,6 +206,7 @@ module dky_top
     .cfg_all_mode            (cfg_all_mode),
     .cfg_all_global          (cfg_all_global),
     .cfg_tt_trig             (cfg_tt_trig),
+    .cfg_tp_cfg              (cfg_tp_cfg),
     .cfg_dr_high_water_clear (cfg_dr_high_water_clear),
     .cfg_lf_selftest_alarm   (cfg_lf_selftest_alarm),
     .alarm                   (alarm),
