@@ -155,7 +155,11 @@ module dky_channel_bank
     staged_image = '0;
     unique case (req_s1.field)
       FIELD_CTRL: begin
-        staged_image[1:0] = {addressed_cfg.thr_noise_mode, addressed_cfg.mask};
+        staged_image[2:0] = {
+          addressed_cfg.tp_enable,
+          addressed_cfg.thr_noise_mode,
+          addressed_cfg.mask
+        };
       end
       FIELD_THRESHOLD: begin
         staged_image[THR_COUNTS_W-1:0] = addressed_cfg.thr_counts;
@@ -312,6 +316,7 @@ module dky_channel_bank
           if (field_write[DIRTY_CTRL]) begin
             staged_cfg[slot].mask <= write_image[0];
             staged_cfg[slot].thr_noise_mode <= write_image[1];
+            staged_cfg[slot].tp_enable <= write_image[2];
           end
           if (field_write[DIRTY_THRESHOLD]) begin
             staged_cfg[slot].thr_counts <= write_image[THR_COUNTS_W-1:0];
@@ -383,6 +388,7 @@ module dky_channel_bank
         if (slot_dirty[DIRTY_CTRL]) begin
           cfg_load_value.mask = staged_cfg[slot].mask;
           cfg_load_value.thr_noise_mode = staged_cfg[slot].thr_noise_mode;
+          cfg_load_value.tp_enable = staged_cfg[slot].tp_enable;
         end
         if (slot_dirty[DIRTY_THRESHOLD]) begin
           cfg_load_value.thr_counts = staged_cfg[slot].thr_counts;

@@ -57,6 +57,44 @@ module dky_channel_bank_checker
       && $past(cfg_bank_commit_stage[3], PHASE_LAST - 1)
   );
 
+  // CHANNEL TP_ENABLE
+  logic [SLOTS_PER_LANE-1:0] active_tp_enable;
+  logic                      ctrl_read_s1;
+  logic                      ctrl_read_s2;
+  logic [SLOT_W-1:0]         ctrl_slot_s1;
+  logic                      ctrl_tp_enable_s2;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      active_tp_enable[slot] = active_cfg[slot].tp_enable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_read_s1 <= 1'b0;
+      ctrl_read_s2 <= 1'b0;
+      ctrl_slot_s1 <= '0;
+      ctrl_tp_enable_s2 <= 1'b0;
+    end else begin
+      ctrl_read_s1 <= request_here && !cfg_bank_req.write && cfg_bank_req.field == FIELD_CTRL;
+      ctrl_read_s2 <= ctrl_read_s1;
+      ctrl_slot_s1 <= cfg_bank_req.slot;
+      ctrl_tp_enable_s2 <= (int'(ctrl_slot_s1) < SLOTS_PER_LANE)
+          && staged_cfg[ctrl_slot_s1].tp_enable;
+    end
+  end
+
+  tp_enable_at_stage_0: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !cfg_bank_commit_stage[0] |=> $stable(active_tp_enable)
+  );
+
+  ctrl_reads_staged_tp_enable: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ctrl_read_s2 |-> bank_cfg_rsp.rdata[2] == ctrl_tp_enable_s2
+  );
+
   // NEIGHBOUR MAP OUTPUT
   // Outside a commit a period starts with the active entries of slot 0, after
   // a realigning strobe as after phase 10, unless the crossing of that slot 0 was
