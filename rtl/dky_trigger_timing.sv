@@ -243,6 +243,7 @@ module dky_trigger_timing
       xing_q.cal_gate <= cal_gate_capture;
       xing_q.back_end_active <= (cfg_tt_mode == MODE_RUN) || (outstanding_q != '0);
       xing_q.skip <= skip_capture;
+      xing_q.tp_active <= (cfg_tt_mode == MODE_RUN) && cfg_tt_trig.tp_enable;
     end
   end
 

@@ -64,6 +64,25 @@ module dky_trigger_timing_checker
         && (tt_all_xing.bcid & $past(skip_low_mask)) != '0)
   );
 
+  // TP-ACTIVE BIT
+  // RUN and the ENABLE in place in the capture cycle, so crossing B of a commit
+  // still takes the old ENABLE
+  tp_active_at_capture: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_tt_capture |=> tt_all_xing.tp_active == ($past(cfg_tt_mode) == MODE_RUN
+        && $past(cfg_tt_trig.tp_enable))
+  );
+
+  tp_active_held: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !pl_tt_capture |=> $stable(tt_all_xing.tp_active)
+  );
+
+  tp_active_only_in_run: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tt_all_xing.tp_active |-> tt_all_xing.mode == MODE_RUN
+  );
+
   // OUTSTANDING
   outstanding_limit: assert property (
     @(posedge clk) disable iff (!rst_n)
