@@ -27,6 +27,8 @@
 #define DKY_EDGE_LEFT_1             0x0074u
 #define DKY_EDGE_RIGHT_0            0x0078u
 #define DKY_EDGE_RIGHT_1            0x007Cu
+#define DKY_TP_CTRL                 0x00C0u
+#define DKY_TP_THRESHOLD            0x00C4u
 
 /* SELF-TEST */
 #define DKY_ST_CTRL                 0x0080u
@@ -183,6 +185,16 @@
 #define DKY_EDGE_ENTRY_CHANNEL_MASK         0x7Fu
 #define DKY_EDGE_RESET                      0u
 
+#define DKY_TP_CTRL_ENABLE_SHIFT            0
+#define DKY_TP_CTRL_ENABLE_MASK             0x00000001u
+#define DKY_TP_CTRL_SHIFT_SHIFT             4
+#define DKY_TP_CTRL_SHIFT_MASK              0x00000070u
+#define DKY_TP_CTRL_RESET                   0u
+
+#define DKY_TP_THRESHOLD_SHIFT              0
+#define DKY_TP_THRESHOLD_MASK               0x00000FFFu
+#define DKY_TP_THRESHOLD_RESET              4u
+
 #define DKY_ST_CTRL_ENABLE_SHIFT            0
 #define DKY_ST_CTRL_ENABLE_MASK             0x00000001u
 #define DKY_ST_CTRL_START_BCID_SHIFT        4
@@ -219,7 +231,9 @@
 #define DKY_CH_CTRL_MASK_MASK               0x00000001u
 #define DKY_CH_CTRL_THR_NOISE_MODE_SHIFT    1
 #define DKY_CH_CTRL_THR_NOISE_MODE_MASK     0x00000002u
-#define DKY_CH_CTRL_RESET                   0u
+#define DKY_CH_CTRL_TP_ENABLE_SHIFT         2
+#define DKY_CH_CTRL_TP_ENABLE_MASK          0x00000004u
+#define DKY_CH_CTRL_RESET                   0x00000004u
 
 #define DKY_CH_THRESHOLD_COUNTS_SHIFT       0
 #define DKY_CH_THRESHOLD_COUNTS_MASK        0x00000FFFu

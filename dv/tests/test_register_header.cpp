@@ -169,6 +169,8 @@ std::vector<HeaderRegister> header_registers(const dky::Params& params) {
       {DKY_EDGE_LEFT_1, RW, true, edge_mask, DKY_EDGE_RESET},
       {DKY_EDGE_RIGHT_0, RW, true, edge_mask, DKY_EDGE_RESET},
       {DKY_EDGE_RIGHT_1, RW, true, edge_mask, DKY_EDGE_RESET},
+      {DKY_TP_CTRL, RW, true, DKY_TP_CTRL_ENABLE_MASK | DKY_TP_CTRL_SHIFT_MASK, DKY_TP_CTRL_RESET},
+      {DKY_TP_THRESHOLD, RW, true, DKY_TP_THRESHOLD_MASK, DKY_TP_THRESHOLD_RESET << DKY_TP_THRESHOLD_SHIFT},
       {DKY_ST_CTRL, RW, true,
        DKY_ST_CTRL_ENABLE_MASK | DKY_ST_CTRL_START_BCID_MASK | DKY_ST_CTRL_PERIOD_MASK | shape_select,
        DKY_ST_CTRL_RESET},
@@ -195,7 +197,8 @@ std::vector<HeaderRegister> header_registers(const dky::Params& params) {
   for (uint32_t c = 0; c < uint32_t(params.channels); c++) channels.push_back(c);
   for (uint32_t j = 0; j < 4; j++) channels.push_back(DKY_SHADOW_CHANNEL(j));
   for (uint32_t ch : channels) {
-    list.push_back({DKY_CH_CTRL(ch), RW, true, DKY_CH_CTRL_MASK_MASK | DKY_CH_CTRL_THR_NOISE_MODE_MASK,
+    list.push_back({DKY_CH_CTRL(ch), RW, true,
+                    DKY_CH_CTRL_MASK_MASK | DKY_CH_CTRL_THR_NOISE_MODE_MASK | DKY_CH_CTRL_TP_ENABLE_MASK,
                     DKY_CH_CTRL_RESET});
     list.push_back({DKY_CH_THRESHOLD(ch), RW, true, DKY_CH_THRESHOLD_COUNTS_MASK | DKY_CH_THRESHOLD_MULT_MASK,
                     DKY_CH_THRESHOLD_RESET});
