@@ -68,15 +68,17 @@ Crossing signals
 ``dky_trigger_timing`` registers ``tt_all_xing`` at the capture cycle, so it describes crossing
 ``n`` for the whole of ``P(n)``: BCID, orbit, crossing address (``n`` modulo
 ``BUFFER_CROSSINGS``), run mode, calibration window, ``back_end_active`` (RUN or any event
-outstanding at the capture cycle) and ``skip``. ``tt_lane_ped_cal_gate`` and
-``tt_lane_ped_bcid`` describe crossing ``n - 7`` during ``P(n)``, for the pedestal update.
+outstanding at the capture cycle), ``skip`` and ``tp_active`` (RUN with
+``cfg_tt_trig.tp_enable`` set). ``tt_lane_ped_cal_gate`` and ``tt_lane_ped_bcid`` describe
+crossing ``n - 7`` during ``P(n)``, for the pedestal update.
 
 ``skip`` is set when the crossing's run mode is PEDESTAL and the low ``cfg_tt_trig.ped_decim``
 bits of its BCID, as formed in the capture cycle after BCR, RESYNC or the orbit wrap, are not
 all zero. ``cfg_tt_trig.ped_decim`` is the stage-0 copy of ``PEDESTAL.DECIM``, so crossing ``B``
-of a commit still uses the old value. Both candidates of the BCID are tested from registers and
-settings alone, and the input capture needs the decision in the capture cycle itself, for its
-clock gate:
+of a commit still uses the old value. ``cfg_tt_trig.tp_enable`` is the stage-0 copy of
+``TP_CTRL.ENABLE`` and is read at the capture in the same way. Both candidates of the BCID are
+tested from registers and settings alone, and the input capture needs the decision in the
+capture cycle itself, for its clock gate:
 
 - ``tt_ic_skip_natural``: the crossing captured in this cycle is skipped if it takes the
   natural BCID (the successor, or 0 at the orbit wrap);
@@ -109,12 +111,12 @@ its dirty staged values on its stage:
    * - Stage
      - Values
    * - 0
-     - channel mask, thresholds, filter coefficients (lane banks); saturation, pile-up, shadow
-       baseline, every trigger setting (``cfg_tt_trig``, with the copy of ``PEDESTAL.DECIM`` for
-       the skip); self-test settings and shape table
-       (``cfg_st_cfg``, ``cfg_st_shapes``)
+     - channel mask, thresholds, filter coefficients and ``TP_ENABLE`` (lane banks); saturation,
+       pile-up, shadow baseline, ``TP_THRESHOLD``, every trigger setting (``cfg_tt_trig``, with
+       the copies of ``PEDESTAL.DECIM`` for the skip and of ``TP_CTRL.ENABLE`` for the TP-active
+       bit); self-test settings and shape table (``cfg_st_cfg``, ``cfg_st_shapes``)
    * - 1
-     - peak-only and minimum time over threshold
+     - peak-only and minimum time over threshold; ``TP_CTRL.SHIFT`` (``cfg_tp_cfg``)
    * - 2
      - edge selects (read in the last cycle of ``P(t+2)``, when ``H(t)`` is loaded)
    * - 4
@@ -137,6 +139,17 @@ from phase 1 of ``P(B + i)``. ``cfg_all_global`` fields change at their stage. A
 carries the value along with the slot, so that crossing ``t`` always sees the values active for
 ``t``. ``ORBIT_LEN`` and ``BCID_PRESET`` act from the BCID of crossing ``B + 1``, because the
 BCID of ``B`` is formed at its capture cycle.
+
+The trigger-primitive settings are latched once per crossing by their users, when slot 0 of the
+crossing reaches the stage that uses them, and held for its other slots. The load stage bounds
+the cycle of that latch:
+
+- ``TP_THRESHOLD`` is loaded at stage 0, so the lane must latch it for crossing ``t`` in a cycle
+  from phase 1 of ``P(t)`` to phase 0 of ``P(t+1)``.
+- ``TP_CTRL.SHIFT`` is loaded at stage 1, so the trigger-primitive unit must latch it for
+  crossing ``t`` in a cycle from phase 1 of ``P(t+1)`` to phase 0 of ``P(t+2)``.
+- The channel ``TP_ENABLE`` is loaded at stage 0 with the mask and reaches the lane with the
+  slot's other settings in its ``L0`` cycle.
 
 Lane pipeline
 -------------
@@ -554,9 +567,10 @@ checker asserts both sticky outcomes.
 Staged channel copies
 ---------------------
 
-The staged copies of the twelve channel banks hold 17,688 bits (132 slots of 70 bits of settings
-and 64 bits of neighbour map). Only APB readback and the commit read them, and they clock only on
-a staged write. We keep them in flops rather than in a RAM macro, because the commit timing of
+The staged copies of the twelve channel banks held 17,688 bits (132 slots of 70 bits of settings
+and 64 bits of neighbour map) in the ``make synth`` run below. ``TP_ENABLE`` adds one bit of
+settings a slot. Only APB readback and the commit read them, and they clock only on a staged
+write. We keep them in flops rather than in a RAM macro, because the commit timing of
 the specification leaves no time to read a RAM out one entry per cycle:
 
 - A locked commit copies every slot of every lane at one edge (stage 0 for settings, stage 4 for
