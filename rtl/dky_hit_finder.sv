@@ -2,31 +2,36 @@
 module dky_hit_finder
   import dky_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    test_mode,
-  input  logic                    hf_flush,
-  input  logic                    hf_in_valid,
-  input  logic [SLOT_W-1:0]       hf_in_slot,
-  input  logic [Y_W-1:0]          hf_in_y,
-  input  logic [ACC_W-1:0]        hf_in_acc,
-  input  logic [NOISE_W:0]        hf_in_sigma,  // N + (N >> 2)
-  input  logic                    hf_in_acquiring,
-  input  logic                    hf_in_masked,
-  input  logic                    hf_in_noise_mode,
-  input  logic [THR_COUNTS_W-1:0] hf_in_thr_counts,
-  input  logic [THR_MULT_W-1:0]   hf_in_thr_mult,
-  input  logic                    hf_in_peak_only,
-  input  logic [MIN_TOT_W-1:0]    hf_in_min_tot,
-  input  logic                    hf_in_look_ahead,  // the previous crossing was processed
-  output logic                    hf_out_valid,
-  output logic [SLOT_W-1:0]       hf_out_slot,
-  output logic                    hf_out_over,
-  output logic                    hf_out_hit_prev,
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      test_mode,
+  input  logic                      hf_flush,
+  input  logic                      hf_in_valid,
+  input  logic [SLOT_W-1:0]         hf_in_slot,
+  input  logic [Y_W-1:0]            hf_in_y,
+  input  logic [ACC_W-1:0]          hf_in_acc,
+  input  logic [NOISE_W:0]          hf_in_sigma,  // N + (N >> 2)
+  input  logic                      hf_in_acquiring,
+  input  logic                      hf_in_masked,
+  input  logic                      hf_in_noise_mode,
+  input  logic [THR_COUNTS_W-1:0]   hf_in_thr_counts,
+  input  logic [THR_MULT_W-1:0]     hf_in_thr_mult,
+  input  logic                      hf_in_peak_only,
+  input  logic [MIN_TOT_W-1:0]      hf_in_min_tot,
+  input  logic                      hf_in_look_ahead,  // the previous crossing was processed
+  input  logic                      hf_in_tp_valid,    // physics slot of a TP-active crossing
+  input  logic                      hf_in_tp_qualify,  // and enabled and unmasked
+  input  logic                      hf_in_tp_mark,     // and saturated
+  input  logic [TP_THRESHOLD_W-1:0] hf_in_tp_threshold,
+  output logic                      hf_out_valid,
+  output logic [SLOT_W-1:0]         hf_out_slot,
+  output logic                      hf_out_over,
+  output logic                      hf_out_hit_prev,
+  output lane_tp_t                  hf_out_tp,
   // hit counter readback and clear
-  input  logic [SLOT_W-1:0]       hf_rb_slot,
-  output logic [HIT_COUNT_W-1:0]  hf_rb_hit_count,
-  input  logic                    hf_rb_clear
+  input  logic [SLOT_W-1:0]         hf_rb_slot,
+  output logic [HIT_COUNT_W-1:0]    hf_rb_hit_count,
+  input  logic                      hf_rb_clear
 );
 
   // WIDTHS AND CONSTANTS
@@ -89,6 +94,10 @@ module dky_hit_finder
   logic                       over_prev_h1;
   logic [TOT_W-1:0]           tot_prev_h1;
   logic                       acquiring_prev_h1;
+  logic                       tp_valid_h1;
+  logic                       tp_qualify_h1;
+  logic                       tp_mark_h1;
+  logic [TP_THRESHOLD_W-1:0]  tp_threshold_h1;
 
   // STAGE CLOCKS
   // The input and output registers clock only for a slot that enters them
@@ -134,6 +143,9 @@ module dky_hit_finder
       over_prev_h1 <= 1'b0;
       tot_prev_h1 <= '0;
       acquiring_prev_h1 <= 1'b0;
+      tp_valid_h1 <= 1'b0;
+      tp_qualify_h1 <= 1'b0;
+      tp_mark_h1 <= 1'b0;
     end else if (hf_in_valid) begin
       slot_h1 <= hf_in_slot;
       diff_h1 <= diff_h0;
@@ -150,6 +162,21 @@ module dky_hit_finder
       over_prev_h1 <= over_prev_q[hf_in_slot];
       tot_prev_h1 <= tot_prev_q[hf_in_slot];
       acquiring_prev_h1 <= acquiring_prev_q[hf_in_slot];
+      tp_valid_h1 <= hf_in_tp_valid;
+      tp_qualify_h1 <= hf_in_tp_qualify;
+      tp_mark_h1 <= hf_in_tp_mark;
+    end
+  end
+
+  // TP_THRESHOLD is copied when slot 0 of crossing t enters stage 1, from the
+  // input cycle at phase 8 of P(t), and held for the other slots, the last of
+  // which enters at phase 7 of P(t + 1). A commit loads it at stage 0, so that
+  // crossing B takes the new value in every slot.
+  always_ff @(posedge input_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_threshold_h1 <= '0;
+    end else if (hf_in_valid && hf_in_tp_valid && hf_in_slot == '0) begin
+      tp_threshold_h1 <= hf_in_tp_threshold;
     end
   end
 
@@ -178,6 +205,16 @@ module dky_hit_finder
                   || (tot_prev_h1 >= TOT_W'(min_tot_h1))
                   || (over_h1 && tot_prev_next_h1 >= (TOT_W + 1)'(min_tot_h1));
   assign hit_prev_h1 = over_prev_h1 && (!peak_only_h1 || peak_prev_h1) && tot_ok_h1;
+
+  // STAGE 1: TRIGGER-PRIMITIVE CONTRIBUTION
+  // d = D >>> 10 is taken only when D is not negative, and the threshold is unsigned
+  logic [TP_VALUE_W-1:0] tp_counts_h1;
+  logic                  tp_qualified_h1;
+  logic                  tp_above_h1;
+
+  assign tp_counts_h1 = diff_h1[ACC_FRAC+:TP_VALUE_W];
+  assign tp_qualified_h1 = tp_qualify_h1 && !acquiring_h1;
+  assign tp_above_h1 = !diff_h1[D_W-1] && tp_counts_h1 >= TP_VALUE_W'(tp_threshold_h1);
 
   // HIT COUNT REQUEST
   // The count lands a cycle after its decision, so that the flush, which comes
@@ -314,6 +351,44 @@ module dky_hit_finder
       hf_out_slot <= slot_h1;
       hf_out_over <= over_h1;
       hf_out_hit_prev <= hit_prev_h1 && !acquiring_prev_h1;
+    end
+  end
+
+  // TRIGGER-PRIMITIVE OUTPUT
+  // Fields load only for a contribution and are masked by its valid bit, so
+  // the port stays at zero in crossings that send no frame.
+  logic                  tp_valid_out;
+  logic [SLOT_W-1:0]     tp_slot_out;
+  logic                  tp_mark_out;
+  logic [TP_VALUE_W-1:0] tp_value_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_valid_out <= 1'b0;
+    end else begin
+      tp_valid_out <= valid_h1 && tp_valid_h1 && !hf_flush;
+    end
+  end
+
+  always_ff @(posedge output_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_slot_out <= '0;
+      tp_mark_out <= 1'b0;
+      tp_value_out <= '0;
+    end else if (valid_h1 && tp_valid_h1) begin
+      tp_slot_out <= slot_h1;
+      tp_mark_out <= tp_qualified_h1 && tp_mark_h1;
+      tp_value_out <= (tp_qualified_h1 && tp_above_h1) ? tp_counts_h1 : '0;
+    end
+  end
+
+  always_comb begin
+    hf_out_tp = '0;
+    if (tp_valid_out) begin
+      hf_out_tp.valid = 1'b1;
+      hf_out_tp.slot = tp_slot_out;
+      hf_out_tp.mark = tp_mark_out;
+      hf_out_tp.value = tp_value_out;
     end
   end
 

@@ -30,7 +30,8 @@ module dky_lane
   output lb_write_t                 lane_lb_write,
   output logic                      lane_st_acq_valid,
   output logic                      lane_st_acquiring,
-  output logic [ACC_W-1:0]          lane_st_acc
+  output logic [ACC_W-1:0]          lane_st_acc,
+  output lane_tp_t                  lane_tp_contrib
 );
 
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
@@ -189,6 +190,9 @@ module dky_lane
     logic                    look_ahead;  // the crossing before this sample was processed
     logic                    start;       // acquisition start, for the noise restart
     logic                    restart;     // return to RUN
+    logic                    tp_valid;    // physics slot of a TP-active crossing
+    logic                    tp_qualify;  // and TP_ENABLE set and unmasked
+    logic                    tp_mark;     // and saturated
   } hit_settings_t;
 
   chan_cfg_t                 l0_cfg;
@@ -199,6 +203,9 @@ module dky_lane
   logic                      l0_restart_pending;
   logic                      l0_physics;
   logic                      l0_look_ahead;
+  logic                      l0_tp_active;
+  logic                      l0_tp_valid;
+  logic                      l0_tp_qualify;
   logic [SLOTS_PER_LANE-1:0] prime_pending;
   logic [SLOTS_PER_LANE-1:0] restart_pending;
   logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop;
@@ -277,6 +284,14 @@ module dky_lane
   assign l0_look_ahead = (pl_lane_phase == '0) ? live_past[1] && !(skip_past[1] && l0_physics)
                                                : live_past[0] && !(skip_past[0] && l0_physics);
 
+  // Slot 10 enters at phase 0 of the next period, when the crossing record has
+  // moved on, so it takes the bit held at the capture cycle
+  logic tp_active_held;
+
+  assign l0_tp_active = (pl_lane_phase == '0) ? tp_active_held : tt_lane_xing.tp_active;
+  assign l0_tp_valid = l0_physics && l0_tp_active;
+  assign l0_tp_qualify = l0_tp_valid && l0_cfg.tp_enable && !ic_lane_sample.masked;
+
   always_comb begin
     l0_settings.masked = ic_lane_sample.masked;
     l0_settings.noise_mode = l0_cfg.thr_noise_mode;
@@ -287,6 +302,9 @@ module dky_lane
     l0_settings.look_ahead = l0_look_ahead;
     l0_settings.start = l0_start;
     l0_settings.restart = l0_restart;
+    l0_settings.tp_valid = l0_tp_valid;
+    l0_settings.tp_qualify = l0_tp_qualify;
+    l0_settings.tp_mark = l0_tp_qualify && ic_lane_sample.saturated;
   end
 
   // The settings travel with the sample through the filter's pass stages, to
@@ -435,30 +453,35 @@ module dky_lane
   logic              hf_out_hit_prev;
 
   dky_hit_finder u_hit_finder (
-    .clk              (lane_clk),
-    .rst_n            (rst_n),
-    .test_mode        (test_mode),
-    .hf_flush         (pl_lane_realign),
-    .hf_in_valid      (pz_out_valid),
-    .hf_in_slot       (pz_out_slot),
-    .hf_in_y          (pz_out_y),
-    .hf_in_acc        (read_acc_s7),
-    .hf_in_sigma      (read_sigma_s7),
-    .hf_in_acquiring  (read_acquiring_s7),
-    .hf_in_masked     (hf_settings.masked),
-    .hf_in_noise_mode (hf_settings.noise_mode),
-    .hf_in_thr_counts (hf_settings.threshold),
-    .hf_in_thr_mult   (hf_settings.threshold[THR_MULT_W-1:0]),
-    .hf_in_peak_only  (hf_settings.peak_only),
-    .hf_in_min_tot    (hf_settings.min_tot),
-    .hf_in_look_ahead (hf_settings.look_ahead),
-    .hf_out_valid     (hf_out_valid),
-    .hf_out_slot      (hf_out_slot),
-    .hf_out_over      (hf_out_over),
-    .hf_out_hit_prev  (hf_out_hit_prev),
-    .hf_rb_slot       (bank_rb_slot),
-    .hf_rb_hit_count  (hf_bank_hit_count),
-    .hf_rb_clear      (bank_hf_clear)
+    .clk                (lane_clk),
+    .rst_n              (rst_n),
+    .test_mode          (test_mode),
+    .hf_flush           (pl_lane_realign),
+    .hf_in_valid        (pz_out_valid),
+    .hf_in_slot         (pz_out_slot),
+    .hf_in_y            (pz_out_y),
+    .hf_in_acc          (read_acc_s7),
+    .hf_in_sigma        (read_sigma_s7),
+    .hf_in_acquiring    (read_acquiring_s7),
+    .hf_in_masked       (hf_settings.masked),
+    .hf_in_noise_mode   (hf_settings.noise_mode),
+    .hf_in_thr_counts   (hf_settings.threshold),
+    .hf_in_thr_mult     (hf_settings.threshold[THR_MULT_W-1:0]),
+    .hf_in_peak_only    (hf_settings.peak_only),
+    .hf_in_min_tot      (hf_settings.min_tot),
+    .hf_in_look_ahead   (hf_settings.look_ahead),
+    .hf_in_tp_valid     (hf_settings.tp_valid),
+    .hf_in_tp_qualify   (hf_settings.tp_qualify),
+    .hf_in_tp_mark      (hf_settings.tp_mark),
+    .hf_in_tp_threshold (cfg_lane_global.tp_threshold),
+    .hf_out_valid       (hf_out_valid),
+    .hf_out_slot        (hf_out_slot),
+    .hf_out_over        (hf_out_over),
+    .hf_out_hit_prev    (hf_out_hit_prev),
+    .hf_out_tp          (lane_tp_contrib),
+    .hf_rb_slot         (bank_rb_slot),
+    .hf_rb_hit_count    (hf_bank_hit_count),
+    .hf_rb_clear        (bank_hf_clear)
   );
 
   // HIT BITS
@@ -608,6 +631,15 @@ module dky_lane
     end else if (pl_lane_phase == PHASE_W'(PHASE_LAST) || pl_lane_realign) begin
       cal_gate_held <= tt_lane_ped_cal_gate;
       bcid_held <= tt_lane_ped_bcid;
+    end
+  end
+
+  // TP-active bit of the crossing whose slot 10 enters at the next phase 0
+  always_ff @(posedge update_held_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_active_held <= 1'b0;
+    end else if (pl_lane_phase == PHASE_W'(PHASE_LAST) || pl_lane_realign) begin
+      tp_active_held <= tt_lane_xing.tp_active;
     end
   end
 

@@ -110,6 +110,7 @@ module dky_top
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_keep;
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_gate;
   lb_write_t [NUM_LANES-1:0]               lane_lb_write;
+  lane_tp_t                                lane_tp_contrib [NUM_LANES];
 
   // READOUT SIGNALS
   lb_read_req_t                            eb_lb_read;
@@ -305,7 +306,8 @@ module dky_top
       .lane_lb_write          (lane_lb_write[lane]),
       .lane_st_acq_valid      (lane_st_acq_valid[lane]),
       .lane_st_acquiring      (lane_st_acquiring[lane]),
-      .lane_st_acc            (lane_st_acc[lane])
+      .lane_st_acc            (lane_st_acc[lane]),
+      .lane_tp_contrib        (lane_tp_contrib[lane])
     );
   end
 
