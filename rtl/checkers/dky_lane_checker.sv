@@ -44,7 +44,13 @@ module dky_lane_checker
   input logic                      lane_nk_hit,
   input logic                      upd_late,
   input logic                      l0_restart,
-  input logic                      restart_taken_late
+  input logic                      restart_taken_late,
+  // trigger-primitive contribution
+  input logic                      xing_tp_active,
+  input logic [TP_THRESHOLD_W-1:0] cfg_tp_threshold,
+  input logic                      tp_unqualified_in,
+  input logic [TP_THRESHOLD_W-1:0] tp_threshold_used,
+  input lane_tp_t                  lane_tp_contrib
 );
 
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS);
@@ -260,6 +266,73 @@ module dky_lane_checker
       |-> PHYSICS[ic_lane_sample.slot]
   );
 
+  // TRIGGER-PRIMITIVE CONTRIBUTION
+  // Slot 0 of crossing t leaves at phase 10 of P(t) and the others in P(t + 1),
+  // also in the strobe cycle of a realignment, so the crossing's TP-active bit
+  // is the record's at phase 10 and the one held at the last capture otherwise.
+  logic tp_active_prev_q;
+  logic contrib_tp_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_active_prev_q <= 1'b0;
+    end else if (pl_lane_phase == PHASE_W'(PHASE_LAST) || pl_lane_realign) begin
+      tp_active_prev_q <= xing_tp_active;
+    end
+  end
+
+  assign contrib_tp_active = (pl_lane_phase == PHASE_W'(PHASE_LAST)) ? xing_tp_active
+                                                                    : tp_active_prev_q;
+
+  tp_zero_without_valid: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !lane_tp_contrib.valid |-> lane_tp_contrib == '0
+  );
+
+  tp_zero_when_not_tp_active: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !contrib_tp_active |-> lane_tp_contrib == '0
+  );
+
+  tp_zero_when_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !ic_lane_enable |-> lane_tp_contrib == '0
+  );
+
+  tp_physics_only: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_tp_contrib.valid |-> PHYSICS[lane_tp_contrib.slot]
+  );
+
+  tp_slot_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_tp_contrib.valid |-> lane_tp_contrib.slot == slot_at(pl_lane_phase, TP_LANE_LATENCY - 1)
+  );
+
+  tp_with_finder_output: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_tp_contrib.valid |-> hf_out_valid && hf_out_slot == lane_tp_contrib.slot
+  );
+
+  // The working threshold is the setting seen as slot 0 entered the hit finder
+  tp_threshold_from_slot_0: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_tp_contrib.valid && lane_tp_contrib.slot == '0
+      |-> $past(tp_threshold_used) == $past(cfg_tp_threshold, HF_LATENCY)
+  );
+
+  tp_value_above_threshold: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_tp_contrib.value != '0 |-> lane_tp_contrib.value >= TP_VALUE_W'($past(tp_threshold_used))
+  );
+
+  // Masked, disabled or acquiring at the finder input
+  tp_unqualified_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lane_tp_contrib.valid && $past(tp_unqualified_in, HF_LATENCY)
+      |-> lane_tp_contrib.value == '0 && !lane_tp_contrib.mark
+  );
+
   // COVER POINTS
   // Sampled with arguments, as the tracker checker's, because the checker is bound once per lane
   /* verilator lint_off VARHIDDEN */
@@ -321,5 +394,10 @@ bind dky_lane dky_lane_checker #(
   .lane_nk_hit        (lane_nk_hit),
   .upd_late           (hist_lane_upd_late),
   .l0_restart         (l0_restart),
-  .restart_taken_late (l0_restart && !ic_lane_sample.restart)
+  .restart_taken_late (l0_restart && !ic_lane_sample.restart),
+  .xing_tp_active     (tt_lane_xing.tp_active),
+  .cfg_tp_threshold   (cfg_lane_global.tp_threshold),
+  .tp_unqualified_in  (pz_out_valid && (read_acquiring_s7 || !hf_settings.tp_qualify)),
+  .tp_threshold_used  (u_hit_finder.tp_threshold_h1),
+  .lane_tp_contrib    (lane_tp_contrib)
 );
