@@ -273,6 +273,37 @@ leaving OFF compares the mode with that of the slot's own last presented crossin
 unmask start with the slot's last mask, so a start whose crossing a realignment cut reaches the
 slot with its next sample.
 
+Trigger-primitive contribution
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hit finder forms the lane's share of the tower sums beside ``over(t)``, from the same
+``D(t)`` and acquiring flag, and registers it on ``lane_tp_contrib`` at ``L0 + 9``. Slot ``s``
+of crossing ``t`` therefore leaves ``TP_LANE_LATENCY = 10`` cycles after phase ``s`` of
+``P(t)``, which is phase 10 of ``P(t)`` for slot 0 and phase ``s - 1`` of ``P(t + 1)`` for the
+others.
+
+The lane forms three flags at ``L0`` and adds them to the tag that carries the hit-finder
+settings through the filter:
+
+- ``tp_valid``: a physics slot of a TP-active crossing;
+- ``tp_qualify``: also unmasked and with ``TP_ENABLE`` set in the slot's channel settings;
+- ``tp_mark``: also saturated.
+
+Slot 10 enters at phase 0 of the next period, when ``tt_all_xing`` already describes the next
+crossing, so the lane holds the TP-active bit of the record at each capture cycle for it. In
+stage 1 the hit finder drops the qualification of an acquiring slot and compares ``D(t) >>> 10``
+with its working copy of ``TP_THRESHOLD``. The copy is taken when slot 0 of a crossing enters
+stage 1, from the input cycle at phase 8 of ``P(t)``, and serves the other slots, the last of
+which enters at phase 7 of ``P(t + 1)``. A commit must load ``TP_THRESHOLD`` at stage 0 for
+crossing ``B`` to use the new value in all of its slots.
+
+The output fields are clocked only for a valid contribution, and the port is cleared whenever
+its valid bit is low, so it stays at zero in crossings that are not TP-active and while the
+lane clock is stopped. A realigning strobe at phase ``p`` of ``P(n)`` drops contributions as it
+drops hit bits. Slot ``p + 1`` of ``n - 1`` is in the output register in the strobe cycle and
+leaves, slot ``p + 2`` is in stage 1 and is flushed, and the flushed filter passes no slot of
+``n``.
+
 Tracker stages
 ~~~~~~~~~~~~~~
 
