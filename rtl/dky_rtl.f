@@ -30,6 +30,7 @@ rtl/dky_neighbor_keep.sv
 rtl/dky_self_test.sv
 rtl/dky_latency_buffer.sv
 rtl/dky_trigger_timing.sv
+rtl/dky_trigger_primitive.sv
 rtl/dky_event_builder_lane.sv
 rtl/dky_event_builder.sv
 rtl/dky_derandomizer.sv

@@ -20,6 +20,7 @@ rtl/checkers/dky_latency_buffer_checker.sv
 rtl/checkers/dky_event_builder_checker.sv
 rtl/checkers/dky_phase_lock_checker.sv
 rtl/checkers/dky_trigger_timing_checker.sv
+rtl/checkers/dky_trigger_primitive_checker.sv
 rtl/checkers/dky_apb_regs_checker.sv
 rtl/checkers/dky_cfg_regs_checker.sv
 rtl/checkers/dky_cfg_global_checker.sv

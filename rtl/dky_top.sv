@@ -452,8 +452,30 @@ module dky_top
   );
 
   // TRIGGER PRIMITIVES
-  assign tp_data  = '0;
-  assign tp_valid = 1'b0;
-  assign tp_first = 1'b0;
+  // Stand-ins for the lane contributions and the TP settings, tied off until the
+  // lanes and the configuration drive them
+  lane_tp_t lane_tp_contrib [NUM_LANES];
+  tp_cfg_t  cfg_tp_cfg;
+
+  assign lane_tp_contrib = '{default: '0};
+  assign cfg_tp_cfg = '0;
+
+  dky_trigger_primitive #(
+    .NUM_CHANNELS (NUM_CHANNELS)
+  ) u_trigger_primitive (
+    .clk             (clk),
+    .rst_n           (rst_n_core),
+    .test_mode       (test_mode),
+    .pl_tp_phase     (pl_all_phase),
+    .pl_tp_capture   (pl_all_capture),
+    .pl_tp_start     (pl_all_start),
+    .pl_tp_realign   (pl_all_realign),
+    .tt_tp_xing      (tt_all_xing),
+    .cfg_tp_cfg      (cfg_tp_cfg),
+    .lane_tp_contrib (lane_tp_contrib),
+    .tp_data         (tp_data),
+    .tp_valid        (tp_valid),
+    .tp_first        (tp_first)
+  );
 
 endmodule

@@ -1,0 +1,154 @@
+// Assertions for dky_trigger_primitive.
+module dky_trigger_primitive_checker
+  import dky_pkg::*;
+#(
+  parameter int NUM_CHANNELS = 128,
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+) (
+  input logic               clk,
+  input logic               rst_n,
+  input logic [PHASE_W-1:0] pl_tp_phase,
+  input logic               pl_tp_capture,
+  input logic               pl_tp_start,
+  input logic               pl_tp_realign,
+  /* verilator lint_off UNUSEDSIGNAL */  // the TP-active bit alone
+  input xing_info_t         tt_tp_xing,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input lane_tp_t           lane_tp_contrib[NUM_LANES],
+  input logic [LINK_W-1:0]  tp_data,
+  input logic               tp_valid,
+  input logic               tp_first,
+  input logic               unit_clock_enable,
+  input logic               arrival_live_q,
+  input logic [SLOT_W-1:0]  arrival_slot_q,
+  input logic               sum1_valid_q,
+  input logic [SLOT_W-1:0]  sum1_slot_q,
+  input logic               sum1_buffer_q,
+  input logic               code_valid_q,
+  input logic [SLOT_W-1:0]  code_slot_q,
+  input logic               code_buffer_q
+);
+
+  localparam int TP_WORDS = tp_words(NUM_CHANNELS);
+  localparam int LAST_PHYSICS_SLOT = (NUM_CHANNELS - 1) / NUM_LANES;
+  localparam int CODE_STAGE = 2;  // arrival to the coding cycle
+  localparam int ACTIVE_DEPTH = D_TP + 1;
+  localparam logic [PHASE_W-1:0] LAST_WORD_PHASE = PHASE_W'(TP_WORDS);
+
+  // BUILD LIMITS
+  // Below this latency slot p + 2 of crossing n - 1 arrives before the strobe,
+  // above it slot p + 1 arrives after the cut crossing's start, and past the
+  // last bound the header of n - 2 after a strobe at phase 0 is due before its
+  // last slot is coded. Crossing t + 2 overwrites the buffer of t while t is sent.
+  initial begin
+    latency_not_early: assert (TP_LANE_LATENCY >= SLOTS_PER_LANE - 1);
+    latency_not_late: assert (TP_LANE_LATENCY <= SLOTS_PER_LANE);
+    header_in_time: assert (TP_LANE_LATENCY + LAST_PHYSICS_SLOT + CODE_STAGE
+                            <= (D_TP - 1) * SLOTS_PER_LANE);
+    two_buffers_suffice: assert (D_TP <= 3);
+    towers_span_two_slots: assert (NUM_LANES >= TOWER_CHANNELS);
+  end
+
+  // TP-ACTIVE HISTORY
+  // Bit k is crossing t - k - 1 in the start cycle of P(t), and crossing t - k after it
+  logic [ACTIVE_DEPTH-1:0] active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+    end else if (pl_tp_start) begin
+      active_q <= {active_q[ACTIVE_DEPTH-2:0], tt_tp_xing.tp_active};
+    end
+  end
+
+  // PORT
+  idle_in_reset: assert property (
+    @(posedge clk)
+    !rst_n |-> (!tp_valid && !tp_first && tp_data == '0)
+  );
+
+  zero_between_words: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !tp_valid |-> (!tp_first && tp_data == '0)
+  );
+
+  words_on_frame_phases: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tp_valid |-> pl_tp_phase <= LAST_WORD_PHASE
+  );
+
+  first_is_header_at_phase_zero: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tp_first |-> (tp_valid && pl_tp_phase == '0 && tp_data[LINK_W-1-:8] == TP_MARKER
+                  && tp_data[9:8] == 2'b00)
+  );
+
+  phase_zero_word_is_header: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (tp_valid && pl_tp_phase == '0) |-> tp_first
+  );
+
+  header_for_active_crossing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_tp_start |-> (tp_first == active_q[D_TP-1])
+  );
+
+  words_for_active_crossing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (tp_valid && !pl_tp_start) |-> active_q[D_TP]
+  );
+
+  frame_runs_to_last_word: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (tp_valid && pl_tp_phase < LAST_WORD_PHASE && !pl_tp_capture) |=> tp_valid
+  );
+
+  frame_cut_at_strobe: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_tp_realign |=> (!tp_valid || tp_first)
+  );
+
+  // PIPELINE
+  slots_in_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (sum1_valid_q && sum1_slot_q != '0) |->
+      ($past(sum1_valid_q) && $past(sum1_slot_q) + 1'b1 == sum1_slot_q)
+  );
+
+  // A slot that starts inside a tower adds the partial sum in the coding stage
+  carry_from_same_crossing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (sum1_valid_q && ((32'(sum1_slot_q) * NUM_LANES) % TOWER_CHANNELS != 0)) |->
+      (code_valid_q && code_slot_q + 1'b1 == sum1_slot_q && code_buffer_q == sum1_buffer_q)
+  );
+
+  coding_follows_sums: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    code_valid_q == $past(sum1_valid_q)
+  );
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    contribution_on_its_slot: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (lane_tp_contrib[lane].valid && arrival_live_q) |->
+        lane_tp_contrib[lane].slot == arrival_slot_q
+    );
+
+    nothing_outside_summed_crossing: assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (lane_tp_contrib[lane].valid && !arrival_live_q) |->
+        (!lane_tp_contrib[lane].mark && lane_tp_contrib[lane].value == '0)
+    );
+  end
+
+  // CLOCK GATE
+  idle_when_gated: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !unit_clock_enable |-> (!tp_valid && !arrival_live_q && !sum1_valid_q && !code_valid_q)
+  );
+
+endmodule
+
+bind dky_trigger_primitive dky_trigger_primitive_checker #(
+  .NUM_CHANNELS (NUM_CHANNELS)
+) u_checker (.*);
