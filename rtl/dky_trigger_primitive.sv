@@ -562,8 +562,11 @@ module dky_trigger_primitive
   end
 
   // Tower 0 at [31:25] of word 1, zeros after the last tower
-  logic [BUFFERS-1:0][FRAME_W-1:0]             frame_bits;
+  localparam int PHASES = 1 << PHASE_W;
+
+  logic [BUFFERS-1:0][FRAME_W-1:0]              frame_bits;
   logic [BUFFERS-1:0][TP_WORDS-1:0][LINK_W-1:0] frame_words;
+  logic [BUFFERS-1:0][PHASES-1:0][LINK_W-1:0]   phase_words;  // word w at phase w - 1
 
   always_comb begin
     frame_bits = '0;
@@ -575,6 +578,15 @@ module dky_trigger_primitive
   end
 
   assign frame_words = frame_bits;
+
+  always_comb begin
+    phase_words = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int w = 1; w <= TP_WORDS; w++) begin
+        phase_words[b][w-1] = frame_words[b][TP_WORDS-w];
+      end
+    end
+  end
 
   // PORT
   // The header of crossing t - 3 is loaded by the capture that ends P(t - 1). At a
@@ -610,11 +622,8 @@ module dky_trigger_primitive
                    header_crc};
   end
 
-  // Word w (1 to TP_WORDS) is loaded in the cycle at phase w - 1
   assign word_due = word_record.active && (pl_tp_phase <= LAST_WORD_PHASE);
-  assign word_data = word_record.empty
-                   ? '0
-                   : frame_words[word_record.buffer][LAST_WORD_PHASE-pl_tp_phase];
+  assign word_data = word_record.empty ? '0 : phase_words[word_record.buffer][pl_tp_phase];
   assign port_load = pl_tp_capture || word_due || tp_valid;
 
   always_ff @(posedge unit_clk or negedge rst_n) begin
