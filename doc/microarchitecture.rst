@@ -35,6 +35,9 @@ Units
        (keep selection, truncation, derandomizer writes)
    * - ``dky_derandomizer``
      - per-lane 256-item memories, prefetch FIFOs, descriptor FIFO, high-water mark
+   * - ``dky_trigger_primitive``
+     - lane alignment, tower adders and carry, floating coder, two frame buffers, CRC-8
+       accumulators, trigger-primitive port
    * - ``dky_link_framer``
      - descriptor copy, header, bitmap, flags, payload sequencer, ``dky_link_walker`` (channel
        walk and lane queue) and ``dky_link_packer`` (bit packer, CRC-32, skid buffer)
@@ -499,6 +502,74 @@ take, and the framer reads the head in the cycle of the frame start, so a macro,
 come a cycle after the address, would also need a head register of 460 flops. The macros would be
 larger as well. A 460-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2 each, 3,035 um2
 in all, while the 7,360 flops have no reset and take 0.292 um2 each, 2,146 um2 in all.
+
+Trigger primitives
+------------------
+
+``dky_trigger_primitive`` keeps its own crossing timing. In the start cycle of ``P(t)`` it puts
+a mark with the TP-active bit of ``t`` and its buffer (the crossing's parity) into a delay line
+of ``TP_LANE_LATENCY - 1`` stages, so the mark leaves the line as slot 0 of ``t`` arrives from the
+lanes. From there a slot counter names the slot of every arriving cycle. Contributions with
+``valid`` low, and those of slots that hold no physics channel, are taken as zero, and the
+``slot`` field is only checked by an assertion.
+
+With ``A = C(t) + s + TP_LANE_LATENCY``, the cycle in which slot ``s`` of crossing ``t`` arrives
+(``C(t)`` the start cycle of ``P(t)``), the stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - ``A``
+     - qualify, align the lanes to tower groups, add pairs of values, OR the marks
+   * - ``A + 1``
+     - add the pairs of each group, and for group 0 the carried partial sum; at slot 0 the
+       working copy of ``TP_CTRL.SHIFT`` is loaded at the end of this cycle
+   * - ``A + 2``
+     - shift, code, write the towers whose last channel is in slot ``s``, add their CRC
+       columns and marks to the buffer's accumulators
+   * - capture ending ``P(t+2)``
+     - header of ``t`` loaded into the port register
+   * - phase ``w - 1`` of ``P(t+3)``
+     - tower word ``w`` loaded, so it is driven at phase ``w``
+
+With ``TP_LANE_LATENCY = 10`` slot 0 arrives at phase 10 of ``P(t)``, and the working copy of
+SHIFT for ``t`` is taken at the end of phase 0 of ``P(t+1)``.
+
+- Tower ``j`` is aligned to group ``k`` of a slot, the four aligned entries ``4k`` to ``4k + 3``.
+  Aligned entry ``a`` of slot ``s`` is lane ``a - o(s)``, with ``o(s) = (s * NUM_LANES) mod 4``.
+  When ``NUM_LANES`` is a multiple of 4, ``o`` is always 0 and the select is wired. At 10
+  lanes ``o`` is 0 in even slots and 2 in odd ones, the even slot leaves the tower of channels
+  ``10s + 8`` to ``10s + 11`` half summed in group 2, and the odd slot adds that group's sum
+  register into its group 0 in the second adder stage. Slot 0 never takes a carry, so nothing
+  crosses from one crossing to the next.
+- Coding and the CRC run in the cycle after the sums. Because the message has a fixed length,
+  the CRC-8 is the CRC of the header with zero flags and towers, plus one constant column for
+  every set bit. Each slot adds the columns of its codes into the accumulator of its buffer,
+  and the BCID, SATURATED and LOST columns are added when the header is loaded. A realigning
+  strobe at phase 0 of ``P(n)`` loads the header of ``n - 2`` in the cycle that codes its slot
+  10, so the header is built from the next state of the accumulators.
+- Two frame buffers of ``7 * NUM_TOWERS`` bits, with their accumulators, alternate by crossing.
+  Crossing ``t + 2`` writes the buffer of ``t`` while ``t`` is sent, slot ``s`` at the end of
+  phase ``s + 1`` of ``P(t+3)``, at least one cycle after the word that holds its towers has
+  left.
+- Three crossing records (TP-active, BCID, buffer, LOST, empty) shift at every capture.
+  The header comes from the second and the words from the third.
+- A realigning strobe at phase ``p`` of ``P(n)`` clears the TP-active bit of the marks in the
+  delay line, which holds the mark of ``n``, so ``n`` is never summed. Its record is marked
+  empty and lost, so its frame carries zero tower words and SATURATED clear. The arrival stage
+  drops slots ``p + 2`` and later of ``n - 1``, which arrive after the strobe, and their towers
+  are written as zero. The record of ``n - 1`` takes LOST when ``p <= 8``. The capture of the
+  strobe loads the header of ``n - 2``, so the frame of ``n - 3`` ends with the word of the
+  strobe cycle.
+- Every register of the unit runs on one gated clock, enabled while the current crossing or one
+  of the three records is TP-active. When the gate closes every record is idle, so the frozen
+  registers hold what idle ones would. The frame buffers and accumulators have a second gate,
+  open while the coding stage holds a slot.
+- The timing above holds for ``TP_LANE_LATENCY`` of 10 or 11, and the header of ``n - 2``
+  after a strobe at phase 0 needs ``TP_LANE_LATENCY + (last physics slot) + 2 <= 22``, so 10 at
+  the default build. The checker asserts these limits at elaboration.
 
 Configuration clocks
 --------------------
