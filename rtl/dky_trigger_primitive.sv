@@ -601,6 +601,7 @@ module dky_trigger_primitive
   logic [LINK_W-1:0]   header_word;
   logic                word_due;
   logic [LINK_W-1:0]   word_data;
+  logic [LINK_W-1:0]   header_data;
   logic                port_load;
 
   assign header_record = record_q[D_TP-1];
@@ -623,8 +624,15 @@ module dky_trigger_primitive
   end
 
   assign word_due = word_record.active && (pl_tp_phase <= LAST_WORD_PHASE);
-  assign word_data = word_record.empty ? '0 : phase_words[word_record.buffer][pl_tp_phase];
-  assign port_load = pl_tp_capture || word_due || tp_valid;
+  assign word_data = (word_due && !word_record.empty)
+                   ? phase_words[word_record.buffer][pl_tp_phase]
+                   : '0;
+  assign header_data = header_record.active ? header_word : '0;
+
+  // The capture arrives late in its cycle, so it only makes the last select. A
+  // pending header keeps the register loading, and without a capture it loads
+  // the word or zero, as it would have.
+  assign port_load = header_record.active || word_due || tp_valid;
 
   always_ff @(posedge unit_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,19 +640,9 @@ module dky_trigger_primitive
       tp_valid <= 1'b0;
       tp_first <= 1'b0;
     end else if (port_load) begin
-      if (pl_tp_capture) begin
-        tp_data <= header_record.active ? header_word : '0;
-        tp_valid <= header_record.active;
-        tp_first <= header_record.active;
-      end else if (word_due) begin
-        tp_data <= word_data;
-        tp_valid <= 1'b1;
-        tp_first <= 1'b0;
-      end else begin
-        tp_data <= '0;
-        tp_valid <= 1'b0;
-        tp_first <= 1'b0;
-      end
+      tp_data <= pl_tp_capture ? header_data : word_data;
+      tp_valid <= pl_tp_capture ? header_record.active : word_due;
+      tp_first <= pl_tp_capture && header_record.active;
     end
   end
 
