@@ -305,8 +305,8 @@ module dky_trigger_primitive
 
   // ARRIVAL TIMING
   // Slot s of crossing t leaves the lanes TP_LANE_LATENCY cycles after phase s
-  // of P(t). A realigning strobe clears the marks in flight, so the crossing
-  // that it cuts is never summed.
+  // of P(t). A realigning strobe clears the marks in flight and the one leaving
+  // the line, so the crossing that it cuts is never summed.
   arrival_mark_t               mark_now;
   arrival_mark_t [DELAY-1:0]   mark_q;
   logic                        arrival_live_q;
@@ -314,7 +314,7 @@ module dky_trigger_primitive
   logic                        arrival_buffer_q;
   logic [SLOT_W-1:0]           arrival_kept_q;
   logic                        arrival_take;
-  logic [LANE_OFFSET_W-1:0]         arrival_offset;
+  logic [LANE_OFFSET_W-1:0]    arrival_offset;
 
   always_comb begin
     mark_now.start = pl_tp_start;
@@ -342,7 +342,7 @@ module dky_trigger_primitive
       arrival_slot_q <= '0;
       arrival_buffer_q <= 1'b0;
     end else if (mark_q[DELAY-1].start) begin
-      arrival_live_q <= mark_q[DELAY-1].active;
+      arrival_live_q <= mark_q[DELAY-1].active && !pl_tp_realign;
       arrival_slot_q <= '0;
       arrival_buffer_q <= mark_q[DELAY-1].buffer;
     end else if (arrival_live_q) begin
