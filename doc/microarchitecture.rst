@@ -569,7 +569,11 @@ SHIFT for ``t`` is taken at the end of phase 0 of ``P(t+1)``.
   open while the coding stage holds a slot.
 - The timing above holds for ``TP_LANE_LATENCY`` of 10 or 11, and the header of ``n - 2``
   after a strobe at phase 0 needs ``TP_LANE_LATENCY + (last physics slot) + 2 <= 22``, so 10 at
-  the default build. The checker asserts these limits at elaboration.
+  the default build. The checker asserts these limits at the start of simulation.
+- The capture and realign signals arrive late in their cycle (0.6 of the period at the unit's
+  pins). The capture only makes the last select between the header and the word of the port
+  register, whose enable comes from the records alone. In synthesis of the unit at the slow
+  corner the worst path runs from the capture to ``tp_data`` with 100 ps of slack.
 
 Configuration clocks
 --------------------
