@@ -389,7 +389,8 @@ module dky_trigger_primitive
     aligned_mark = '0;
     for (int a = 0; a < ALIGN_W; a++) begin
       for (int offset = 0; offset <= max_offset(); offset++) begin
-        if (a - offset >= 0 && a - offset < NUM_LANES && arrival_offset == LANE_OFFSET_W'(offset)) begin
+        if (a - offset >= 0 && a - offset < NUM_LANES
+            && arrival_offset == LANE_OFFSET_W'(offset)) begin
           aligned_value[a] = lane_value[a-offset];
           aligned_mark[a] = lane_mark[a-offset];
         end
@@ -422,9 +423,10 @@ module dky_trigger_primitive
     if (arrival_live_q) begin
       for (int g = 0; g < GROUPS; g++) begin
         for (int h = 0; h < 2; h++) begin
-          sum1_pair_q[g][h] <= PAIR_W'(aligned_value[4*g+2*h]) + PAIR_W'(aligned_value[4*g+2*h+1]);
+          sum1_pair_q[g][h] <= PAIR_W'(aligned_value[TOWER_CHANNELS*g+2*h])
+                             + PAIR_W'(aligned_value[TOWER_CHANNELS*g+2*h+1]);
         end
-        sum1_mark_q[g] <= |aligned_mark[4*g+:TOWER_CHANNELS];
+        sum1_mark_q[g] <= |aligned_mark[TOWER_CHANNELS*g+:TOWER_CHANNELS];
       end
     end
   end
@@ -542,7 +544,8 @@ module dky_trigger_primitive
       tower_saturated_next[b] = tower_saturated_q[b];
       if (buffer_write[b]) begin
         tower_crc_next[b] = ((code_slot_q == '0) ? '0 : tower_crc_q[b]) ^ code_syndrome;
-        tower_saturated_next[b] = ((code_slot_q == '0) ? 1'b0 : tower_saturated_q[b]) || code_saturated;
+        tower_saturated_next[b] = ((code_slot_q == '0) ? 1'b0 : tower_saturated_q[b])
+                                || code_saturated;
       end
     end
   end
