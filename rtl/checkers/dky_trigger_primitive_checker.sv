@@ -26,7 +26,10 @@ module dky_trigger_primitive_checker
   input logic               sum1_buffer_q,
   input logic               code_valid_q,
   input logic [SLOT_W-1:0]  code_slot_q,
-  input logic               code_buffer_q
+  input logic               code_buffer_q,
+  input logic               header_active,
+  input logic               header_empty,
+  input logic               header_buffer
 );
 
   localparam int TP_WORDS = tp_words(NUM_CHANNELS);
@@ -127,6 +130,14 @@ module dky_trigger_primitive_checker
     code_valid_q == $past(sum1_valid_q)
   );
 
+  // A header loaded while its buffer is coded takes the last slot of its own
+  // crossing; crossing t + 2 must not have started there
+  header_after_own_slots: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (pl_tp_capture && header_active && !header_empty && code_valid_q
+     && code_buffer_q == header_buffer) |-> code_slot_q == SLOT_W'(SLOTS_PER_LANE - 1)
+  );
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     contribution_on_its_slot: assert property (
       @(posedge clk) disable iff (!rst_n)
@@ -151,4 +162,9 @@ endmodule
 
 bind dky_trigger_primitive dky_trigger_primitive_checker #(
   .NUM_CHANNELS (NUM_CHANNELS)
-) u_checker (.*);
+) u_checker (
+  .header_active (header_record.active),
+  .header_empty  (header_record.empty),
+  .header_buffer (header_record.buffer),
+  .*
+);
