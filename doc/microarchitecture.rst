@@ -524,8 +524,8 @@ With ``A = C(t) + s + TP_LANE_LATENCY``, the cycle in which slot ``s`` of crossi
    * - ``A``
      - qualify, align the lanes to tower groups, add pairs of values, OR the marks
    * - ``A + 1``
-     - add the pairs of each group, and for group 0 the carried partial sum; at slot 0 the
-       working copy of ``TP_CTRL.SHIFT`` is loaded at the end of this cycle
+     - add the pairs of each group, and for group 0 the carried partial sum. At slot 0 the
+       working copy of ``TP_CTRL.SHIFT`` is loaded at the end of this cycle.
    * - ``A + 2``
      - shift, code, write the towers whose last channel is in slot ``s``, add their CRC
        columns and marks to the buffer's accumulators
@@ -563,17 +563,19 @@ SHIFT for ``t`` is taken at the end of phase 0 of ``P(t+1)``.
   are written as zero. The record of ``n - 1`` takes LOST when ``p <= 8``. The capture of the
   strobe loads the header of ``n - 2``, so the frame of ``n - 3`` ends with the word of the
   strobe cycle.
-- Every register of the unit runs on one gated clock, enabled while the current crossing or one
-  of the three records is TP-active. When the gate closes every record is idle, so the frozen
-  registers hold what idle ones would. The frame buffers and accumulators have a second gate,
-  open while the coding stage holds a slot.
+- The unit's registers run on one gated clock, enabled while the current crossing or one of the
+  three records is TP-active. When the gate closes every record is idle, so the frozen
+  registers hold what idle ones would. The frame buffers and accumulators have a gate of their
+  own, open while the coding stage holds a slot.
 - The timing above holds for ``TP_LANE_LATENCY`` of 10 or 11, and the header of ``n - 2``
   after a strobe at phase 0 needs ``TP_LANE_LATENCY + (last physics slot) + 2 <= 22``, so 10 at
   the default build. The checker asserts these limits at the start of simulation.
 - The capture and realign signals arrive late in their cycle (0.6 of the period at the unit's
   pins). The capture only makes the last select between the header and the word of the port
   register, whose enable comes from the records alone. In synthesis of the unit at the slow
-  corner the worst path runs from the capture to ``tp_data`` with 100 ps of slack.
+  corner the worst path runs from the capture to ``tp_data`` with 91 ps of slack. The longest
+  path between registers, from the SHIFT copy through the coder and the CRC-8 to the header,
+  has 273 ps.
 
 Configuration clocks
 --------------------
