@@ -35,6 +35,9 @@ Units
        (keep selection, truncation, derandomizer writes)
    * - ``dky_derandomizer``
      - per-lane 256-item memories, prefetch FIFOs, descriptor FIFO, high-water mark
+   * - ``dky_trigger_primitive``
+     - lane alignment, tower adders and carry, floating coder, two frame buffers, CRC-8
+       accumulators, trigger-primitive port
    * - ``dky_link_framer``
      - descriptor copy, header, bitmap, flags, payload sequencer, ``dky_link_walker`` (channel
        walk and lane queue) and ``dky_link_packer`` (bit packer, CRC-32, skid buffer)
@@ -68,15 +71,17 @@ Crossing signals
 ``dky_trigger_timing`` registers ``tt_all_xing`` at the capture cycle, so it describes crossing
 ``n`` for the whole of ``P(n)``: BCID, orbit, crossing address (``n`` modulo
 ``BUFFER_CROSSINGS``), run mode, calibration window, ``back_end_active`` (RUN or any event
-outstanding at the capture cycle) and ``skip``. ``tt_lane_ped_cal_gate`` and
-``tt_lane_ped_bcid`` describe crossing ``n - 7`` during ``P(n)``, for the pedestal update.
+outstanding at the capture cycle), ``skip`` and ``tp_active`` (RUN with
+``cfg_tt_trig.tp_enable`` set). ``tt_lane_ped_cal_gate`` and ``tt_lane_ped_bcid`` describe
+crossing ``n - 7`` during ``P(n)``, for the pedestal update.
 
 ``skip`` is set when the crossing's run mode is PEDESTAL and the low ``cfg_tt_trig.ped_decim``
 bits of its BCID, as formed in the capture cycle after BCR, RESYNC or the orbit wrap, are not
 all zero. ``cfg_tt_trig.ped_decim`` is the stage-0 copy of ``PEDESTAL.DECIM``, so crossing ``B``
-of a commit still uses the old value. Both candidates of the BCID are tested from registers and
-settings alone, and the input capture needs the decision in the capture cycle itself, for its
-clock gate:
+of a commit still uses the old value. ``cfg_tt_trig.tp_enable`` is the stage-0 copy of
+``TP_CTRL.ENABLE`` and is read at the capture in the same way. Both candidates of the BCID are
+tested from registers and settings alone, and the input capture needs the decision in the
+capture cycle itself, for its clock gate:
 
 - ``tt_ic_skip_natural``: the crossing captured in this cycle is skipped if it takes the
   natural BCID (the successor, or 0 at the orbit wrap);
@@ -109,12 +114,12 @@ its dirty staged values on its stage:
    * - Stage
      - Values
    * - 0
-     - channel mask, thresholds, filter coefficients (lane banks); saturation, pile-up, shadow
-       baseline, every trigger setting (``cfg_tt_trig``, with the copy of ``PEDESTAL.DECIM`` for
-       the skip); self-test settings and shape table
-       (``cfg_st_cfg``, ``cfg_st_shapes``)
+     - channel mask, thresholds, filter coefficients and ``TP_ENABLE`` (lane banks); saturation,
+       pile-up, shadow baseline, ``TP_THRESHOLD``, every trigger setting (``cfg_tt_trig``, with
+       the copies of ``PEDESTAL.DECIM`` for the skip and of ``TP_CTRL.ENABLE`` for the TP-active
+       bit); self-test settings and shape table (``cfg_st_cfg``, ``cfg_st_shapes``)
    * - 1
-     - peak-only and minimum time over threshold
+     - peak-only and minimum time over threshold; ``TP_CTRL.SHIFT`` (``cfg_tp_cfg``)
    * - 2
      - edge selects (read in the last cycle of ``P(t+2)``, when ``H(t)`` is loaded)
    * - 4
@@ -137,6 +142,17 @@ from phase 1 of ``P(B + i)``. ``cfg_all_global`` fields change at their stage. A
 carries the value along with the slot, so that crossing ``t`` always sees the values active for
 ``t``. ``ORBIT_LEN`` and ``BCID_PRESET`` act from the BCID of crossing ``B + 1``, because the
 BCID of ``B`` is formed at its capture cycle.
+
+The trigger-primitive settings are latched once per crossing by their users, when slot 0 of the
+crossing reaches the stage that uses them, and held for its other slots. The load stage bounds
+the cycle of that latch:
+
+- ``TP_THRESHOLD`` is loaded at stage 0, so the lane must latch it for crossing ``t`` in a cycle
+  from phase 1 of ``P(t)`` to phase 0 of ``P(t+1)``.
+- ``TP_CTRL.SHIFT`` is loaded at stage 1, so the trigger-primitive unit must latch it for
+  crossing ``t`` in a cycle from phase 1 of ``P(t+1)`` to phase 0 of ``P(t+2)``.
+- The channel ``TP_ENABLE`` is loaded at stage 0 with the mask and reaches the lane with the
+  slot's other settings in its ``L0`` cycle.
 
 Lane pipeline
 -------------
@@ -272,6 +288,37 @@ the slot, since stage-0 values change at the end of phase 0. The start on
 leaving OFF compares the mode with that of the slot's own last presented crossing, like the
 unmask start with the slot's last mask, so a start whose crossing a realignment cut reaches the
 slot with its next sample.
+
+Trigger-primitive contribution
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hit finder forms the lane's share of the tower sums beside ``over(t)``, from the same
+``D(t)`` and acquiring flag, and registers it on ``lane_tp_contrib`` at ``L0 + 9``. Slot ``s``
+of crossing ``t`` therefore leaves ``TP_LANE_LATENCY = 10`` cycles after phase ``s`` of
+``P(t)``, which is phase 10 of ``P(t)`` for slot 0 and phase ``s - 1`` of ``P(t + 1)`` for the
+others.
+
+The lane forms three flags at ``L0`` and adds them to the tag that carries the hit-finder
+settings through the filter:
+
+- ``tp_valid``: a physics slot of a TP-active crossing;
+- ``tp_qualify``: also unmasked and with ``TP_ENABLE`` set in the slot's channel settings;
+- ``tp_mark``: also saturated.
+
+Slot 10 enters at phase 0 of the next period, when ``tt_all_xing`` already describes the next
+crossing, so the lane holds the TP-active bit of the record at each capture cycle for it. In
+stage 1 the hit finder drops the qualification of an acquiring slot and compares ``D(t) >>> 10``
+with its working copy of ``TP_THRESHOLD``. The copy is taken when slot 0 of a crossing enters
+stage 1, from the input cycle at phase 8 of ``P(t)``, and serves the other slots, the last of
+which enters at phase 7 of ``P(t + 1)``. A commit must load ``TP_THRESHOLD`` at stage 0 for
+crossing ``B`` to use the new value in all of its slots.
+
+The output fields are clocked only for a valid contribution, and the port is cleared whenever
+its valid bit is low, so it stays at zero in crossings that are not TP-active and while the
+lane clock is stopped. A realigning strobe at phase ``p`` of ``P(n)`` drops contributions as it
+drops hit bits. Slot ``p + 1`` of ``n - 1`` is in the output register in the strobe cycle and
+leaves, slot ``p + 2`` is in stage 1 and is flushed, and the flushed filter passes no slot of
+``n``.
 
 Tracker stages
 ~~~~~~~~~~~~~~
@@ -500,6 +547,80 @@ come a cycle after the address, would also need a head register of 460 flops. Th
 larger as well. A 460-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2 each, 3,035 um2
 in all, while the 7,360 flops have no reset and take 0.292 um2 each, 2,146 um2 in all.
 
+Trigger primitives
+------------------
+
+``dky_trigger_primitive`` keeps its own crossing timing. In the start cycle of ``P(t)`` it puts
+a mark with the TP-active bit of ``t`` and its buffer (the crossing's parity) into a delay line
+of ``TP_LANE_LATENCY - 1`` stages, so the mark leaves the line as slot 0 of ``t`` arrives from the
+lanes. From there a slot counter names the slot of every arriving cycle. Contributions with
+``valid`` low, and those of slots that hold no physics channel, are taken as zero, and the
+``slot`` field is only checked by an assertion.
+
+With ``A = C(t) + s + TP_LANE_LATENCY``, the cycle in which slot ``s`` of crossing ``t`` arrives
+(``C(t)`` the start cycle of ``P(t)``), the stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - ``A``
+     - qualify, align the lanes to tower groups, add pairs of values, OR the marks
+   * - ``A + 1``
+     - add the pairs of each group, and for group 0 the carried partial sum. At slot 0 the
+       working copy of ``TP_CTRL.SHIFT`` is loaded at the end of this cycle.
+   * - ``A + 2``
+     - shift, code, write the towers whose last channel is in slot ``s``, add their CRC
+       columns and marks to the buffer's accumulators
+   * - capture ending ``P(t+2)``
+     - header of ``t`` loaded into the port register
+   * - phase ``w - 1`` of ``P(t+3)``
+     - tower word ``w`` loaded, so it is driven at phase ``w``
+
+With ``TP_LANE_LATENCY = 10`` slot 0 arrives at phase 10 of ``P(t)``, and the working copy of
+SHIFT for ``t`` is taken at the end of phase 0 of ``P(t+1)``.
+
+- Tower ``j`` is aligned to group ``k`` of a slot, the four aligned entries ``4k`` to ``4k + 3``.
+  Aligned entry ``a`` of slot ``s`` is lane ``a - o(s)``, with ``o(s) = (s * NUM_LANES) mod 4``.
+  When ``NUM_LANES`` is a multiple of 4, ``o`` is always 0 and the select is wired. At 10
+  lanes ``o`` is 0 in even slots and 2 in odd ones, the even slot leaves the tower of channels
+  ``10s + 8`` to ``10s + 11`` half summed in group 2, and the odd slot adds that group's sum
+  register into its group 0 in the second adder stage. Slot 0 never takes a carry, so nothing
+  crosses from one crossing to the next.
+- Coding and the CRC run in the cycle after the sums. Because the message has a fixed length,
+  the CRC-8 is the CRC of the header with zero flags and towers, plus one constant column for
+  every set bit. Each slot adds the columns of its codes into the accumulator of its buffer,
+  and the BCID, SATURATED and LOST columns are added when the header is loaded. A realigning
+  strobe at phase 0 of ``P(n)`` loads the header of ``n - 2`` in the cycle that codes its slot
+  10, so the header is built from the next state of the accumulators.
+- Two frame buffers of ``7 * NUM_TOWERS`` bits, with their accumulators, alternate by crossing.
+  Crossing ``t + 2`` writes the buffer of ``t`` while ``t`` is sent, slot ``s`` at the end of
+  phase ``s + 1`` of ``P(t+3)``, at least one cycle after the word that holds its towers has
+  left.
+- Three crossing records (TP-active, BCID, buffer, LOST, empty) shift at every capture.
+  The header comes from the second and the words from the third.
+- A realigning strobe at phase ``p`` of ``P(n)`` clears the TP-active bit of the marks in the
+  delay line, which holds the mark of ``n``, so ``n`` is never summed. Its record is marked
+  empty and lost, so its frame carries zero tower words and SATURATED clear. The arrival stage
+  drops slots ``p + 2`` and later of ``n - 1``, which arrive after the strobe, and their towers
+  are written as zero. The record of ``n - 1`` takes LOST when ``p <= 8``. The capture of the
+  strobe loads the header of ``n - 2``, so the frame of ``n - 3`` ends with the word of the
+  strobe cycle.
+- The unit's registers run on one gated clock, enabled while the current crossing or one of the
+  three records is TP-active. When the gate closes every record is idle, so the frozen
+  registers hold what idle ones would. The frame buffers and accumulators have a gate of their
+  own, open while the coding stage holds a slot.
+- The timing above holds for ``TP_LANE_LATENCY`` of 10 or 11, and the header of ``n - 2``
+  after a strobe at phase 0 needs ``TP_LANE_LATENCY + (last physics slot) + 2 <= 22``, so 10 at
+  the default build. The checker asserts these limits at the start of simulation.
+- The capture and realign signals arrive late in their cycle (0.6 of the period at the unit's
+  pins). The capture only makes the last select between the header and the word of the port
+  register, whose enable comes from the records alone. In synthesis of the unit at the slow
+  corner the worst path runs from the capture to ``tp_data`` with 91 ps of slack. The longest
+  path between registers, from the SHIFT copy through the coder and the CRC-8 to the header,
+  has 273 ps.
+
 Configuration clocks
 --------------------
 
@@ -554,9 +675,10 @@ checker asserts both sticky outcomes.
 Staged channel copies
 ---------------------
 
-The staged copies of the twelve channel banks hold 17,688 bits (132 slots of 70 bits of settings
-and 64 bits of neighbour map). Only APB readback and the commit read them, and they clock only on
-a staged write. We keep them in flops rather than in a RAM macro, because the commit timing of
+The staged copies of the twelve channel banks held 17,688 bits (132 slots of 70 bits of settings
+and 64 bits of neighbour map) in the ``make synth`` run below. ``TP_ENABLE`` adds one bit of
+settings a slot. Only APB readback and the commit read them, and they clock only on a staged
+write. We keep them in flops rather than in a RAM macro, because the commit timing of
 the specification leaves no time to read a RAM out one entry per cycle:
 
 - A locked commit copies every slot of every lane at one edge (stage 0 for settings, stage 4 for
