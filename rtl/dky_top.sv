@@ -456,14 +456,6 @@ module dky_top
   );
 
   // TRIGGER PRIMITIVES
-  // Stand-ins for the lane contributions and the TP settings, tied off until the
-  // lanes and the configuration drive them
-  lane_tp_t lane_tp_contrib [NUM_LANES];
-  tp_cfg_t  cfg_tp_cfg;
-
-  assign lane_tp_contrib = '{default: '0};
-  assign cfg_tp_cfg = '0;
-
   dky_trigger_primitive #(
     .NUM_CHANNELS (NUM_CHANNELS)
   ) u_trigger_primitive (
