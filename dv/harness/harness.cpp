@@ -543,6 +543,18 @@ void Bench::check_trigger_primitives() {
                                      : std::string("no frame due");
       error("trigger primitives: cycle " + std::to_string(at) + " " + where + ": expected " +
             word_text(want_valid, want_first, want_data) + ", seen " + word_text(seen_valid, seen_first, seen_data));
+
+      // The period's words in full, for the report
+      if (want) {
+        const uint64_t start = at - uint64_t(want->word);
+        std::printf("trigger primitives: period from cycle %llu, expected", (unsigned long long)start);
+        for (const Model::TpDue& word : *due)
+          if (word.crossing == want->crossing) std::printf(" %08X", word.data);
+        std::printf(", seen");
+        for (const TpSeen& word : tp_seen_)
+          if (word.cycle >= start && word.cycle < start + 11) std::printf(" %08X", word.data);
+        std::printf("\n");
+      }
       tp_failed_ = true;
       return;
     }
