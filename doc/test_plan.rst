@@ -14,8 +14,9 @@ The testbench is built from three folders:
 
 - ``dv/harness`` holds the clock and reset driver, a cycle counter with a per-test watchdog,
   the ADC bank, the fast-command source, the APB master, the link sink and the adjacent chips.
-- ``dv/model`` holds the reference model, the frame encoder and decoder with CRC-32, and a
-  double-precision filter and pedestal used to bound the fixed-point error.
+- ``dv/model`` holds the reference model, the frame encoder and decoder with CRC-32, the
+  trigger-primitive frames with CRC-8, and a double-precision filter and pedestal used to
+  bound the fixed-point error.
 - ``dv/tests`` holds the scoreboard and the tests, each registered by name.
 
 A run is ``Vdky_top +test=NAME +seed=SEED``. It prints ``PASS`` or ``FAIL`` on its last line
@@ -33,6 +34,17 @@ each frame.
 At the end of a test the model replays this record and predicts every frame, the edge outputs
 of every crossing, the calibration pulses, the trigger counters, and the pedestal, noise and
 hit counter of every channel.
+
+The harness also samples ``tp_valid``, ``tp_first`` and ``tp_data`` in every cycle. At each
+reset and at the end of every test the model predicts every trigger-primitive word and its
+cycle from the record, with zeros where no frame is due, and the first cycle that differs fails
+the test with its crossing, word, expected and seen values. The model computes the CRC-8 of each
+frame twice, bit by bit and bytewise from a table, and a difference between the two also fails
+the test. A reset that a test drives through a cycle hook leaves the record behind, so from
+there on only zeros are expected until the harness resets the block again. The random
+configurations, the random pedestal runs and the traffic tests run with ``TP_CTRL.ENABLE`` set,
+a drawn ``SHIFT`` and ``TP_THRESHOLD``, and ``TP_ENABLE`` clear in about one channel of ten,
+and each of them fails when no trigger-primitive frame was checked.
 
 The Makefile passes the parameters of each build file to the testbench as
 ``-DDKY_NUM_CHANNELS``, ``-DDKY_NUM_NEIGHBORS`` and ``-DDKY_LATENCY_DEPTH``. ``reset_smoke``
