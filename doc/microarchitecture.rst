@@ -305,13 +305,13 @@ dropped, so ``p = 0`` repeats none.
 
 ``A`` lands four cycles after its update and ``N`` five, so a second update two or three cycles
 after an applied one would form ``e`` from the old ``A``, and at two cycles also ``m - N`` from
-the old ``N``. We do not forward. Stage 0 compares the slot with those of stages 2 and 3 and
-drops such an update whole, acquisition state included, unless it loads, because a load reads
-neither value and lands after the first update. Forwarding would put a subtract in front of the
-``u`` sum in stage 1 and a second one in front of ``|e|``, and a pedestal that loses one update
-after a realignment, which is itself an error, does no harm. At four cycles every value has
-landed. The checker asserts that no two applied updates of one slot, a load aside, are closer
-than four cycles.
+the old ``N``. We do not forward these values. Stage 0 compares the slot with those of the
+applied updates in stages 2 and 3 and drops such an update whole, acquisition state included,
+unless it loads, because a load reads neither value and lands after the first update.
+Forwarding would put a subtract in front of the ``u`` sum in stage 1 and a second one in front
+of ``|e|``, and a pedestal that loses one update after a realignment, which is itself an error,
+does no harm. At four cycles every value has landed. The checker asserts that no two applied
+updates of one slot, a load aside, are closer than four cycles.
 
 A load that a realignment cuts never reaches stage 0. ``dky_lane_history`` reads the prime bits
 of the updates that the strobe cuts (``n - 8`` of slots ``p + 6`` to 10 and ``n - 7`` of slots
@@ -337,8 +337,14 @@ when the update is gated, and a gated one runs the pipeline with its accumulator
 front of its shift. A start or a load ends the restart. A restart whose update a realignment
 cut reaches the tracker as ``hist_lane_restart_cut``, with the cut loads, and sets a flag that
 the slot's next made update takes, and so does a return carried by an update dropped as too
-close. A start among the cut updates arrives the same way and ends a restart. A close update
-that follows a gated noise load is dropped as after an applied one.
+close. A start among the cut updates arrives the same way and ends a restart.
+
+A gated noise load writes neither ``A`` nor ``R``, so a close update that follows it is made.
+At two cycles that update would read ``N`` in stage 2 in the cycle that stage 4 writes the
+default. Stage 1 therefore registers a flag when stage 3 holds a noise load of the same slot,
+and stage 2 then takes the default from stage 4 in place of ``N``. The select comes from a flop,
+so the ``m - N`` path gains one mux level. The checker asserts that only an applied update drops
+a close one and that ``m - N`` uses the ``N`` that stage 4 steps from.
 
 Buffer words
 ~~~~~~~~~~~~

@@ -113,13 +113,18 @@ module dky_pedestal_tracker
     assign slot_acquiring[slot] = acq_pending_q[slot] || fast_acquiring[slot];
   end
 
-  // Stage valids, used ahead of their stages by the clock enables
+  // Stage fields used ahead of their stages by the clock enables, the close
+  // updates and the noise forward
   logic                      valid_u1;
   logic                      valid_u2;
   logic                      valid_u3;
   logic                      valid_u4;
   logic        [ SLOT_W-1:0] slot_u2;
   logic        [ SLOT_W-1:0] slot_u3;
+  logic                      acc_write_u2;
+  logic                      acc_write_u3;
+  logic                      noise_load_u3;
+  logic        [NOISE_W-1:0] noise_default_u4;
 
   // STAGE 0: DECISION AND ERROR
   // Updates of crossings from before a start keep the phase of the acquisition
@@ -226,12 +231,14 @@ module dky_pedestal_tracker
   // CLOSE UPDATES
   // A slot updated again two or three cycles after an applied update, which
   // only a realignment gives, would form e and m - N from values the first has
-  // not written yet. Such an update is not made at all, unless it loads.
+  // not written yet. Such an update is not made at all, unless it loads. A
+  // gated noise reset in flight writes no accumulator, so it does not count.
   logic close_u0;
   logic take_u0;
 
   assign close_u0 = !pt_upd_prime
-      && ((valid_u2 && slot_u2 == pt_upd_slot) || (valid_u3 && slot_u3 == pt_upd_slot));
+      && ((valid_u2 && acc_write_u2 && slot_u2 == pt_upd_slot)
+          || (valid_u3 && acc_write_u3 && slot_u3 == pt_upd_slot));
   assign take_u0 = pt_upd_valid && !close_u0;
 
   // A skipped update, decimated or gated, loads no stage register: stages 1 to 4
@@ -466,7 +473,6 @@ module dky_pedestal_tracker
 
   // STAGE 2: ACCUMULATOR STEP AND NOISE DIFFERENCE
   logic                      load_u2;
-  logic                      acc_write_u2;
   logic                      noise_load_u2;
   logic        [    K_W-1:0] k_u2;
   logic        [    K_W-1:0] noise_k_u2;
@@ -474,6 +480,8 @@ module dky_pedestal_tracker
   logic        [NOISE_W-1:0] noise_default_u2;
   logic signed [    U_W-1:0] sum_u2;
   logic        [NOISE_W-1:0] deviation_u2;
+  logic                      noise_forward_u2;  // noise reset of the slot in stage 4
+  logic        [NOISE_W-1:0] noise_base_u2;
   logic        [  REM_W-1:0] k_mask_u2;
   logic signed [    U_W-1:0] step_u2;
   logic        [  REM_W-1:0] acc_rem_next_u2;
@@ -500,6 +508,7 @@ module dky_pedestal_tracker
       noise_default_u2 <= '0;
       sum_u2 <= '0;
       deviation_u2 <= '0;
+      noise_forward_u2 <= 1'b0;
     end else if (valid_u1) begin
       load_u2 <= load_u1;
       acc_write_u2 <= acc_write_u1;
@@ -511,12 +520,18 @@ module dky_pedestal_tracker
       noise_default_u2 <= noise_default_u1;
       sum_u2 <= sum_u1;
       deviation_u2 <= deviation_u1;
+      noise_forward_u2 <= valid_u3 && noise_load_u3 && slot_u3 == slot_u1;
     end
   end
 
   assign k_mask_u2 = ~({REM_W{1'b1}} << k_u2);
   assign step_u2 = sum_u2 >>> k_u2;
-  assign noise_diff_u2 = $signed({2'b00, deviation_u2}) - $signed({2'b00, noise_q[slot_u2]});
+
+  // An update made two cycles after a gated noise reset of its slot reads N in
+  // the cycle that the reset writes it, so it takes the default from stage 4.
+  // Applied updates are never that close, so nothing else is forwarded.
+  assign noise_base_u2 = noise_forward_u2 ? noise_default_u4 : noise_q[slot_u2];
+  assign noise_diff_u2 = $signed({2'b00, deviation_u2}) - $signed({2'b00, noise_base_u2});
   assign acc_rem_next_u2 = load_u2 ? LOAD_REMAINDER : sum_u2[REM_W-1:0] & k_mask_u2;
 
   // The add of stage 3 takes the accumulator read here, out of its path. Two
@@ -542,8 +557,6 @@ module dky_pedestal_tracker
   // The accumulator lands four cycles after its update, one cycle after its
   // remainder.
   logic                        load_u3;
-  logic                        acc_write_u3;
-  logic                        noise_load_u3;
   logic        [      K_W-1:0] noise_k_u3;
   logic        [    ACC_W-1:0] y_scaled_u3;
   logic signed [      U_W-1:0] step_u3;
@@ -623,7 +636,6 @@ module dky_pedestal_tracker
   // STAGE 4: NOISE ESTIMATE
   logic                          noise_load_u4;
   logic        [        K_W-1:0] noise_k_u4;
-  logic        [    NOISE_W-1:0] noise_default_u4;
   logic signed [       UN_W-1:0] noise_sum_u4;
   logic        [      REM_W-1:0] k_mask_u4;
   logic signed [       UN_W-1:0] noise_step_u4;

@@ -38,6 +38,8 @@ module dky_pedestal_tracker_checker
     input logic                             valid_u3,
     input logic                             valid_u4,
     input logic                             load_u1,
+    input logic                             acc_write_u3,
+    input logic                             noise_load_u2,
     input logic        [        SLOT_W-1:0] slot_u1,
     input logic        [        SLOT_W-1:0] slot_u3,
     input logic        [        SLOT_W-1:0] slot_u4,
@@ -45,6 +47,7 @@ module dky_pedestal_tracker_checker
     input logic signed [         ACC_W+1:0] sum_u2,
     input logic signed [         ACC_W+1:0] step_u3,
     input logic        [         ACC_W-1:0] acc_read_u3,
+    input logic        [       NOISE_W-1:0] noise_base_u2,
     input logic signed [       NOISE_W+1:0] noise_sum_u4,
     input logic                             acquire_stuck_u0
 );
@@ -86,10 +89,35 @@ module dky_pedestal_tracker_checker
     pt_upd_valid |=> !(pt_upd_valid && pt_upd_slot == $past(pt_upd_slot))
   );
 
-  // An update two or three cycles after an applied one of its slot is not made, unless it loads
+  // An update two or three cycles after an applied one of its slot is not made, unless it loads.
+  // One after a skipped update is made, also when the skipped one resets the noise of a return.
+  logic applied_u4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_u4 <= 1'b0;
+    end else begin
+      applied_u4 <= valid_u3 && acc_write_u3;
+    end
+  end
+
   close_update_not_applied: assert property (
     @(posedge clk) disable iff (!rst_n)
-    valid_u1 && !load_u1 |-> !(valid_u3 && slot_u3 == slot_u1) && !(valid_u4 && slot_u4 == slot_u1)
+    valid_u1 && !load_u1
+      |-> !(valid_u3 && acc_write_u3 && slot_u3 == slot_u1) && !(applied_u4 && slot_u4 == slot_u1)
+  );
+
+  close_update_only_after_applied: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pt_upd_valid && !take_u0
+      |-> ($past(apply_u0, 2) && $past(pt_upd_slot, 2) == pt_upd_slot)
+          || ($past(apply_u0, 3) && $past(pt_upd_slot, 3) == pt_upd_slot)
+  );
+
+  // m - N is formed from the N that stage 4 steps from, also right after a noise reset
+  noise_difference_from_written_noise: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    valid_u2 && !noise_load_u2 |-> ##2 noise_q[slot_u4] == $past(noise_base_u2, 2)
   );
 
   prime_only_in_acquisition: assert property (
