@@ -513,7 +513,6 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
 | Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the release tree (`bf09741`) and the minimum build it passed in `make long` in the simulator (581 s of processor time) and in plain Verilator (96 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
-| Close update after a skipped return at a realignment | By the interface specification (Updates around a realignment, Return to RUN) the update of a return crossing sets the noise estimate even when Gating skips it, and when the update of `n - 8` was skipped the close update of `n - 7` is made. After a realigning strobe at phase 1 or 2, eight crossings after a return whose update was skipped, the pedestal tracker takes the skipped update as applied and drops the close update of slots 6 (and 7), so those slots miss one update of their pedestal and noise. `pedrun_cut_corners` drives it on the minimum and default builds and fails as listed in `dv/tests/known_issues.list`. Only a return skipped by decimation was driven, not one skipped for saturation or a calibration window. The RTL was not changed. |
 | Pedestal-run cases not tested | Read from the specification and the tests, not driven: a return whose update falls while an acquisition still waits for its load; a slot masked at its return; acquisition starts on a cut crossing at phases other than 3, 4 and 5; the edge inputs of a chip that realigns while both chips are decimated. A return taken late after a realignment was driven only at the phases of `pedrun_realign` and `pedrun_skipped_cut`. |
 | Lane values in pedestal runs | The specification gives `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` no edge at which they change, so the pedestal-run tests read them only between processed crossings or while samples saturate, and fail when a read runs past an update. |
 | Drift lag of pedestal runs | `ped_run_lag` (k = 12, `DECIM` 3 against 0) runs in `make long` only, because it takes several time constants of 2^15 crossings (2.4 million cycles). It was run once, in the simulator on the minimum build, and not in plain Verilator. At `DECIM` 3 the pedestal lags a drift by 2^15 crossings, eight times as long as in RUN. |
