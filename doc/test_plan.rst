@@ -864,6 +864,77 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        slot 0 starts to acquire at B while slots 5 to 7 stay masked, never acquire or return
        and keep the noise of reset in the model, and compares frames, counters, every
        lane-resident value and ``PHASE_REALIGNS`` with the model.
+   * - Tower sums of clusters, towers across two slots in the 100-channel build
+     - ``tp_clusters``
+     - written
+     - 150 crossings of clusters over the tower map, a seed of 20 to 4000 counts with shares of
+       1% to 40% (at least 2 counts) on its map neighbours; on every tower whose channels lie in
+       two slots (towers 2, 7, 12, 17 and 22 at 100 channels) the pattern 100, 200, 400 and 800
+       counts, first whole and then each slot's part alone in the next two crossings
+
+       Counted by the test, which also finds the split towers itself and fails when the
+       100-channel build has none. Every word is checked against the model by the harness and
+       against the test's own tower sums and codes.
+   * - Contribution threshold, tower codes and the saturation mark
+     - ``tp_codes``
+     - written
+     - values 2 to 9 around ``TP_THRESHOLD`` 4; sums ``2^k - 1`` and ``2^k`` for every exponent
+       with ``SHIFT`` 0, and through ``SHIFT`` 3 with the truncated sums ``8m + 7``; random sums
+       up to 60000; values 99 to 101 at threshold 100; a channel saturating alone, a masked one
+       and one with ``TP_ENABLE`` clear held at full scale for 40 crossings; a shadow replay of
+       full-scale samples; samples under the pedestal at threshold 0; ``SAT_LEVEL`` 2000 under
+       a threshold of 4000
+
+       Counted by the test, which computes each code and header from the samples it forced. The
+       replay has no expected words set, so its checks count mismatches.
+   * - Commit of every trigger-primitive setting while running
+     - ``tp_commit``
+     - written
+     - ``ENABLE`` cleared and set, ``SHIFT`` 2, ``TP_THRESHOLD`` 50, ``CH_CTRL.TP_ENABLE``
+       cleared and set on half of the channels, and all four at once, each for an orbit start
+       ``B`` with pulses on every channel from ``B - 2`` to ``B + 1``; the frames of ``B - 4`` to
+       ``B + 2``
+
+       Counted by the test. The frame of ``B`` goes out with the old ``ENABLE`` and the new
+       values of the other settings.
+   * - Frames across run-mode and ``ENABLE`` changes
+     - ``tp_modes``
+     - written
+     - pauses in PEDESTAL of 1, 2 and 8 crossings and in OFF of 1 and 5, written at phases 0
+       to 7 of a frame in flight; the three frames before each pause whole, no word for an
+       inactive crossing; zero towers while the slots acquire after OFF, and live towers from
+       the first crossing after it; ``ENABLE`` off and on twice
+
+       Counted by the test, with the run mode of each crossing taken from the
+       ``RUN_MODE`` writes and their cycles.
+   * - Realignment in mid-frame
+     - ``tp_realign``
+     - written
+     - a cut at every phase 0 to 9 with pulses on every channel from ``n - 4`` to ``n + 2``; the
+       cut frame of ``n - 3`` with ``min(p, TP_WORDS) + 1`` words, the frame of ``n - 1``
+       with slots 0 to ``p + 1`` and LOST for ``p <= 8``, the frame of ``n`` with zero towers
+       and LOST
+
+       Counted by the test, which also reads ``PHASE_REALIGNS``.
+   * - Reset in mid-frame and an access in the first cycle after it
+     - ``tp_reset``
+     - written
+     - resets inside a frame and at its header; the trigger-primitive ports zero in every cycle
+       of reset and of the release; a read of ``TP_CTRL`` and a write of it in the first cycle
+       after reset; no word with ``ENABLE`` at its reset value, nor before the first TP-active
+       crossing of the next lock
+
+       Counted by the test, which watches the ports in every cycle.
+   * - Acquisition after OFF and after an unmask
+     - ``tp_acquire``
+     - written
+     - RUN from OFF with pulses on the last acquiring crossing and the first live one, and on a
+       channel whose pulses during acquisition delay its end; a mask and an unmask of one
+       channel per tower committed while running, with pulses on ``B - 1``, ``B + 71`` and
+       ``B + 72`` of the unmask
+
+       Counted by the test, which takes the end of each acquisition from the rules of
+       Acquisition.
 
 Line and branch coverage
 ------------------------
