@@ -928,13 +928,15 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Acquisition after OFF and after an unmask
      - ``tp_acquire``
      - written
-     - RUN from OFF with pulses on the last acquiring crossing and the first live one, and on a
-       channel whose pulses during acquisition delay its end; a mask and an unmask of one
-       channel per tower committed while running, with pulses on ``B - 1``, ``B + 71`` and
-       ``B + 72`` of the unmask
+     - RUN from OFF after reset and again after five crossings in OFF, with pulses on the
+       three crossings before and after the end of acquisition, and on a channel whose pulses
+       during acquisition delay its end; a mask and an unmask of one channel per tower
+       committed while running, which gates two lanes of the default build, with pulses on
+       ``B - 1``, ``B + 71`` and ``B + 72`` of the unmask
 
        Counted by the test, which takes the end of each acquisition from the rules of
-       Acquisition.
+       Acquisition. From reset the pedestal is 0 until the load, so the seven crossings after
+       it are over threshold, skip their updates, and the towers stay zero up to ``c + 78``.
 
 Line and branch coverage
 ------------------------

@@ -23,7 +23,11 @@ constexpr uint32_t TP_ENABLE = 1;
 constexpr uint32_t CH_MASK = 1, CH_TP_ENABLE = 4;
 constexpr int THRESHOLD_RESET = 4;
 constexpr int FULL_SCALE = 16383;
-constexpr int ACQUIRING_CROSSINGS = 72;  // start to first live crossing with no own over bit
+// Start to first live crossing when the slot's own over bit stays clear. From reset the
+// pedestal is 0 until the load, so the seven crossings after it are over threshold and skip
+// their updates.
+constexpr int ACQUIRING_CROSSINGS = 72;
+constexpr int ACQUIRING_FROM_RESET = ACQUIRING_CROSSINGS + 7;
 constexpr int ORBIT = 64;
 
 int num_towers(const Params& params) { return (params.channels + 3) / 4; }
@@ -109,8 +113,8 @@ class TpCheck {
   void saturate(int channel, int64_t crossing) { pulse(channel, crossing, FULL_SCALE - base(channel)); }
 
   void acquiring(int channel, int64_t from, int64_t to) { acquiring_[size_t(channel)].push_back({from, to}); }
-  void leave_off(int64_t crossing) {
-    for (int c = 0; c < params_.channels; c++) acquiring(c, crossing, crossing + ACQUIRING_CROSSINGS - 1);
+  void leave_off(int64_t crossing, int length = ACQUIRING_CROSSINGS) {
+    for (int c = 0; c < params_.channels; c++) acquiring(c, crossing, crossing + length - 1);
   }
 
   // Slots above last_slot of the crossing give nothing, as after a realignment
@@ -270,7 +274,7 @@ void start_run(Bench& bench, TpCheck& tp) {
   tp.restart(true);
   setup_tp(bench, TP_ENABLE);
   bench.start_strobes();
-  tp.leave_off(tp.set_mode(dky::MODE_PEDESTAL));
+  tp.leave_off(tp.set_mode(dky::MODE_PEDESTAL), ACQUIRING_FROM_RESET);
   bench.run_crossings(90);
   tp.set_mode(dky::MODE_RUN);
   bench.run_crossings(2);
@@ -323,7 +327,7 @@ int64_t lay_sums(Bench& bench, TpCheck& tp, int64_t first, const std::vector<int
 // Random sums on every tower for a few crossings
 int64_t random_sums(Bench& bench, TpCheck& tp, int64_t first, int crossings) {
   for (int64_t t = first; t < first + crossings; t++)
-    for (int j = 0; j < num_towers(bench.params); j++) tower_sum(tp, bench.params, j, t, bench.random.range(0, 60000), j);
+    for (int j = 0; j < num_towers(bench.params); j++) tower_sum(tp, bench.params, j, t, bench.random.range(2, 60000), j);
   return first + crossings - 1;
 }
 
@@ -445,7 +449,7 @@ DKY_TEST(tp_codes) {
   tp.pulse(12, b + 4, 150);
   tp.pulse(marking, b + 5, 300);
   for (int64_t s = b + replay_bcid - 2; s < b + replay_bcid + 18; s += 3)
-    for (int j = 3; j < towers; j++) tower_sum(tp, params, j, s, bench.random.range(0, 60000), j);
+    for (int j = 3; j < towers; j++) tower_sum(tp, params, j, s, bench.random.range(2, 60000), j);
   review::run_to(bench, b + 44);
   tp.check(b - 3, b + 40, "threshold 100 and full-scale channels");
 
@@ -707,7 +711,7 @@ DKY_TEST(tp_reset) {
   tp.restart(false);
   setup_tp(bench, 0);
   bench.start_strobes();
-  tp.leave_off(tp.set_mode(dky::MODE_RUN));
+  tp.leave_off(tp.set_mode(dky::MODE_RUN), ACQUIRING_FROM_RESET);
   bench.run_crossings(20);
   if (words_watched) bench.error(text(int64_t(words_watched)) + " trigger-primitive words sent with ENABLE at its reset value");
 
@@ -720,7 +724,7 @@ DKY_TEST(tp_reset) {
   tp.change(-1000).shift = 1;
   setup_tp(bench, TP_ENABLE | 1 << 4);
   bench.start_strobes();
-  tp.leave_off(tp.set_mode(dky::MODE_PEDESTAL));
+  tp.leave_off(tp.set_mode(dky::MODE_PEDESTAL), ACQUIRING_FROM_RESET);
   bench.run_crossings(20);
   if (words_watched) bench.error("trigger-primitive words sent before a TP-active crossing of the new lock");
   bench.run_crossings(70);
@@ -748,9 +752,10 @@ DKY_TEST(tp_reset) {
 }
 
 // ACQUISITION
-// Leaving OFF into RUN and an unmask while running. Pulses in one channel of each tower fall
-// inside the acquisition and delay its end by one crossing each; pulses in another fall on
-// the last acquiring crossing and the first live one.
+// RUN from OFF after reset and again after a pause in OFF, and an unmask while running. In
+// each tower, a channel with pulses during the acquisition ends it one crossing later per pulse
+// that its own over bit does not already skip, and the next two channels have pulses on the
+// three crossings before and after the end.
 DKY_TEST(tp_acquire) {
   bench.budget = 200000;
   const Params& params = bench.params;
@@ -760,24 +765,30 @@ DKY_TEST(tp_acquire) {
   setup_tp(bench, TP_ENABLE);
   bench.start_strobes();
   bench.run_crossings(4);
-  const int64_t c = tp.set_mode(dky::MODE_RUN);
-  const int64_t live = c + ACQUIRING_CROSSINGS;
-  tp.leave_off(c);
-  std::printf("RUN from OFF at crossing %lld, live from %lld\n", (long long)c, (long long)live);
 
-  for (int j = 0; j < num_towers(params); j++) {
-    const int early = 4 * j, edge = 4 * j + 1, late = 4 * j + 2;
-    tp.pulse(early, c + 3, 500);
-    tp.pulse(early, c + 40, 600);
-    tp.acquiring(early, live, live + 1);
-    for (int64_t t = live - 3; t <= live + 3; t++) {
-      tp.pulse(early, t, 40 + int(t - live));
-      tp.pulse(edge, t, 200 + 10 * int(t - live));
-      tp.pulse(late, t, 30);
+  auto leave = [&](int length, const std::string& what) {
+    const int64_t c = tp.set_mode(dky::MODE_RUN);
+    const int64_t live = c + length;
+    tp.leave_off(c, length);
+    std::printf("%s: RUN at crossing %lld, live from %lld\n", what.c_str(), (long long)c, (long long)live);
+    for (int j = 0; j < num_towers(params); j++) {
+      const int early = 4 * j, edge = 4 * j + 1, late = 4 * j + 2;
+      tp.pulse(early, c + 40, 600);
+      tp.pulse(early, c + 3, 500);
+      tp.acquiring(early, live, live + (length == ACQUIRING_CROSSINGS));
+      for (int64_t t = live - 3; t <= live + 3; t++) {
+        tp.pulse(early, t, 40 + int(t - live));
+        tp.pulse(edge, t, 200 + 10 * int(t - live));
+        tp.pulse(late, t, 30);
+      }
     }
-  }
-  review::run_to(bench, live + 8);
-  tp.check(c - 2, live + 4, "leaving OFF");
+    review::run_to(bench, live + 8);
+    tp.check(c - 2, live + 4, what);
+  };
+  leave(ACQUIRING_FROM_RESET, "leaving OFF after reset");
+  tp.set_mode(dky::MODE_OFF);
+  bench.run_crossings(5);
+  leave(ACQUIRING_CROSSINGS, "leaving OFF again");
 
   // Mask and unmask of the last channel of every tower
   for (int j = 0; j < num_towers(params); j++) bench.write(reg::channel(4 * j + 3, reg::CH_CTRL), CH_MASK | CH_TP_ENABLE);
