@@ -233,6 +233,7 @@ class TpCheck {
 
   void expect_models_frames() {
     dky::check_against_model(bench_);
+    bench_.check_trigger_primitives();
     const uint64_t checked = bench_.tp_frames_checked();
     std::printf("trigger primitives: %d frames and %d silent periods checked by the test, %llu frames by the model\n",
                 frames, silent, (unsigned long long)checked);
