@@ -82,6 +82,7 @@ module dky_top
   run_mode_e                               cfg_all_mode;
   lane_global_cfg_t                        cfg_all_global;
   trig_cfg_t                               cfg_tt_trig;
+  tp_cfg_t                                 cfg_tp_cfg;
   cfg_bus_req_t                            cfg_lane_req;
   cfg_bus_rsp_t [NUM_LANES-1:0]            lane_cfg_rsp;
   logic [NUM_LANES-1:0]                    lane_cfg_tmr_corrected;
@@ -110,6 +111,7 @@ module dky_top
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_keep;
   logic [NUM_LANES-1:0][SLOTS_PER_LANE-1:0] nk_lane_gate;
   lb_write_t [NUM_LANES-1:0]               lane_lb_write;
+  lane_tp_t                                lane_tp_contrib [NUM_LANES];
 
   // READOUT SIGNALS
   lb_read_req_t                            eb_lb_read;
@@ -205,6 +207,7 @@ module dky_top
     .cfg_all_mode            (cfg_all_mode),
     .cfg_all_global          (cfg_all_global),
     .cfg_tt_trig             (cfg_tt_trig),
+    .cfg_tp_cfg              (cfg_tp_cfg),
     .cfg_dr_high_water_clear (cfg_dr_high_water_clear),
     .cfg_lf_selftest_alarm   (cfg_lf_selftest_alarm),
     .alarm                   (alarm),
@@ -305,7 +308,8 @@ module dky_top
       .lane_lb_write          (lane_lb_write[lane]),
       .lane_st_acq_valid      (lane_st_acq_valid[lane]),
       .lane_st_acquiring      (lane_st_acquiring[lane]),
-      .lane_st_acc            (lane_st_acc[lane])
+      .lane_st_acc            (lane_st_acc[lane]),
+      .lane_tp_contrib        (lane_tp_contrib[lane])
     );
   end
 
@@ -452,8 +456,22 @@ module dky_top
   );
 
   // TRIGGER PRIMITIVES
-  assign tp_data  = '0;
-  assign tp_valid = 1'b0;
-  assign tp_first = 1'b0;
+  dky_trigger_primitive #(
+    .NUM_CHANNELS (NUM_CHANNELS)
+  ) u_trigger_primitive (
+    .clk             (clk),
+    .rst_n           (rst_n_core),
+    .test_mode       (test_mode),
+    .pl_tp_phase     (pl_all_phase),
+    .pl_tp_capture   (pl_all_capture),
+    .pl_tp_start     (pl_all_start),
+    .pl_tp_realign   (pl_all_realign),
+    .tt_tp_xing      (tt_all_xing),
+    .cfg_tp_cfg      (cfg_tp_cfg),
+    .lane_tp_contrib (lane_tp_contrib),
+    .tp_data         (tp_data),
+    .tp_valid        (tp_valid),
+    .tp_first        (tp_first)
+  );
 
 endmodule
