@@ -149,8 +149,9 @@ the cycle of that latch:
 
 - ``TP_THRESHOLD`` is loaded at stage 0, so the lane must latch it for crossing ``t`` in a cycle
   from phase 1 of ``P(t)`` to phase 0 of ``P(t+1)``.
-- ``TP_CTRL.SHIFT`` is loaded at stage 1, so the trigger-primitive unit must latch it for
-  crossing ``t`` in a cycle from phase 1 of ``P(t+1)`` to phase 0 of ``P(t+2)``.
+- ``TP_CTRL.SHIFT`` is loaded at stage 0 as well. The trigger-primitive unit latches it for
+  crossing ``t`` as slot 0 enters its coding stage, at the edge that ends phase 0 of
+  ``P(t+1)``, so it must be in place from phase 1 of ``P(t)`` on.
 - The channel ``TP_ENABLE`` is loaded at stage 0 with the mask and reaches the lane with the
   slot's other settings in its ``L0`` cycle.
 

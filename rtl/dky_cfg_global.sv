@@ -193,7 +193,7 @@ module dky_cfg_global
       TP_THRESHOLD_W,
       $bits(tp_cfg_t)
   };
-  localparam int GROUP_STAGE[NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0, 0, 1};
+  localparam int GROUP_STAGE[NUM_GROUPS] = '{0, 0, 1, 2, 6, 7, 0, 0, 0};
 
   typedef logic [NUM_GROUPS-1:0][GROUP_VECTOR_W-1:0] group_vectors_t;
 

@@ -64,9 +64,9 @@ module dky_cfg_global_checker
     !cfg_glb_commit_stage[0] |=> $stable(cfg_tt_trig.tp_enable)
   );
 
-  tp_shift_at_stage_1: assert property (
+  tp_shift_at_stage_0: assert property (
     @(posedge clk) disable iff (!rst_n)
-    !cfg_glb_commit_stage[1] |=> $stable(cfg_tp_cfg)
+    !cfg_glb_commit_stage[0] |=> $stable(cfg_tp_cfg)
   );
 
   // Once a commit ends, every active copy holds the staged value it committed
