@@ -575,7 +575,8 @@ SHIFT for ``t`` is taken at the end of phase 0 of ``P(t+1)``.
   register, whose enable comes from the records alone. In synthesis of the unit at the slow
   corner the worst path runs from the capture to ``tp_data`` with 91 ps of slack. The longest
   path between registers, from the SHIFT copy through the coder and the CRC-8 to the header,
-  has 273 ps.
+  has 273 ps. Laid out alone (4,358 cells, 555 um2), the unit closes with 350 ps of setup and
+  15 ps of hold slack at the slow corner.
 
 Configuration clocks
 --------------------
