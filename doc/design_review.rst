@@ -7,8 +7,8 @@ the cases R1 to R6. Cases S1 to S4 came from working the self-test's first descr
 concrete replays before its RTL was written (S2 from the RTL's pipeline timing). A review of
 the later architecture changes added the cases A1 to A5. Cases C1 to C4 came from the checks
 before the release, a stress test that drives every mechanism at once and reasoning on what it
-found. After release 1.0 the plan of the decimated pedestal run was reviewed in the same way and
-gave the cases D1 to D5. Each row gives
+found. After release 1.0 the plans of the decimated pedestal run and of the tower trigger
+primitives were reviewed in the same way and gave the cases D1 to D5 and T1 to T7. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
 the result of the covering test in the last CI run (``make test``), or of the named target.
@@ -360,4 +360,62 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - Specified. Skipped crossings send zeros as OFF crossings do, their edge inputs are not
        taken, and adjacent chips must share run mode and ``DECIM``.
      - ``pedrun_edges`` (both adjacent chips decimated, and a mixed pair)
+     - passes
+   * - T1
+     - The trigger frame sent a 32-bit word every cycle, 14.08 Gb/s, above the 10.24 Gb/s of the
+       serializer that the readout link uses.
+     - high
+     - 7-bit floating tower codes, a header and ``TP_WORDS`` tower words (8 words at the
+       default build) on fixed phases of every period to a dedicated serializer.
+     - every word and its cycle against the model in every test with ``TP_CTRL.ENABLE`` set
+       (``tp_*``, ``random_config``, the traffic tests), and the unit checker's fixed phases
+     - passes
+   * - T2
+     - ``ENABLE`` committed for crossing ``B``, or a change from PEDESTAL to RUN: the periods
+       of ``B`` and ``B + 1`` sent frames of crossings never formed, from a stale buffer, and
+       leaving RUN cut a frame in its middle.
+     - high
+     - A TP-active bit per crossing, set in its capture cycle. Only frames of active crossings
+       are sent, so a mode or ``ENABLE`` change never cuts one.
+     - ``tp_modes`` (RUN, PEDESTAL, OFF and ``ENABLE`` in both directions), ``tp_commit``
+     - passes
+   * - T3
+     - A commit of the code settings at ``P(B)``: slots still being coded for ``B - 1`` took
+       the new value, so one frame mixed two configurations.
+     - medium
+     - Each setting is latched when slot 0 of a crossing reaches the stage that uses it, and
+       the commit loads its active copy early enough for crossing ``B``.
+     - ``tp_commit`` (``ENABLE``, ``SHIFT``, ``TP_THRESHOLD`` and ``CH_CTRL.TP_ENABLE`` while
+       running)
+     - passes
+   * - T4
+     - A masked channel stuck at full scale marked its tower in every frame, and at 100
+       channels a shadow replay could mark a physics tower.
+     - medium
+     - A saturated sample marks its tower only when its channel qualifies (unmasked,
+       ``TP_ENABLE``, not acquiring). Shadow and unused slots belong to no tower.
+     - ``tp_codes`` (masked and TP-disabled saturating channels, a full-scale shadow replay,
+       on the three builds)
+     - passes
+   * - T5
+     - At 10 lanes, towers of one slot and four lanes became 20 towers of four and 10 of two
+       channels, so a detector tower was split in two half sums.
+     - medium
+     - Tower ``j`` is channels ``4j`` to ``4j + 3`` at every build. The lane grouping shifts
+       with the slot and a tower that spans two slots is completed from a carried partial sum.
+     - ``tp_clusters`` on the 100-channel build, with towers across slot boundaries
+     - passes
+   * - T6
+     - The CRC-8 covered only the tower words, so a flipped BCID bit in the header passed.
+     - low
+     - The CRC-8 covers the header's other fields as well.
+     - the model's check of every header, with its CRC computed twice (bitwise and bytewise)
+     - passes
+   * - T7
+     - The clocking section ignored every strobe at a wrong phase, while the trigger
+       primitives relied on realignment.
+     - low
+     - The realignment after three strobes at one phase is specified (R1), and so is its effect
+       on the three frames it meets.
+     - ``tp_realign`` (strobes in mid-frame at several phases)
      - passes

@@ -23,6 +23,10 @@ triplicated with scrubbing.
                        shadow self-test ──► shadow slots of the last four lanes
                        (schedule, shapes,   (hit, keep and pedestal taps back)
                         verdict)
+
+ lane x12 ──► trigger primitive ──► tp_data/valid/first (no ready)
+ (qualified     (tower sums, carry, floating codes,
+  D per slot)    CRC-8, double-buffered frames)
 ```
 
 ## Release 1.0
@@ -54,6 +58,16 @@ Added since release 1.0:
   they skip. At the return to RUN the filter restarts from the sample and the noise estimates
   restart with fast updates. The interface specification (section "Pedestal runs") gives the
   rules, and the design review gives the cases D1 to D5 that shaped them.
+- Tower trigger primitives. Every crossing in RUN with `TP_CTRL.ENABLE` set, a frame of 7-bit
+  floating codes of the 32 tower sums (channels `4j` to `4j + 3`, each channel's
+  pedestal-subtracted value over `TP_THRESHOLD` when it qualifies) goes out on the new ports
+  `tp_data`, `tp_valid` and `tp_first` on phases 0 to 7 of the third period after the crossing,
+  with a header holding the BCID, a saturated-tower flag, a flag for slots lost to a realignment
+  and a CRC-8. The new unit `dky_trigger_primitive` sums, codes and frames the towers, the
+  lanes hand it one qualified value per cycle, and the registers `TP_CTRL`, `TP_THRESHOLD` and
+  `CH_CTRL.TP_ENABLE` are staged and triplicated like the others. The interface specification
+  (section "Trigger primitives") gives the rules, and the design review gives the cases T1 to
+  T7 that shaped them.
 
 ## Features
 
@@ -77,6 +91,10 @@ Added since release 1.0:
 - Decimated pedestal runs, with the physics slots processed in one crossing of `2^DECIM`, the
   filter bypassed and the skipped work stopped at the clock, and a filter and noise restart at
   the return to RUN.
+- Tower trigger primitives every crossing in RUN: 7-bit floating codes of the tower sums, a
+  saturated-tower mark, a CRC-8 header and a fixed latency of three periods, on a 32-bit port
+  to a dedicated serializer, at every build (towers that span two slots at 100 channels are
+  completed from a carried partial sum).
 - Saturation and pile-up flags per sample, pedestal decimation, per-channel hit counters and a
   derandomizer high-water mark.
 - Shadow self-test: four stored pulse shapes replayed through the four shadow slots on a
@@ -86,6 +104,18 @@ Added since release 1.0:
 - Clock gates on every configuration table copy, the monitor counters, the capture register,
   the tracker's update stages, the histories, the neighbour keep, the buffer control, the
   derandomizer, the framer and each latency-buffer memory, each opened only on its events.
+
+Ports of `dky_top`, by group (widths and timing in the interface specification):
+
+| Group | Ports |
+|---|---|
+| clock, reset, test | `clk` (440 MHz), `rst_n`, `test_mode` |
+| samples and fast commands | `adc_sample` (14 bits a channel), `adc_strobe`, `fcmd_bcr`, `fcmd_ecr`, `fcmd_resync`, `fcmd_cal`, `fcmd_l1a` |
+| configuration | APB4: `apb_psel`, `apb_penable`, `apb_pwrite`, `apb_paddr`, `apb_pwdata`, `apb_pstrb`, `apb_pprot`, `apb_prdata`, `apb_pready`, `apb_pslverr` |
+| readout link | `link_data` (32), `link_valid`, `link_last`, `link_ready` |
+| trigger primitives | `tp_data` (32), `tp_valid`, `tp_first`, no ready |
+| adjacent chips | `edge_left_out`, `edge_right_out`, `edge_left_in`, `edge_right_in` (8 each) |
+| status | `cal_inject`, `alarm` |
 
 The ports and registers are specified in the interface specification, the unit boundaries and
 internal timing in the microarchitecture notes, the review of the plan in the design review and
