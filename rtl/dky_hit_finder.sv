@@ -207,7 +207,7 @@ module dky_hit_finder
   assign hit_prev_h1 = over_prev_h1 && (!peak_only_h1 || peak_prev_h1) && tot_ok_h1;
 
   // STAGE 1: TRIGGER-PRIMITIVE CONTRIBUTION
-  // d = D >>> 10 is taken only when D is not negative, and the threshold is unsigned
+  // A negative D is below any threshold, so only the count bits of D >= 0 are compared
   logic [TP_VALUE_W-1:0] tp_counts_h1;
   logic                  tp_qualified_h1;
   logic                  tp_above_h1;
