@@ -23,6 +23,10 @@ triplicated with scrubbing.
                        shadow self-test ──► shadow slots of the last four lanes
                        (schedule, shapes,   (hit, keep and pedestal taps back)
                         verdict)
+
+ lane x12 ──► trigger primitive ──► tp_data/valid/first (no ready)
+ (qualified     (tower sums, carry, floating codes,
+  D per slot)    CRC-8, double-buffered frames)
 ```
 
 ## Release 1.0
@@ -54,6 +58,16 @@ Added since release 1.0:
   they skip. At the return to RUN the filter restarts from the sample and the noise estimates
   restart with fast updates. The interface specification (section "Pedestal runs") gives the
   rules, and the design review gives the cases D1 to D5 that shaped them.
+- Tower trigger primitives. Every crossing in RUN with `TP_CTRL.ENABLE` set, a frame of 7-bit
+  floating codes of the 32 tower sums (channels `4j` to `4j + 3`, each channel's
+  pedestal-subtracted value over `TP_THRESHOLD` when it qualifies) goes out on the new ports
+  `tp_data`, `tp_valid` and `tp_first` on phases 0 to 7 of the third period after the crossing,
+  with a header holding the BCID, a saturated-tower flag, a flag for slots lost to a realignment
+  and a CRC-8. The new unit `dky_trigger_primitive` sums, codes and frames the towers, the
+  lanes hand it one qualified value per cycle, and the registers `TP_CTRL`, `TP_THRESHOLD` and
+  `CH_CTRL.TP_ENABLE` are staged and triplicated like the others. The interface specification
+  (section "Trigger primitives") gives the rules, and the design review gives the cases T1 to
+  T7 that shaped them.
 
 ## Features
 
@@ -77,6 +91,10 @@ Added since release 1.0:
 - Decimated pedestal runs, with the physics slots processed in one crossing of `2^DECIM`, the
   filter bypassed and the skipped work stopped at the clock, and a filter and noise restart at
   the return to RUN.
+- Tower trigger primitives every crossing in RUN: 7-bit floating codes of the tower sums, a
+  saturated-tower mark, a CRC-8 header and a fixed latency of three periods, on a 32-bit port
+  to a dedicated serializer, at every build (towers that span two slots at 100 channels are
+  completed from a carried partial sum).
 - Saturation and pile-up flags per sample, pedestal decimation, per-channel hit counters and a
   derandomizer high-water mark.
 - Shadow self-test: four stored pulse shapes replayed through the four shadow slots on a
@@ -86,6 +104,18 @@ Added since release 1.0:
 - Clock gates on every configuration table copy, the monitor counters, the capture register,
   the tracker's update stages, the histories, the neighbour keep, the buffer control, the
   derandomizer, the framer and each latency-buffer memory, each opened only on its events.
+
+Ports of `dky_top`, by group (widths and timing in the interface specification):
+
+| Group | Ports |
+|---|---|
+| clock, reset, test | `clk` (440 MHz), `rst_n`, `test_mode` |
+| samples and fast commands | `adc_sample` (14 bits a channel), `adc_strobe`, `fcmd_bcr`, `fcmd_ecr`, `fcmd_resync`, `fcmd_cal`, `fcmd_l1a` |
+| configuration | APB4: `apb_psel`, `apb_penable`, `apb_pwrite`, `apb_paddr`, `apb_pwdata`, `apb_pstrb`, `apb_pprot`, `apb_prdata`, `apb_pready`, `apb_pslverr` |
+| readout link | `link_data` (32), `link_valid`, `link_last`, `link_ready` |
+| trigger primitives | `tp_data` (32), `tp_valid`, `tp_first`, no ready |
+| adjacent chips | `edge_left_out`, `edge_right_out`, `edge_left_in`, `edge_right_in` (8 each) |
+| status | `cal_inject`, `alarm` |
 
 The ports and registers are specified in the interface specification, the unit boundaries and
 internal timing in the microarchitecture notes, the review of the plan in the design review and
@@ -502,7 +532,6 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
 | Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the release tree (`bf09741`) and the minimum build it passed in `make long` in the simulator (581 s of processor time) and in plain Verilator (96 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
-| Close update after a skipped return at a realignment | By the interface specification (Updates around a realignment, Return to RUN) the update of a return crossing sets the noise estimate even when Gating skips it, and when the update of `n - 8` was skipped the close update of `n - 7` is made. After a realigning strobe at phase 1 or 2, eight crossings after a return whose update was skipped, the pedestal tracker takes the skipped update as applied and drops the close update of slots 6 (and 7), so those slots miss one update of their pedestal and noise. `pedrun_cut_corners` drives it on the minimum and default builds and fails as listed in `dv/tests/known_issues.list`. Only a return skipped by decimation was driven, not one skipped for saturation or a calibration window. The RTL was not changed. |
 | Pedestal-run cases not tested | Read from the specification and the tests, not driven: a return whose update falls while an acquisition still waits for its load; a slot masked at its return; acquisition starts on a cut crossing at phases other than 3, 4 and 5; the edge inputs of a chip that realigns while both chips are decimated. A return taken late after a realignment was driven only at the phases of `pedrun_realign` and `pedrun_skipped_cut`. |
 | Lane values in pedestal runs | The specification gives `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` no edge at which they change, so the pedestal-run tests read them only between processed crossings or while samples saturate, and fail when a read runs past an update. |
 | Drift lag of pedestal runs | `ped_run_lag` (k = 12, `DECIM` 3 against 0) runs in `make long` only, because it takes several time constants of 2^15 crossings (2.4 million cycles). It was run once, in the simulator on the minimum build, and not in plain Verilator. At `DECIM` 3 the pedestal lags a drift by 2^15 crossings, eight times as long as in RUN. |
