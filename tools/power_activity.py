@@ -23,6 +23,7 @@ LIB_PIN = re.compile(r"^\s*(?:pin|bus)\s*\(\s*\"?(\w+)\"?\s*\)")
 LIB_OUTPUT = re.compile(r"^\s*direction\s*:\s*\"?output\"?\s*;")
 SAIF_NET = re.compile(r"^\((\S+)\s+\(T0 (\d+)\)\s+\(T1 (\d+)\).*\(TC (\d+)\)\)$")
 SAIF_NAME = re.compile(r"^[A-Za-z_][A-Za-z0-9_$.\[\]]*$")
+VECTOR_BIT = re.compile(r"^(.*)\[(\d+)\]$")
 MIN_ANNOTATED = 0.999
 
 # Units of the power table, by the first instance on a cell's path
@@ -318,6 +319,22 @@ def map_scope(args, cycles, nets, out, record, netlist, removals):
     dropped = []
 
     # FLOP OUTPUTS
+    # The simulator numbers the bits of a vector from 0 whatever its declared range, so a
+    # register whose low index is above 0 is read at its bit less that index, where the file
+    # holds exactly as many bits from 0 as the record does
+    declared = defaultdict(set)
+    for source, *_ in record:
+        match = VECTOR_BIT.match(canonical(source))
+        if match:
+            declared[match.group(1)].add(int(match.group(2)))
+    shifted = {}
+    for base, indices in declared.items():
+        low = min(indices)
+        if (low > 0 and indices == set(range(low, low + len(indices)))
+                and all("%s[%d]" % (base, index) in nets for index in range(len(indices)))
+                and "%s[%d]" % (base, len(indices)) not in nets):
+            shifted[base] = low
+
     for source, fate, instance, pin, polarity, detail in record:
         if fate != "kept":
             counts[fate] += 1
@@ -328,9 +345,11 @@ def map_scope(args, cycles, nets, out, record, netlist, removals):
             counts["removed by the layout"] += 1
             dropped.append("removed by the layout %s: %s" % (source, removals[instance]))
             continue
-        # The simulator numbers the bits of a vector from 0 whatever its declared range, so
-        # a register whose low index is above 0 is shifted and misses its top bits
-        found = nets.get(canonical(source))
+        name = canonical(source)
+        match = VECTOR_BIT.match(name)
+        if match and match.group(1) in shifted:
+            name = "%s[%d]" % (match.group(1), int(match.group(2)) - shifted[match.group(1)])
+        found = nets.get(name)
         if found is None:
             missing.append(source)
             continue
@@ -394,6 +413,8 @@ def map_scope(args, cycles, nets, out, record, netlist, removals):
     print("tie cells held still: %d" % counts["tie cells"])
     print("input toggles per cycle: %.6f" % (input_toggles / cycles))
     print("pins written: %d" % written)
+    for base in sorted(shifted):
+        print("read from bit 0 of the activity file: %s, declared from bit %d" % (base, shifted[base]))
     for name in missing[:20]:
         print("not in the activity file: " + name)
     print("%d names not in the activity file" % len(missing))
