@@ -228,6 +228,16 @@ class TpCheck {
       }
       if (good && !want.empty()) frames++;
       if (good && want.empty()) silent++;
+      if (!good) {
+        std::string line = what + ": crossing " + text(t) + " expected";
+        for (uint32_t word : want) line += " " + review::hex(word);
+        line += ", seen";
+        for (uint64_t cycle = first; cycle <= last; cycle++) {
+          const auto found = words.find(cycle);
+          if (found != words.end()) line += " " + review::hex(found->second.data);
+        }
+        std::printf("%s\n", line.c_str());
+      }
     }
   }
 
