@@ -50,6 +50,9 @@ module dky_lane_checker
   input logic [TP_THRESHOLD_W-1:0] cfg_tp_threshold,
   input logic                      tp_unqualified_in,
   input logic [TP_THRESHOLD_W-1:0] tp_threshold_used,
+  input logic                      tp_threshold_load,
+  input logic                      l0_tp_valid,
+  input logic                      l0_tp_enable,
   input lane_tp_t                  lane_tp_contrib
 );
 
@@ -334,22 +337,54 @@ module dky_lane_checker
   );
 
   // COVER POINTS
+  // TP_THRESHOLD and CH_CTRL.TP_ENABLE change only by a commit, so a working copy or a
+  // slot setting that differs from the one taken before counts as a commit taking effect
+  logic                  threshold_loaded_q;
+  logic                  threshold_taken;
+  logic [SLOT_RANGE-1:0] enable_seen_q;
+  logic [SLOT_RANGE-1:0] enable_last_q;
+  logic                  enable_taken;
+
+  assign threshold_taken = tp_threshold_load && threshold_loaded_q
+                           && cfg_tp_threshold != tp_threshold_used;
+  assign enable_taken = ic_lane_sample.valid && l0_tp_valid && enable_seen_q[ic_lane_sample.slot]
+                        && enable_last_q[ic_lane_sample.slot] != l0_tp_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_loaded_q <= 1'b0;
+      enable_seen_q <= '0;
+      enable_last_q <= '0;
+    end else begin
+      if (tp_threshold_load) begin
+        threshold_loaded_q <= 1'b1;
+      end
+      if (ic_lane_sample.valid && l0_tp_valid) begin
+        enable_seen_q[ic_lane_sample.slot] <= 1'b1;
+        enable_last_q[ic_lane_sample.slot] <= l0_tp_enable;
+      end
+    end
+  end
+
   // Sampled with arguments, as the tracker checker's, because the checker is bound once per lane
   /* verilator lint_off VARHIDDEN */
   covergroup lane_cover_cg with function sample (
-      logic live, logic bypassed, logic returned, logic late_return
+      logic live, logic bypassed, logic returned, logic late_return, logic threshold_commit,
+      logic channel_enable_commit
   );
   /* verilator lint_on VARHIDDEN */
     bypassed_sample: coverpoint bypassed iff (live) {bins hit = {1'b1};}
     return_primed: coverpoint returned iff (live) {bins hit = {1'b1};}
     return_taken_late: coverpoint late_return iff (live) {bins hit = {1'b1};}
+    threshold_commit_taken: coverpoint threshold_commit iff (live) {bins hit = {1'b1};}
+    channel_enable_commit_taken: coverpoint channel_enable_commit iff (live) {bins hit = {1'b1};}
   endgroup
 
   lane_cover_cg lane_cover = new();
 
   always @(posedge clk) begin
     lane_cover.sample(rst_n, ic_lane_sample.valid && ic_lane_sample.bypass, l0_restart,
-                      restart_taken_late);
+                      restart_taken_late, threshold_taken, enable_taken);
   end
 
 endmodule
@@ -399,5 +434,8 @@ bind dky_lane dky_lane_checker #(
   .cfg_tp_threshold   (cfg_lane_global.tp_threshold),
   .tp_unqualified_in  (pz_out_valid && (read_acquiring_s7 || !hf_settings.tp_qualify)),
   .tp_threshold_used  (u_hit_finder.tp_threshold_h1),
+  .tp_threshold_load  (pz_out_valid && hf_settings.tp_valid && pz_out_slot == '0),
+  .l0_tp_valid        (l0_tp_valid),
+  .l0_tp_enable       (l0_cfg.tp_enable),
   .lane_tp_contrib    (lane_tp_contrib)
 );

@@ -3,6 +3,7 @@ module dky_trigger_primitive_checker
   import dky_pkg::*;
 #(
   parameter int NUM_CHANNELS = 128,
+  parameter int GROUPS = 1,
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
 ) (
   input logic               clk,
@@ -11,7 +12,7 @@ module dky_trigger_primitive_checker
   input logic               pl_tp_capture,
   input logic               pl_tp_start,
   input logic               pl_tp_realign,
-  /* verilator lint_off UNUSEDSIGNAL */  // the TP-active bit alone
+  /* verilator lint_off UNUSEDSIGNAL */  // the TP-active bit and the run mode
   input xing_info_t         tt_tp_xing,
   /* verilator lint_on UNUSEDSIGNAL */
   input lane_tp_t           lane_tp_contrib[NUM_LANES],
@@ -29,7 +30,13 @@ module dky_trigger_primitive_checker
   input logic               code_buffer_q,
   input logic               header_active,
   input logic               header_empty,
-  input logic               header_buffer
+  input logic               header_buffer,
+  // cover points
+  input tp_cfg_t                                cfg_tp_cfg,
+  input logic [TP_SHIFT_W-1:0]                  code_shift_q,
+  input logic [GROUPS-1:0][TP_CODE_W-1:0]       code,
+  input logic [GROUPS-1:0]                      code_complete,
+  input logic                                   tower_carried
 );
 
   localparam int TP_WORDS = tp_words(NUM_CHANNELS);
@@ -158,13 +165,106 @@ module dky_trigger_primitive_checker
     !unit_clock_enable |-> (!tp_valid && !arrival_live_q && !sum1_valid_q && !code_valid_q)
   );
 
+
+  // COVER POINTS
+  // A slot codes up to GROUPS towers in one cycle, so the covergroup is sampled once
+  // per group. The points other than the codes count on group 0 only.
+  localparam int EXP_W = TP_CODE_W - TP_MANTISSA_W;
+
+  logic               shift_loaded_q;
+  logic               shift_load;
+  logic               shift_taken;
+  run_mode_e          mode_q;
+  logic [1:0]         enable_taken;
+  logic               frame_abandoned;
+  logic               frame_lost;
+
+  assign shift_load = sum1_valid_q && sum1_slot_q == '0;
+  assign shift_taken = shift_load && shift_loaded_q && cfg_tp_cfg.shift != code_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_loaded_q <= 1'b0;
+      mode_q <= MODE_OFF;
+    end else begin
+      if (shift_load) begin
+        shift_loaded_q <= 1'b1;
+      end
+      if (pl_tp_start) begin
+        mode_q <= tt_tp_xing.mode;
+      end
+    end
+  end
+
+  // ENABLE is staged, so between two RUN crossings the TP-active bit changes only by a commit
+  always_comb begin
+    enable_taken = 2'd0;
+    if (pl_tp_start && tt_tp_xing.mode == MODE_RUN && mode_q == MODE_RUN
+        && tt_tp_xing.tp_active != active_q[0]) begin
+      enable_taken = tt_tp_xing.tp_active ? 2'd1 : 2'd2;
+    end
+  end
+
+  assign frame_abandoned = pl_tp_realign && tp_valid && pl_tp_phase < LAST_WORD_PHASE;
+  assign frame_lost = tp_first && tp_data[10];
+
+  // The members that every covergroup is given are never used. Lint reports each
+  // sample argument as hiding a declaration that is the argument itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off VARHIDDEN */
+  covergroup tp_cover_cg with function sample (
+      logic live, logic coded, logic [EXP_W-1:0] exponent, logic marked, logic carried,
+      logic abandoned, logic lost, logic shift_commit, logic [1:0] enable_commit
+  );
+  /* verilator lint_on VARHIDDEN */
+    tower_code_exponent: coverpoint exponent iff (coded && !marked) {
+      bins exponent_0 = {0};
+      bins exponent_1 = {1};
+      bins exponent_2 = {2};
+      bins exponent_3 = {3};
+      bins exponent_4 = {4};
+      bins exponent_5 = {5};
+      bins exponent_6 = {6};
+      bins exponent_7 = {7};
+      bins exponent_8 = {8};
+      bins exponent_9 = {9};
+      bins exponent_10 = {10};
+      bins exponent_11 = {11};
+      bins exponent_12 = {12};
+      bins exponent_13 = {13};
+    }
+    tower_marked: coverpoint marked iff (coded) {bins hit = {1'b1};}
+    tower_across_slots: coverpoint carried iff (live) {bins hit = {1'b1};}
+    frame_abandoned_at_realign: coverpoint abandoned iff (live) {bins hit = {1'b1};}
+    frame_lost: coverpoint lost iff (live) {bins hit = {1'b1};}
+    shift_commit_taken: coverpoint shift_commit iff (live) {bins hit = {1'b1};}
+    enable_commit_taken: coverpoint enable_commit iff (live) {
+      bins enabled = {2'd1};
+      bins disabled = {2'd2};
+    }
+  endgroup
+
+  tp_cover_cg tp_cover = new();
+
+  always @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      tp_cover.sample(rst_n && g == 0, rst_n && code_valid_q && code_complete[g],
+                      code[g][TP_CODE_W-1:TP_MANTISSA_W], code[g] == TP_CODE_MARKED,
+                      tower_carried, frame_abandoned, frame_lost, shift_taken, enable_taken);
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
 
 bind dky_trigger_primitive dky_trigger_primitive_checker #(
-  .NUM_CHANNELS (NUM_CHANNELS)
+  .NUM_CHANNELS (NUM_CHANNELS),
+  .GROUPS       (GROUPS)
 ) u_checker (
   .header_active (header_record.active),
   .header_empty  (header_record.empty),
   .header_buffer (header_record.buffer),
+  .code_complete (COMPLETE_TABLE[code_slot_q]),
+  .tower_carried (sum1_valid_q && CARRY_TABLE[sum1_slot_q] && (carry_sum != '0 || carry_mark)),
   .*
 );
