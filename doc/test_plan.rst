@@ -1220,10 +1220,12 @@ A sweep of settings is counted where the design holds it, as the register values
 the reset through the reset, and count only after the first cycle out of reset, so that the
 random start state gives no hit.
 
-The eight covergroups hold 182 points. 128 of them were added with the rest of the feature
-table, and 15 with decimated pedestal runs, in the trigger timing, input capture,
-neighbor-keep, lane and pedestal tracker checkers. The timings below are of the 167 points
-before the pedestal runs.
+The nine covergroups hold 205 points. 128 of them were added with the rest of the feature
+table, 15 with decimated pedestal runs, in the trigger timing, input capture,
+neighbor-keep, lane and pedestal tracker checkers, and 23 with trigger primitives, in the
+trigger-primitive and lane checkers. The trigger-primitive checker codes up to three towers
+in a cycle, so it samples its covergroup once per tower group. The timings below are of the
+167 points before the pedestal runs.
 ``e2e_basic`` seed 1 of the default build ran in the simulator twice, each time with and
 without the added points side by side:
 
@@ -1536,6 +1538,45 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - a noise restart whose return update a realignment left unmade, begun by the slot's next
        made update
      - ``pedrun_realign``, ``pedrun_cut_corners``
+   * - ``tower_code_exponent.exponent_N``
+     - trigger primitive
+     - a tower coded with exponent N = 0 to 13, not marked
+     - ``tp_codes``, ``tp_clusters``
+   * - ``tower_marked``
+     - trigger primitive
+     - a tower coded 127 for a saturated channel
+     - ``tp_codes``
+   * - ``tower_across_slots``
+     - trigger primitive
+     - a slot whose first tower adds a partial sum or mark that the slot before left, which
+       only the 100-channel build has
+     - ``tp_clusters``
+   * - ``frame_abandoned_at_realign``
+     - trigger primitive
+     - a realigning strobe while a frame is on the port and its last word is still due
+     - ``tp_realign``
+   * - ``frame_lost``
+     - trigger primitive
+     - a header sent with ``LOST``
+     - ``tp_realign``
+   * - ``shift_commit_taken``
+     - trigger primitive
+     - the coding stage taking a new ``SHIFT`` with slot 0 of a crossing
+     - ``tp_commit``, ``tp_codes``
+   * - ``enable_commit_taken.BIN``
+     - trigger primitive
+     - a RUN crossing after a RUN crossing whose TP-active bit differs, set (``enabled``) or
+       cleared (``disabled``) by a commit of ``ENABLE``
+     - ``tp_commit``, ``tp_modes``
+   * - ``threshold_commit_taken``
+     - lane
+     - the hit finder's working copy taking a new ``TP_THRESHOLD`` with slot 0 of a crossing
+     - ``tp_commit``, ``tp_codes``
+   * - ``channel_enable_commit_taken``
+     - lane
+     - a physics slot of a TP-active crossing presented with a ``CH_CTRL.TP_ENABLE`` other than
+       at its last presentation
+     - ``tp_commit``
 
 Cover points not hit
 --------------------
