@@ -1541,7 +1541,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
    * - ``tower_code_exponent.exponent_N``
      - trigger primitive
      - a tower coded with exponent N = 0 to 13, not marked
-     - ``tp_codes``, ``tp_clusters``
+     - ``tp_codes`` (every exponent), ``tp_commit``, ``tp_modes``, ``tp_realign``
    * - ``tower_marked``
      - trigger primitive
      - a tower coded 127 for a saturated channel
@@ -1576,7 +1576,7 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - lane
      - a physics slot of a TP-active crossing presented with a ``CH_CTRL.TP_ENABLE`` other than
        at its last presentation
-     - ``tp_commit``
+     - ``tp_commit``, ``tp_codes``
 
 Cover points not hit
 --------------------
