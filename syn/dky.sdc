@@ -25,9 +25,11 @@ set_output_delay -clock clk -min 0 [get_ports {edge_left_out* edge_right_out*}]
 
 # OUTPUTS
 set_output_delay -clock clk -max [expr {$clk_period * 0.4}] \
-  [get_ports {apb_prdata* apb_pready apb_pslverr link_data* link_valid link_last cal_inject alarm}]
+  [get_ports {apb_prdata* apb_pready apb_pslverr link_data* link_valid link_last \
+  tp_data* tp_valid tp_first cal_inject alarm}]
 set_output_delay -clock clk -min 0 \
-  [get_ports {apb_prdata* apb_pready apb_pslverr link_data* link_valid link_last cal_inject alarm}]
+  [get_ports {apb_prdata* apb_pready apb_pslverr link_data* link_valid link_last \
+  tp_data* tp_valid tp_first cal_inject alarm}]
 
 # RESET AND TEST
 # The reset is released through the synchroniser; test_mode is static in operation

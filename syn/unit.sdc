@@ -46,7 +46,7 @@ set input_classes {
 set output_classes {
   {^hist_lane_(upd_(y|prime|restart|start|saturated|masked)|(prime|restart)_drop|(load|restart|start)_cut)} 0.15 load
   {^lane_hist_xing}                                     0.75 load
-  {^(apb_p\w+|link_(data|valid|last)|cal_inject|alarm)}  0.4  0
+  {^(apb_p\w+|(link|tp)_(data|valid|last|first)|cal_inject|alarm)}  0.4  0
   {^edge_(left|right)_out}                              0.4  0
   {.}                                                   0.4  load
 }
