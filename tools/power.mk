@@ -1,6 +1,6 @@
 # POWER
 # make power estimates the power of the netlist of make synth with the activity of
-# two traffic runs of the default build (dv/tests/power.list), outside CI
+# the traffic runs of the default build (dv/tests/power.list), outside CI
 POWER_DIR = $(or $(BUILD_DIR),build)/power
 POWER_SIM = $(or $(BUILD_DIR),build)/sim_power/V$(TOP)
 POWER_LIST := dv/tests/power.list
@@ -46,16 +46,19 @@ power: $(POWER_SIM)
 	    --design $(POWER_DIR)/$$name.design.txt --instances $(POWER_DIR)/$$name.instances.txt \
 	    > $(POWER_DIR)/$$name.power.txt || { cat $(POWER_DIR)/$$name.power.txt; exit 1; }; \
 	  echo; echo "== $$name"; cat $(POWER_DIR)/$$name.mapping.txt $(POWER_DIR)/$$name.power.txt; done
-	@echo; awk '$$1 == "total" {total[FILENAME] = $$NF} END { \
+	@echo; awk 'FNR == 1 {files[count++] = FILENAME} $$1 == "total" {total[FILENAME] = $$NF} END { \
 	  run = total["$(POWER_DIR)/power_run.power.txt"]; pedestal = total["$(POWER_DIR)/power_pedestal.power.txt"]; \
 	  if (run <= 0 || pedestal <= 0) {print "power: no total for power_run or power_pedestal"; exit 1} \
+	  for (number = 0; number < count; number++) if (files[number] != "$(POWER_DIR)/power_pedestal.power.txt") { \
+	    name = files[number]; sub(/.*\//, "", name); sub(/\.power\.txt$$/, "", name); \
+	    printf "%s: %.3f mW (routed target at most 120 mW)\n", name, total[files[number]]} \
 	  printf "power_pedestal / power_run: %.1f%% (target at most 45%%)\n", 100 * pedestal / run}' \
 	  $(POWER_NAMES:%=$(POWER_DIR)/%.power.txt)
 
 # ROUTED POWER
 # make pnr-power takes the routed netlist and parasitics of every unit that make pnr has laid
 # out, in the first folder of PNR_POWER_FROM that holds it, maps the activity of each instance of
-# the unit in the two runs onto it through the unit synthesis's register record and reports its
+# the unit in the runs onto it through the unit synthesis's register record and reports its
 # power in OpenSTA at the slow corner, clock tree included. make pnr-power-sim writes the
 # activity first. A unit synthesized before the record was written is synthesized once more,
 # and its netlist must come out the same as the one that was laid out.
@@ -76,7 +79,8 @@ PNR_POWER_UNITS = dky_phase_lock=u_phase_lock=timing dky_trigger_timing=u_trigge
   dky_lane_history=g_lane[*].u_lane.u_lane_history=lane \
   dky_neighbor_keep=u_neighbor_keep=neighbour_keep dky_self_test=u_self_test=self-test \
   dky_latency_buffer=u_latency_buffer=latency_buffer dky_event_builder=u_event_builder=event_builder \
-  dky_derandomizer=u_derandomizer=derandomizer dky_link_framer=u_link_framer=link_framer
+  dky_derandomizer=u_derandomizer=derandomizer dky_link_framer=u_link_framer=link_framer \
+  dky_trigger_primitive=u_trigger_primitive=trigger_primitives
 
 .PHONY: pnr-power pnr-power-sim pnr-power-report
 pnr-power: pnr-power-sim

@@ -24,6 +24,8 @@ LIB_OUTPUT = re.compile(r"^\s*direction\s*:\s*\"?output\"?\s*;")
 SAIF_NET = re.compile(r"^\((\S+)\s+\(T0 (\d+)\)\s+\(T1 (\d+)\).*\(TC (\d+)\)\)$")
 SAIF_NAME = re.compile(r"^[A-Za-z_][A-Za-z0-9_$.\[\]]*$")
 MIN_ANNOTATED = 0.999
+RUN_BASE = "power_run"
+RUN_PEDESTAL = "power_pedestal"
 
 # Units of the power table, by the first instance on a cell's path
 UNITS = [
@@ -37,6 +39,7 @@ UNITS = [
     (re.compile(r"^u_(cfg|apb)_regs\."), "configuration"),
     (re.compile(r"^u_input_capture\."), "input capture"),
     (re.compile(r"^u_(trigger_timing|phase_lock)\."), "trigger and timing"),
+    (re.compile(r"^u_trigger_primitive\."), "trigger primitives"),
     (re.compile(r"^u_self_test\."), "self-test"),
 ]
 
@@ -621,33 +624,35 @@ def routed_table(args):
         rows.append((unit, label.replace("_", " "), len(scopes), power, toggles))
 
     # TABLE BY UNIT
-    first, second = runs
+    # The pedestal run is compared with the run of the same traffic with trigger primitives off
+    base, pedestal = RUN_BASE, RUN_PEDESTAL
+    if base not in runs or pedestal not in runs:
+        return fail("runs %s and %s are both needed, got %s" % (base, pedestal, " ".join(runs)))
+    total = GROUPS.index("Total")
+    clock = GROUPS.index("Clock")
     print("activity from the RTL of %s" % " ".join(read_lines(args.dir + "/rtl_commit")))
-    print("%-22s %-26s %5s %10s %10s %10s %10s %7s %s" % ("unit", "part of", "inst", first + " mW", "clock mW",
-                                                          second + " mW", "clock mW", "ratio", "layout RTL"))
+    print("%-22s %-26s %5s" % ("unit", "part of", "inst")
+          + "".join(" %16s %9s" % (run + " mW", "clock mW") for run in runs)
+          + " %7s %s" % ("ratio", "layout RTL"))
     totals = {run: [0.0] * 6 for run in runs}
     parts = defaultdict(lambda: {run: 0.0 for run in runs})
     for unit, label, count, power, _ in rows:
-        clock = GROUPS.index("Clock")
-        total = GROUPS.index("Total")
-        print("%-22s %-26s %5d %10.3f %10.3f %10.3f %10.3f %6.1f%% %s"
-              % (unit, label, count, power[first][total] * 1e3, power[first][clock] * 1e3,
-                 power[second][total] * 1e3, power[second][clock] * 1e3,
-                 100.0 * power[second][total] / power[first][total], commits[unit]))
+        print("%-22s %-26s %5d" % (unit, label, count)
+              + "".join(" %16.3f %9.3f" % (power[run][total] * 1e3, power[run][clock] * 1e3) for run in runs)
+              + " %6.1f%% %s" % (100.0 * power[pedestal][total] / power[base][total], commits[unit]))
         for run in runs:
             parts[label][run] += power[run][total]
             totals[run] = [a + b for a, b in zip(totals[run], power[run])]
     print()
     for label in sorted(parts):
-        print("%-49s %10.3f %21.3f" % (label, parts[label][first] * 1e3, parts[label][second] * 1e3))
-    run_total = totals[first][GROUPS.index("Total")]
-    pedestal_total = totals[second][GROUPS.index("Total")]
-    print("%-49s %10.3f %10.3f %10.3f %10.3f" % ("sum of routed instances", run_total * 1e3,
-                                                 totals[first][GROUPS.index("Clock")] * 1e3,
-                                                 pedestal_total * 1e3,
-                                                 totals[second][GROUPS.index("Clock")] * 1e3))
+        print(("%-54s" % label + "".join(" %16.3f %9s" % (parts[label][run] * 1e3, "") for run in runs)).rstrip())
+    print("%-54s" % "sum of routed instances"
+          + "".join(" %16.3f %9.3f" % (totals[run][total] * 1e3, totals[run][clock] * 1e3) for run in runs))
+    for run in runs:
+        if run != pedestal:
+            print("%s over the routed instances: %.3f mW (target at most 120 mW)" % (run, totals[run][total] * 1e3))
     print("%s / %s over the routed instances: %.1f%% (target at most 45%%)"
-          % (second, first, 100.0 * pedestal_total / run_total))
+          % (pedestal, base, 100.0 * totals[pedestal][total] / totals[base][total]))
 
     # LEFT OUT
     # Top-level nets are taken as one net per input bit of every instance, half the side of a
@@ -672,9 +677,9 @@ def routed_table(args):
               % (toggles, branch, wiring * 1e3, run))
     print("clock between units, estimate: %d branches of %.0f um, wire alone: %.3f mW"
           % (instances, branch, clock_estimate * 1e3))
-    print("routed instances with these estimates: %.3f mW in %s, %.3f mW in %s, %.1f%%"
-          % (estimated[first] * 1e3, first, estimated[second] * 1e3, second,
-             100.0 * estimated[second] / estimated[first]))
+    print("routed instances with these estimates: %s, %s / %s %.1f%%"
+          % (", ".join("%.3f mW in %s" % (estimated[run] * 1e3, run) for run in runs), pedestal, base,
+             100.0 * estimated[pedestal] / estimated[base]))
     for unit in sorted(removed):
         print("%s: %d kept flops of each instance removed by the layout, no path to an output "
               "(named in its mapping reports)" % (unit, removed[unit]))
