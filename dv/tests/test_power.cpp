@@ -106,11 +106,10 @@ void settle(Bench& bench) {
   bench.run_crossings(1000);
 }
 
-}  // namespace
-
 // RUN: POISSON TRIGGERS AT 1 MHZ
-DKY_TEST(power_run) {
+void traffic_run(Bench& bench, bool trigger_primitives) {
   settle(bench);
+  if (trigger_primitives) review::commit_value(bench, reg::TP_CTRL, 1);
   bench.l1a_rate = 1.0 / 40;
   bench.run_crossings(LATENCY + 100);
 
@@ -126,7 +125,18 @@ DKY_TEST(power_run) {
   std::printf("window: %lld crossings, %zu frames, kept fraction %.3f\n", (long long)WINDOW_CROSSINGS, last - first,
               review::kept_fraction(bench, first));
   if (last == first) bench.error("no frame left in the activity window");
+  if (!trigger_primitives) return;
+  bench.check_trigger_primitives();
+  std::printf("trigger primitives: %llu frames checked\n", (unsigned long long)bench.tp_frames_checked());
+  if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
 }
+
+}  // namespace
+
+DKY_TEST(power_run) { traffic_run(bench, false); }
+
+// The same traffic with trigger primitives on, SHIFT 0 and the reset threshold
+DKY_TEST(power_run_tp) { traffic_run(bench, true); }
 
 // PEDESTAL: THE SAME TRAFFIC WITHOUT TRIGGERS
 // A pedestal run, with DECIM = 3 and the reset weight k = 8
