@@ -148,13 +148,13 @@ Outside CI:
 | `make test-plain` | the suite on the binaries of `make coverage`, without the coverage summary |
 | `make long` | `dv/tests/long.list`: random configurations on seeds 21 to 60 of each build, the throughput run over more than 1,000 triggers, the hit counter saturation run and the drift lag of a pedestal run |
 | `make synth` | synthesis of the default build, with cells, flops and area by unit |
-| `make power` | power of the synthesized netlist with the activity of the two runs of `dv/tests/power.list` |
+| `make power` | power of the synthesized netlist with the activity of the runs of `dv/tests/power.list` (20% occupancy with trigger primitives off and on, and the pedestal run) |
 | `make netlist-test` | the synthesized netlist of `make synth` in the simulator: `e2e_basic` on seed 1 against the model, and the reset bench `dv/netlist/dky_netlist_reset_tb.sv` in four states from an unknown start (test plan, section "Netlist tests") |
 | `make pnr UNIT=NAME` | synthesis and layout of one unit to a routed design, its timing at the WC and BC corners, the equivalence check of the routed netlist against the unit's RTL, and its row of the layout table |
 | `make pnr-synth UNIT=NAME` | the synthesis step of `make pnr` alone, with the unit's size and slack before layout |
 | `make pnr-all` | `make pnr` for every unit of `PNR_UNITS`, then the whole table |
 | `make pnr-report` | the layout table from the reports of the units already laid out |
-| `make pnr-power` | power of every routed unit with the activity of each of its instances in the same two runs, by unit and in total |
+| `make pnr-power` | power of every routed unit with the activity of each of its instances in the same runs, by unit and in total |
 
 The tools behind each step are listed in the tools notes in `tools/`.
 
