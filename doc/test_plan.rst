@@ -372,6 +372,13 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
      - the traffic of ``power_run`` without triggers, switched to PEDESTAL mode with
        ``PEDESTAL.DECIM = 3`` and k = 8 committed before the activity window of 2,200
        crossings; no frame in the window, and frames and lane values against the model
+   * - Activity of the 20%-occupancy run with trigger primitives on
+     - ``power_run_tp``, in ``make power``
+     - written
+     - the traffic of ``power_run`` with ``TP_CTRL.ENABLE`` committed once the pedestals have
+       settled, with ``SHIFT`` 0 and the reset ``TP_THRESHOLD``; frames, lane values and every
+       trigger-primitive word against the model, and at least one trigger-primitive frame
+       checked
    * - Random decimated pedestal runs
      - ``random_pedestal_run``
      - written
