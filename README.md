@@ -392,8 +392,15 @@ below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
 each unit. Every unit was laid out again on the RTL of the decimated pedestal run (`397fd81`),
-and the lane's own logic on `495430c`, after the last change to its file. No RTL file has
-changed since. The SDC's split classes now name the history's return and start ports with its
+and the lane's own logic on `495430c`, after the last change to its file. For the trigger
+primitives the new unit and every unit whose file changed were laid out once more: the
+trigger-primitive unit, the trigger timing and the lane's units on `ee5da9a`, and the
+configuration registers on `7aabc8b`, after the load stage of `SHIFT` moved. The RTL files of
+these units have changed since only in comments. The other units' files did not change, but
+the package did (the crossing record gained the TP-active bit, which they do not use), and they
+were not laid out again, so their rows and equivalence checks are of the package before it. The
+configuration's global registers were laid out again only inside `dky_cfg_regs`; their own row
+is of `397fd81`. The SDC's split classes now name the history's return and start ports with its
 other cut and dropped bits, and the lane's own logic is laid out with a setup margin of 20 ps
 (`syn/units/dky_lane.mk`), because the repair stopped 19 ps short on its estimated wires and the
 routed lane missed by 0.6 ps without it.
@@ -410,8 +417,8 @@ routed lane missed by 0.6 ps without it.
 | `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 397fd81 |
 | `dky_cfg_global` | 7176 | 0 | 922 | 43.6 | 333.9 | 52.5 | 551.2 | 27.4 | 9 (0.1%) | 0 | 0 | 0 | 5 / 26 | 0.451 | pass | yes | 397fd81 |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 397fd81 |
-| `dky_cfg_regs` | 39505 | 0 | 5388 | 43.5 | 94.2 | 42.4 | 271.6 | 13.8 | 328 (0.8%) | 0 | 0 | 0 | 31 / 43 | 0.988 | pass | yes | 397fd81 |
-| `dky_trigger_timing` | 10356 | 0 | 1446 | 43.6 | 169.8 | 41.9 | 536.2 | 5.6 | 121 (1.2%) | 0 | 0 | 0 | 1 / 23 | 1.400 | pass | yes | 397fd81 |
+| `dky_cfg_regs` | 41348 | 0 | 5449 | 43.4 | 131.2 | 41.4 | 286.8 | 11.6 | 168 (0.4%) | 0 | 0 | 0 | 31 / 46 | 0.942 | pass | yes | 7aabc8b |
+| `dky_trigger_timing` | 10275 | 0 | 1442 | 43.5 | 326.6 | 32.4 | 550.1 | 2.6 | 108 (1.1%) | 0 | 0 | 0 | 1 / 19 | 1.409 | pass | yes | ee5da9a |
 | `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 397fd81 |
 | `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 397fd81 |
 | `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 397fd81 |
@@ -419,6 +426,7 @@ routed lane missed by 0.6 ps without it.
 | `dky_neighbor_keep` | 21563 | 0 | 2609 | 45.0 | 483.0 | 40.8 | 676.2 | 15.2 | 320 (1.5%) | 0 | 0 | 0 | 31 / 42 | 0.977 | pass | yes | 397fd81 |
 | `dky_latency_buffer` | 39427 | 24 | 84362 | 50.9 | 337.0 | 90.8 | 609.8 | 17.9 | 7644 (19.4%) | 0 | 0 | 0 | 15 / 38 | 12.082 | pass | yes | 397fd81 |
 | `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 397fd81 |
+| `dky_trigger_primitive` | 4327 | 0 | 552 | 43.8 | 349.9 | 15.5 | 655.8 | 9.9 | 7 (0.2%) | 0 | 0 | 0 | 2 / 24 | 0.163 | pass | yes | ee5da9a |
 
 - Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
   without fillers. Utilization is that of the core.
@@ -460,11 +468,11 @@ was proved equal to the RTL with the units pasted back.
 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_lane` (own logic) | 3352 | 0 | 352 | 66.6 | 23.4 | 11.2 | 111.6 | 15.1 | 455 (13.6%) | 0 | 0 | 0 | 7 / 40 | 0.182 | pass | yes | 495430c |
-| `dky_channel_bank` | 35888 | 0 | 5093 | 42.9 | 456.8 | 20.6 | 669.7 | 19.0 | 83 (0.2%) | 0 | 0 | 0 | 6 / 28 | 0.315 | pass | yes | 397fd81 |
+| `dky_lane` (own logic) | 3381 | 0 | 353 | 65.4 | 16.4 | 10.2 | 117.6 | 11.8 | 449 (13.3%) | 0 | 0 | 0 | 7 / 40 | 0.187 | pass | yes | ee5da9a |
+| `dky_channel_bank` | 35705 | 0 | 5130 | 42.9 | 450.2 | 37.5 | 668.5 | 18.7 | 92 (0.3%) | 0 | 0 | 0 | 6 / 25 | 0.334 | pass | yes | ee5da9a |
 | `dky_pz_filter` | 7798 | 0 | 1130 | 42.8 | 748.6 | 21.4 | 809.6 | 12.5 | 15 (0.2%) | 0 | 0 | 0 | 26 / 42 | 0.180 | pass | yes | 397fd81 |
-| `dky_pedestal_tracker` | 7004 | 0 | 1048 | 43.7 | 87.6 | 23.8 | 258.8 | 15.2 | 73 (1.0%) | 0 | 0 | 0 | 13 / 30 | 0.793 | pass | yes | 397fd81 |
-| `dky_hit_finder` | 3703 | 0 | 511 | 43.4 | 120.5 | 28.2 | 274.0 | 17.8 | 10 (0.3%) | 0 | 0 | 0 | 24 / 50 | 0.251 | pass | yes | 397fd81 |
+| `dky_pedestal_tracker` | 7091 | 0 | 1051 | 43.5 | 91.1 | 30.4 | 259.0 | 15.4 | 71 (1.0%) | 0 | 0 | 0 | 13 / 32 | 0.798 | pass | yes | ee5da9a |
+| `dky_hit_finder` | 3873 | 0 | 538 | 44.0 | 123.6 | 23.1 | 275.5 | 17.9 | 25 (0.6%) | 0 | 0 | 0 | 24 / 45 | 0.267 | pass | yes | ee5da9a |
 | `dky_lane_history` | 18123 | 0 | 2750 | 43.0 | 140.8 | 33.6 | 386.4 | 18.0 | 142 (0.8%) | 0 | 0 | 0 | 46 / 25 | 0.927 | pass | yes | 397fd81 |
 
 Cells and area are those of one lane; the default build has twelve.
