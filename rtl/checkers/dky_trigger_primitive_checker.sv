@@ -20,6 +20,7 @@ module dky_trigger_primitive_checker
   input logic               tp_valid,
   input logic               tp_first,
   input logic               unit_clock_enable,
+  input logic               arrival_start,
   input logic               arrival_live_q,
   input logic [SLOT_W-1:0]  arrival_slot_q,
   input logic               sum1_valid_q,
@@ -58,6 +59,13 @@ module dky_trigger_primitive_checker
     two_buffers_suffice: assert (D_TP <= 3);
     towers_span_two_slots: assert (NUM_LANES >= TOWER_CHANNELS);
   end
+
+  // A crossing whose start leaves the delay line in a realigning strobe cycle
+  // is the one the strobe cuts, so it never starts an arrival
+  cut_crossing_not_summed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pl_tp_realign && arrival_start |=> !arrival_live_q
+  );
 
   // TP-ACTIVE HISTORY
   // Bit k is crossing t - k - 1 in the start cycle of P(t), and crossing t - k after it
@@ -261,6 +269,7 @@ bind dky_trigger_primitive dky_trigger_primitive_checker #(
   .NUM_CHANNELS (NUM_CHANNELS),
   .GROUPS       (GROUPS)
 ) u_checker (
+  .arrival_start (mark_q[DELAY-1].start),
   .header_active (header_record.active),
   .header_empty  (header_record.empty),
   .header_buffer (header_record.buffer),
