@@ -522,7 +522,12 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Routed units and the last RTL changes | Every unit of `PNR_UNITS` was laid out with the present constraints and clock tree settings. The commit control and the configuration registers, which hold it, were laid out on the release RTL (`290a1ce`), after the commit's search for `B` was given its limit. The trigger timing, pedestal tracker and the lane's own logic were laid out on `ea6c8a6`, the channel bank, neighbour keep, lane history, self-test, monitor, input capture and latency buffer on `6c4276b`, and the other units on `545056c`. None of their RTL files changed after that but for a comment in the neighbour keep, so every row is a layout of the final RTL. The configuration registers' setup slack at WC went from 172.1 to 136.4 ps and their hold buffers from 139 to 324, because the limit's counter lengthens the path from the BCID through the first copy stage (`make pnr`). |
+| Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a` in the layout worktree, and their rows are not yet in the tables. |
+| Synthesis timing with the trigger primitives | `make synth` on `ee5da9a` (941,438 cells, 201,498 registers, 232,355 um2) misses 2272 ps by 128.2 ps at 67 ends, all in the trigger timing. The worst path runs from `adc_strobe` through the phase lock's same-cycle capture decode and the buffer tree of the capture net that every unit loads (nets of 33, 181 and 173 loads) into the BCID and calibration registers. The same target met with 137.8 ps on `397fd81`; the trigger-primitive unit added about 37 loads to that net, which is a likely contributor, not a proven cause. The synthesis tool's estimate of the layout meets with 3 ps, and the trigger timing laid out alone meets with 326.6 ps. The path is not yet fixed in the RTL. |
+| Routed power with trigger primitives | `make pnr-power` with the three runs (20% occupancy with trigger primitives off and on, and the pedestal run) had reported 14 of the 18 units when this was written, so the sums of the two 20%-occupancy runs against 120 mW are not measured. The trigger-primitive unit draws 0.015 mW with them off and 0.740 mW with them on, and the lanes' units 34.089 and 34.159 mW. The two 20%-occupancy runs share their traffic generator but not their triggers (44 and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream. `make power` on the synthesized netlist was not run with the trigger primitives. |
+| Netlist tests on the trigger-primitive RTL | `make netlist-test` was not run on the RTL with the trigger primitives, so the netlist rows of the results are of the release RTL. |
+| Planted fault m80 | m80 lets the crossing that a realigning strobe cuts start an arrival in the trigger-primitive unit. By reasoning its buffer is rewritten before any frame reads it, so the fault cannot be seen at the ports, and an equivalence proof gave no answer. It is killed by the checker's assertion `cut_crossing_not_summed`, which states the unit's own rule, not by a difference at the ports. |
+| Limits of the trigger-primitive tests | The directed `tp_*` tests use the pass-through filter and still baselines, so that each test can compute every code itself; the other filter sets run with trigger primitives only in the random configurations and traffic tests, checked by the model. A test that resets the block from its own cycle hook, rather than through the harness, gets only zeros predicted for the port until the harness's next reset. |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
 | Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (43.4 ps of setup at WC, 9.5 ps of hold at BC). Hold at BC is between 9.5 and 17.9 ps in every lane unit (`make pnr`). |
