@@ -223,8 +223,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.665 mW, 29.3% of the run above (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
+| Cells, registers, area | 941,438 cells, 201,498 registers, 1,695 clock gates, 232,355 um2 with the trigger primitives (`ee5da9a`); 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | -128.2 ps with the trigger primitives (`ee5da9a`), 67 failing ends in the trigger timing, from `adc_strobe` through the capture net (see the known issues). 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 55 s of processor time and 19 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 71 rows, at least two in every unit. The CI run of the first 59 gave 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 956 s of processor time and 147 s of wall time. Of the 12 rows drawn later from the RTL of decimated pedestal runs, run alone, 8 were killed, 4 proved equivalent and none survived (m75 by a test added after the first run, see `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
