@@ -396,9 +396,10 @@ and the lane's own logic on `495430c`, after the last change to its file. For th
 primitives the new unit and every unit whose file changed were laid out once more: the
 trigger-primitive unit, the trigger timing and the lane's units on `ee5da9a`, and the
 configuration registers on `7aabc8b`, after the load stage of `SHIFT` moved. The RTL files of
-these units have changed since only in comments. The other units' files did not change, but
-the package did (the crossing record gained the TP-active bit, which they do not use), and they
-were not laid out again, so their rows and equivalence checks are of the package before it. The
+these units have changed since only in comments. The self-test and neighbour keep, whose files
+did not change but whose input records did, were laid out again on `ee5da9a` too. The other
+units' files did not change, but the package did (the crossing record gained the TP-active bit,
+which they do not use), and they were not laid out again, so their rows and equivalence checks are of the package before it. The
 configuration's global registers were laid out again only inside `dky_cfg_regs`; their own row
 is of `397fd81`. The SDC's split classes now name the history's return and start ports with its
 other cut and dropped bits, and the lane's own logic is laid out with a setup margin of 20 ps
@@ -413,7 +414,7 @@ routed lane missed by 0.6 ps without it.
 | `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 397fd81 |
 | `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 397fd81 |
 | `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 397fd81 |
-| `dky_self_test` | 3584 | 0 | 394 | 57.0 | 400.9 | 17.7 | 645.5 | 12.1 | 13 (0.4%) | 0 | 0 | 0 | 1 / 20 | 0.093 | pass | yes | 397fd81 |
+| `dky_self_test` | 3585 | 0 | 395 | 57.1 | 415.9 | 43.0 | 650.4 | 10.8 | 14 (0.4%) | 0 | 0 | 0 | 1 / 22 | 0.096 | pass | yes | ee5da9a |
 | `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 397fd81 |
 | `dky_cfg_global` | 7176 | 0 | 922 | 43.6 | 333.9 | 52.5 | 551.2 | 27.4 | 9 (0.1%) | 0 | 0 | 0 | 5 / 26 | 0.451 | pass | yes | 397fd81 |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 397fd81 |
@@ -423,7 +424,7 @@ routed lane missed by 0.6 ps without it.
 | `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 397fd81 |
 | `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 397fd81 |
 | `dky_input_capture` | 29253 | 0 | 4095 | 49.0 | 104.8 | 33.0 | 262.4 | 3.8 | 3715 (12.7%) | 0 | 0 | 0 | 134 / 43 | 1.809 | pass | yes | 397fd81 |
-| `dky_neighbor_keep` | 21563 | 0 | 2609 | 45.0 | 483.0 | 40.8 | 676.2 | 15.2 | 320 (1.5%) | 0 | 0 | 0 | 31 / 42 | 0.977 | pass | yes | 397fd81 |
+| `dky_neighbor_keep` | 21811 | 0 | 2603 | 44.9 | 440.0 | 45.0 | 671.4 | 13.5 | 512 (2.3%) | 0 | 0 | 0 | 31 / 39 | 0.961 | pass | yes | ee5da9a |
 | `dky_latency_buffer` | 39427 | 24 | 84362 | 50.9 | 337.0 | 90.8 | 609.8 | 17.9 | 7644 (19.4%) | 0 | 0 | 0 | 15 / 38 | 12.082 | pass | yes | 397fd81 |
 | `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 397fd81 |
 | `dky_trigger_primitive` | 4327 | 0 | 552 | 43.8 | 349.9 | 15.5 | 655.8 | 9.9 | 7 (0.2%) | 0 | 0 | 0 | 2 / 24 | 0.163 | pass | yes | ee5da9a |
@@ -522,7 +523,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
-| Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a` in the layout worktree, and their rows are not yet in the tables. |
+| Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a`. |
 | Synthesis timing with the trigger primitives | `make synth` on `ee5da9a` (941,438 cells, 201,498 registers, 232,355 um2) misses 2272 ps by 128.2 ps at 67 ends, all in the trigger timing. The worst path runs from `adc_strobe` through the phase lock's same-cycle capture decode and the buffer tree of the capture net that every unit loads (nets of 33, 181 and 173 loads) into the BCID and calibration registers. The same target met with 137.8 ps on `397fd81`; the trigger-primitive unit added about 37 loads to that net, which is a likely contributor, not a proven cause. The synthesis tool's estimate of the layout meets with 3 ps, and the trigger timing laid out alone meets with 326.6 ps. The path is not yet fixed in the RTL. |
 | Routed power with trigger primitives | `make pnr-power` with the three runs (20% occupancy with trigger primitives off and on, and the pedestal run) had reported 14 of the 18 units when this was written, so the sums of the two 20%-occupancy runs against 120 mW are not measured. The trigger-primitive unit draws 0.015 mW with them off and 0.740 mW with them on, and the lanes' units 34.089 and 34.159 mW. The two 20%-occupancy runs share their traffic generator but not their triggers (44 and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream. `make power` on the synthesized netlist was not run with the trigger primitives. |
 | Netlist tests on the trigger-primitive RTL | `make netlist-test` was not run on the RTL with the trigger primitives, so the netlist rows of the results are of the release RTL. |
