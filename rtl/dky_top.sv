@@ -58,7 +58,7 @@ module dky_top
   logic               pl_all_locked;
   logic               pl_all_capture;
   logic               pl_all_start;
-  logic               pl_tt_strobe_ok;
+  logic               pl_all_strobe_ok;
   logic               pl_all_realign;
   logic               pl_cfg_phase_error;
 
@@ -70,10 +70,31 @@ module dky_top
     .pl_all_locked      (pl_all_locked),
     .pl_all_capture     (pl_all_capture),
     .pl_all_start       (pl_all_start),
-    .pl_tt_strobe_ok    (pl_tt_strobe_ok),
+    .pl_tt_strobe_ok    (pl_all_strobe_ok),
     .pl_all_realign     (pl_all_realign),
     .pl_cfg_phase_error (pl_cfg_phase_error)
   );
+
+  // The trigger timing takes its capture from a kept copy of the phase lock, so the strobe
+  // reaches its command decode without the buffer tree of the shared capture net.
+  logic pl_tt_capture;
+  logic pl_tt_strobe_ok;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  (* keep_hierarchy *)
+  dky_phase_lock u_phase_lock_timing (
+    .clk                (clk),
+    .rst_n              (rst_n_core),
+    .adc_strobe         (adc_strobe),
+    .pl_all_phase       (),
+    .pl_all_locked      (),
+    .pl_all_capture     (pl_tt_capture),
+    .pl_all_start       (),
+    .pl_tt_strobe_ok    (pl_tt_strobe_ok),
+    .pl_all_realign     (),
+    .pl_cfg_phase_error ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CONFIGURATION SIGNALS
   reg_req_t                                apb_cfg_req;
@@ -225,7 +246,7 @@ module dky_top
     .rst_n                (rst_n_core),
     .test_mode            (test_mode),
     .pl_tt_phase          (pl_all_phase),
-    .pl_tt_capture        (pl_all_capture),
+    .pl_tt_capture        (pl_tt_capture),
     .pl_tt_start          (pl_all_start),
     .pl_tt_strobe_ok      (pl_tt_strobe_ok),
     .fcmd_bcr             (fcmd_bcr),
@@ -264,7 +285,7 @@ module dky_top
     .pl_ic_capture       (pl_all_capture),
     .pl_ic_start         (pl_all_start),
     .pl_ic_locked        (pl_all_locked),
-    .pl_ic_strobe_ok     (pl_tt_strobe_ok),
+    .pl_ic_strobe_ok     (pl_all_strobe_ok),
     .fcmd_bcr            (fcmd_bcr),
     .fcmd_resync         (fcmd_resync),
     .tt_ic_xing          (tt_all_xing),
@@ -322,7 +343,7 @@ module dky_top
     .pl_st_locked        (pl_all_locked),
     .pl_st_capture       (pl_all_capture),
     .pl_st_start         (pl_all_start),
-    .pl_st_strobe_ok     (pl_tt_strobe_ok),
+    .pl_st_strobe_ok     (pl_all_strobe_ok),
     .pl_st_realign       (pl_all_realign),
     .fcmd_resync         (fcmd_resync),
     .tt_st_xing          (tt_all_xing),
