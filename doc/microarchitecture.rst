@@ -68,6 +68,11 @@ Crossing signals
 - ``pl_all_realign``: high in a realigning capture cycle;
 - ``pl_cfg_phase_error``: high in the cycle of an ignored strobe.
 
+The top holds a second instance, ``u_phase_lock_timing``, whose capture and strobe qualifier go to
+``dky_trigger_timing`` alone. Synthesis keeps the instance whole, so the late strobe reaches the
+command decode without passing the buffer tree of the shared capture net. Both instances see the
+same strobe and reset and hold the same state.
+
 ``dky_trigger_timing`` registers ``tt_all_xing`` at the capture cycle, so it describes crossing
 ``n`` for the whole of ``P(n)``: BCID, orbit, crossing address (``n`` modulo
 ``BUFFER_CROSSINGS``), run mode, calibration window, ``back_end_active`` (RUN or any event
