@@ -223,8 +223,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.665 mW, 29.3% of the run above (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 941,438 cells, 201,498 registers, 1,695 clock gates, 232,355 um2 with the trigger primitives (`ee5da9a`); 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -128.2 ps with the trigger primitives (`ee5da9a`), 67 failing ends in the trigger timing, from `adc_strobe` through the capture net (see the known issues). 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
+| Cells, registers, area | 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); 941,438 cells, 201,498 registers, 1,695 clock gates, 232,355 um2 without the copy (`ee5da9a`); 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | 130.7 ps with the trigger primitives on `b9016e3`, no failing end, worst path from `adc_strobe` through the phase lock's timing copy to the trigger timing's calibration gate count, and the synthesis tool's estimate of the layout meets with 34 ps. Before the copy (`ee5da9a`) -128.2 ps at 67 ends in the trigger timing, from `adc_strobe` through the buffer tree of the shared capture net. 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 55 s of processor time and 19 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 71 rows, at least two in every unit. The CI run of the first 59 gave 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 956 s of processor time and 147 s of wall time. Of the 12 rows drawn later from the RTL of decimated pedestal runs, run alone, 8 were killed, 4 proved equivalent and none survived (m75 by a test added after the first run, see `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
@@ -524,7 +524,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
 | Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a`. |
-| Synthesis timing with the trigger primitives | `make synth` on `ee5da9a` (941,438 cells, 201,498 registers, 232,355 um2) misses 2272 ps by 128.2 ps at 67 ends, all in the trigger timing. The worst path runs from `adc_strobe` through the phase lock's same-cycle capture decode and the buffer tree of the capture net that every unit loads (nets of 33, 181 and 173 loads) into the BCID and calibration registers. The same target met with 137.8 ps on `397fd81`; the trigger-primitive unit added about 37 loads to that net, which is a likely contributor, not a proven cause. The synthesis tool's estimate of the layout meets with 3 ps, and the trigger timing laid out alone meets with 326.6 ps. The path is not yet fixed in the RTL. |
+| Timing copy of the phase lock | With the trigger primitives `make synth` first missed 2272 ps by 128.2 ps at 67 ends in the trigger timing (`ee5da9a`): the path ran from `adc_strobe` through the phase lock's same-cycle capture decode and the buffer tree of the capture net that every unit loads into the BCID and calibration registers. The top now holds a second, kept instance of the phase lock whose capture and strobe qualifier drive the trigger timing alone, and `make synth` meets with 130.7 ps (`b9016e3`). Both instances take the same clock, reset and strobe, so they agree by construction, but no assertion compares them, and an upset in one would leave the trigger timing and the other units on different phases until the next realignment or reset. Copying the capture decode alone inside the phase lock was tried first: synthesis merged the shared net into the copy and missed by 234.7 ps. The copy is not yet in the layout or power unit lists, so `make pnr-power` leaves out its 11 registers. |
 | Routed power with trigger primitives | `make pnr-power` with the three runs (20% occupancy with trigger primitives off and on, and the pedestal run) had reported 14 of the 18 units when this was written, so the sums of the two 20%-occupancy runs against 120 mW are not measured. The trigger-primitive unit draws 0.015 mW with them off and 0.740 mW with them on, and the lanes' units 34.089 and 34.159 mW. The two 20%-occupancy runs share their traffic generator but not their triggers (44 and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream. `make power` on the synthesized netlist was not run with the trigger primitives. |
 | Netlist tests on the trigger-primitive RTL | `make netlist-test` was not run on the RTL with the trigger primitives, so the netlist rows of the results are of the release RTL. |
 | Planted fault m80 | m80 lets the crossing that a realigning strobe cuts start an arrival in the trigger-primitive unit. By reasoning its buffer is rewritten before any frame reads it, so the fault cannot be seen at the ports, and an equivalence proof gave no answer. It is killed by the checker's assertion `cut_crossing_not_summed`, which states the unit's own rule, not by a difference at the ports. |
