@@ -161,8 +161,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are six unit runs of five benches (the pedestal
-bench runs twice) and 240 top-level runs of 90 tests (90 on the default build, 98 on the minimum
-build, 46 on the partial build and 6 on the fault-injection build), 246 runs in all. The target
+bench runs twice) and 263 top-level runs of 99 tests (97 on the default build, 107 on the
+minimum build, 53 on the partial build and 6 on the fault-injection build), 269 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
@@ -190,17 +190,14 @@ The tools behind each step are listed in the tools notes in `tools/`.
 
 ## Measured results
 
-Only what was measured is listed, with the target or test that measured it. The rows of the
-decimated pedestal run name the run and the RTL that measured them. The coverage, formal and
-mutant rows and the run counts of the CI run are still those of the release tree, because the
-`.ci/run` of the decimated pedestal run had not finished when this was written. The simulation
-figures come from `make test` (the test named in the last column); the synthesis figures from
-`make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). The simulation,
-coverage, formal and mutant figures are from one run of `.ci/run` on the final RTL and tests,
-and the long runs from `make long` on the same RTL. The synthesis, the netlist tests (`make
-netlist-test`) and the power of the synthesized netlist (`make power`) were run on the final RTL
-(`290a1ce`). Later commits to `rtl/` change
-only the bound checkers, which drive no design net. The layout tables name the RTL of each row.
+Only what was measured is listed, with the target or test that measured it. Each row names the
+RTL or the run that measured it. The coverage, formal and mutant rows and the run counts are
+from one run of `.ci/run` on the final tree (`db44a1c`, with the trigger primitives). The
+simulation figures come from `make test` (the test named in the last column); the synthesis
+figures from `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). Rows
+that name the release RTL (`290a1ce`) or the pedestal-run RTL (`397fd81`, `495430c`) were not
+measured again on the final RTL: the netlist tests, the power of the synthesized netlist and
+the long runs among them. The layout tables name the RTL of each row.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
@@ -214,9 +211,9 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of 136 frames; peak derandomizer fill 94 items of 256; of the 136 L1As of the measured part 136 accepted, 0 rejected with 16 outstanding, 0 for the minimum spacing of 1 and 0 for the run mode, from the model and checked against the counters | none truncated, none rejected with 16 outstanding | `throughput` |
 | The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (605 s of processor time) and plain Verilator (131 s) gave the same figures on the release tree (`bf09741`, RTL `290a1ce`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
-| Random configurations checked against the model | 60 of 60 runs in `make test` and in `make coverage` of the CI run (seeds 1 to 20 of the default, minimum and partial builds). On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (205 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.6% of lines (2,719 of 2,730), 98.1% of branches (781 of 796), by unit and by reason in the test plan | 90% each | `make coverage` |
-| Cover points of the test plan, counted from the coverage data | 167 of 167 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
+| Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (267 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,169 of 3,190), 94.4% of branches (867 of 918), by unit and by reason in the test plan | 90% each | `make coverage` |
+| Cover points of the test plan, counted from the coverage data | 205 of 205 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 51.0 mW (lanes 29.0, latency-buffer macros 11.7, channel banks 2.6, derandomizer macros 2.3, input capture 1.6) on the RTL of the decimated pedestal run (`397fd81`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 43.8 mW on the release RTL (`290a1ce`) | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 13.9 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 1.8, derandomizer macros 1.5), 27.1% of the run above, both runs reported in one `make power` on `397fd81`. 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 63.808 mW (9.521 mW of it clock trees); 74.743 mW with the estimated top-level wiring and clock. Activity simulated on `495430c`, layouts on `397fd81` and `495430c` (by unit in the routed power table). 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
@@ -225,8 +222,8 @@ only the bound checkers, which drive no design net. The layout tables name the R
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); 941,438 cells, 201,498 registers, 1,695 clock gates, 232,355 um2 without the copy (`ee5da9a`); 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 130.7 ps with the trigger primitives on `b9016e3`, no failing end, worst path from `adc_strobe` through the phase lock's timing copy to the trigger timing's calibration gate count, and the synthesis tool's estimate of the layout meets with 34 ps. Before the copy (`ee5da9a`) -128.2 ps at 67 ends in the trigger timing, from `adc_strobe` through the buffer tree of the shared capture net. 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 55 s of processor time and 19 s of wall time in the CI run; the longest task took 39 s of processor time when run alone | all | `make formal` |
-| Deliberate one-line faults (mutants) | 71 rows, at least two in every unit. The CI run of the first 59 gave 52 killed, 5 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 956 s of processor time and 147 s of wall time. Of the 12 rows drawn later from the RTL of decimated pedestal runs, run alone, 8 were killed, 4 proved equivalent and none survived (m75 by a test added after the first run, see `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 71 s of processor time and 27 s of wall time in the CI run on `db44a1c`; the longest task took 39 s of processor time when run alone | all | `make formal` |
+| Deliberate one-line faults (mutants) | 81 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs and m76 to m85 from that of the trigger primitives. The CI run on `db44a1c` gave 68 killed, 11 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 2,258 s of processor time and 364 s of wall time. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
