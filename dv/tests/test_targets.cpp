@@ -77,7 +77,9 @@ DKY_TEST(ped_accuracy) {
     target(bench, "ped_rms_k" + std::to_string(k), std::sqrt(sum / count), 0.3, true);
   }
 
-  // Bias at 20% occupancy, k = 8, with the tail-cancelling filter of the pulse shape
+  // Bias at 20% occupancy, k = 8, with the tail-cancelling filter of the pulse shape. This
+  // part runs in RUN, because PEDESTAL mode bypasses the filter whose tails it cancels.
+  dky::set_mode(bench, dky::MODE_RUN);
   review::commit_value(bench, reg::PEDESTAL, 8);
   for (int c = 0; c < bench.params.channels; c++) {
     bench.write(reg::channel(c, reg::CH_COEF_A), 57344);
