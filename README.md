@@ -205,7 +205,7 @@ the long runs among them. The layout tables name the RTL of each row.
 | Pedestal error, 1.2 counts RMS noise, fast drift (a sine of 1.5 counts amplitude and 20,000 crossings period), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.935 counts RMS | at most 0.3 | `ped_accuracy` |
 | Pedestal error of a pedestal run (`DECIM` 3, filter bypassed), 1.2 counts RMS noise, slow drift, k = 4 / 8 | 0.225 / 0.057 counts RMS, with a bias of -0.017 / -0.002 counts and a noise estimate of 1.25 / 1.23 counts RMS | at most 0.3 | `ped_run_accuracy` |
 | Lag of the tracked pedestal behind a ramp of 2.0e-5 counts per crossing, k = 12, `DECIM` 0 / 3 (figure, no target) | 4,279 / 32,548 crossings (0.086 / 0.651 counts), against time constants of 4,096 / 32,768 crossings | none | `ped_run_lag` in `make long`, simulator, minimum build |
-| Pedestal bias at 20% occupancy | 0.068 counts | under 0.2 | `ped_accuracy` |
+| Pedestal bias at 20% occupancy, in RUN with the tail-cancelling filter, k = 8 | 0.068 counts (0.0676 on the final RTL, simulator) | under 0.2 | `ped_accuracy` |
 | Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% | at least 99.5% | `retention_volume` |
 | Output volume against unsuppressed (keep-all) readout, 20% occupancy | 27.7% | at most 35% | `retention_volume` |
@@ -519,7 +519,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 
 | Item | Reason |
 |---|---|
-| Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. |
+| Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. Because `ped_accuracy` is listed as a whole, another target in it that misses does not fail CI: its 20%-occupancy bias read 0.99 counts from the pedestal-run RTL on, measured in PEDESTAL mode, whose filter bypass lets the pulse tails in, until the test was changed to measure it in RUN (0.068). |
 | Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a`. |
 | Timing copy of the phase lock | With the trigger primitives `make synth` first missed 2272 ps by 128.2 ps at 67 ends in the trigger timing (`ee5da9a`): the path ran from `adc_strobe` through the phase lock's same-cycle capture decode and the buffer tree of the capture net that every unit loads into the BCID and calibration registers. The top now holds a second, kept instance of the phase lock whose capture and strobe qualifier drive the trigger timing alone, and `make synth` meets with 130.7 ps (`b9016e3`). Both instances take the same clock, reset and strobe, so they agree by construction, but no assertion compares them, and an upset in one would leave the trigger timing and the other units on different phases until the next realignment or reset. Copying the capture decode alone inside the phase lock was tried first: synthesis merged the shared net into the copy and missed by 234.7 ps. The copy is not yet in the layout or power unit lists, so `make pnr-power` leaves out its 11 registers. |
 | Routed power with trigger primitives | `make pnr-power` with the three runs (20% occupancy with trigger primitives off and on, and the pedestal run) had reported 14 of the 18 units when this was written, so the sums of the two 20%-occupancy runs against 120 mW are not measured. The trigger-primitive unit draws 0.015 mW with them off and 0.740 mW with them on, and the lanes' units 34.089 and 34.159 mW. The two 20%-occupancy runs share their traffic generator but not their triggers (44 and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream. `make power` on the synthesized netlist was not run with the trigger primitives. |
