@@ -208,7 +208,7 @@ the long runs among them. The layout tables name the RTL of each row.
 | Pedestal bias at 20% occupancy, in RUN with the tail-cancelling filter, k = 8 | 0.068 counts (0.0676 on the final RTL, simulator) | under 0.2 | `ped_accuracy` |
 | Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% (release and final tree) | at least 99.5% | `retention_volume` |
-| Output volume against unsuppressed (keep-all) readout, 20% occupancy | 29.4% in the CI run on `db44a1c`, 27.7% on the release tree. The harness now redraws no input after a mid-run check, so the run's random stream and its clusters differ from the release's | at most 35% | `retention_volume` |
+| Output volume against unsuppressed (keep-all) readout, 20% occupancy | 29.4% in the CI run on `db44a1c`, 27.7% on the release tree. The harness and tests changed since the release, and the difference was not traced to one change | at most 35% | `retention_volume` |
 | Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of the 134 frames of the measured part in the CI run on `db44a1c`, peak derandomizer fill 141 items of 256, and of its 134 L1As 134 accepted and none rejected (0 with 16 outstanding, 0 for the minimum spacing of 1, 0 for the run mode), from the model and checked against the counters. The run's first 25 frames, before its counters are cleared, are not counted and were truncated. On the release tree 0 of 136, with a peak fill of 94 | none truncated, none rejected with 16 outstanding | `throughput` |
 | The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (605 s of processor time) and plain Verilator (131 s) gave the same figures on the release tree (`bf09741`, RTL `290a1ce`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
