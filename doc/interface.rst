@@ -80,15 +80,16 @@ on the rising edge of ``clk``.
    * - ``adc_sample``
      - in
      - ``14*NUM_CHANNELS``
-     - channel ``c`` at ``[14c+13:14c]``, unsigned, held for the whole crossing
+     - channel ``c`` at ``[14c+13:14c]``, unsigned, held for the whole crossing and stable in
+       the cycle after its strobe
    * - ``adc_strobe``
      - in
      - 1
-     - one-cycle sample strobe, once per crossing
+     - one-cycle sample strobe, once per crossing, registered at the boundary
    * - ``fcmd_bcr``, ``fcmd_ecr``, ``fcmd_resync``, ``fcmd_cal``, ``fcmd_l1a``
      - in
      - 1 each
-     - fast commands, valid in the strobe cycle only
+     - fast commands, valid in the cycle of their strobe only, registered with it
    * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
      - in
      - 1 each
@@ -161,19 +162,32 @@ synchronised release, no port accepts a transfer:
 - ``link_valid``, ``link_last`` and ``link_data`` are zero;
 - ``tp_valid``, ``tp_first`` and ``tp_data`` are zero;
 - ``edge_left_out``, ``edge_right_out``, ``cal_inject`` and ``alarm`` are zero;
-- ``adc_strobe`` and the fast commands are ignored.
+- ``adc_strobe`` and the fast commands are ignored, because their boundary registers are held
+  in reset.
 
 The release is synchronised by two flops, so the block leaves reset on the second rising edge
 after ``rst_n`` rises. From then on every register has its reset value, the phase lock is lost
 (the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
 contents are not reset and are never read before they are written. An APB access, a strobe and
-an L1A in the first cycle after reset ends are handled normally.
+an L1A in the first cycle after reset ends are handled normally. A strobe or fast command at the
+pins in the last cycle of reset, the cycle that the releasing edge ends, is not registered and
+is lost. One in the first cycle after reset is registered at the end of that cycle, so its
+capture cycle (see Phase lock) is the second cycle after reset.
 
 Crossing timing
 ---------------
 
 Phase lock
 ~~~~~~~~~~
+
+``adc_strobe`` and the five fast commands pass through one register at the block boundary, so
+the block sees a strobe, with its commands, in the cycle after the one in which the pins carry
+it. Every rule of this document counts cycles and phases inside the block. A strobe "in" a
+cycle or "at phase ``p``" is one that the block sees there, which is one cycle after the pins
+carry it. Every period, phase, sampling edge and output cycle is therefore one cycle later
+against the pins than the strobe that starts it, with the same spacing as without the register.
+The ADC words are not registered. They are taken from the pins in the capture cycle, the cycle
+after the strobe at the pins, so they must be stable there. APB is not registered.
 
 A free-running phase counter (0 to 10) divides time into crossing periods. Before the first
 strobe after reset the block is unlocked and processes nothing. The first strobe locks it and is the
@@ -261,8 +275,10 @@ Crossing timeline
 
    * - Period
      - What happens to crossing ``t``
+   * - cycle before the capture cycle
+     - ``adc_strobe`` and fast commands at the pins
    * - capture cycle
-     - ADC words and fast commands taken
+     - ADC words taken from the pins, fast commands taken from their registers
    * - ``P(t)``
      - slots filtered, pedestal subtracted, over-threshold decided
    * - ``P(t+1)``
@@ -1484,7 +1500,7 @@ Counters at 0x0100 to 0x0130 are 32 bits, saturate at 0xFFFFFFFF and are cleared
 ``COUNTER_CLEAR``.
 
 ``BCID``, ``ORBIT``, ``EVENT_COUNT`` and ``STATUS[2]`` change at the rising edge that ends a
-capture cycle. ``STATUS[0]`` rises at the edge that ends the first strobe cycle after reset and
+capture cycle. ``STATUS[0]`` rises at the edge that ends the first capture cycle after reset and
 stays high until the next reset, since a realignment keeps the lock. ``OUTSTANDING`` and ``STATUS[8:4]`` go up at the edge that ends the decision
 cycle of an accept and down at the edge that ends the cycle in which the link takes a frame's
 last word, and both in one cycle leave them unchanged.
