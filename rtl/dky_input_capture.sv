@@ -14,8 +14,8 @@ module dky_input_capture
   input  logic                                      pl_ic_start,
   input  logic                                      pl_ic_locked,
   input  logic                                      pl_ic_strobe_ok,
-  input  logic                                      fcmd_bcr,
-  input  logic                                      fcmd_resync,
+  input  logic                                      pl_ic_fcmd_bcr,
+  input  logic                                      pl_ic_fcmd_resync,
   input  xing_info_t                                tt_ic_xing,
   input  logic                                      tt_ic_skip_natural,
   input  logic                                      tt_ic_skip_preset,
@@ -71,8 +71,8 @@ module dky_input_capture
     .gated_clk (crossing_clk)
   );
 
-  assign capture_skip = (pl_ic_strobe_ok && (fcmd_bcr || fcmd_resync)) ? tt_ic_skip_preset
-                                                                       : tt_ic_skip_natural;
+  assign capture_skip = (pl_ic_strobe_ok && (pl_ic_fcmd_bcr || pl_ic_fcmd_resync))
+      ? tt_ic_skip_preset : tt_ic_skip_natural;
   assign capture_clock_enable = pl_ic_capture && !capture_skip;
 
   dky_clock_gate u_capture_gate (

@@ -1,17 +1,27 @@
-// Crossing phase counter locked to the ADC strobe.
+// Boundary unit for the ADC strobe and fast commands, and the crossing phase counter.
 module dky_phase_lock
   import dky_pkg::*;
 (
   input  logic               clk,
   input  logic               rst_n,
   input  logic               adc_strobe,
+  input  logic               fcmd_bcr,
+  input  logic               fcmd_ecr,
+  input  logic               fcmd_resync,
+  input  logic               fcmd_cal,
+  input  logic               fcmd_l1a,
   output logic [PHASE_W-1:0] pl_all_phase,
   output logic               pl_all_locked,
   output logic               pl_all_capture,
   output logic               pl_all_start,
   output logic               pl_tt_strobe_ok,
   output logic               pl_all_realign,
-  output logic               pl_cfg_phase_error
+  output logic               pl_cfg_phase_error,
+  output logic               pl_all_fcmd_bcr,
+  output logic               pl_tt_fcmd_ecr,
+  output logic               pl_all_fcmd_resync,
+  output logic               pl_tt_fcmd_cal,
+  output logic               pl_tt_fcmd_l1a
 );
 
   localparam int GAP_W = 4;
@@ -20,6 +30,12 @@ module dky_phase_lock
   localparam int ROW_W = 2;
   localparam logic [ROW_W-1:0] ROW_REALIGN = ROW_W'(2);  // stray strobes before the third
 
+  logic               strobe_q;
+  logic               fcmd_bcr_q;
+  logic               fcmd_ecr_q;
+  logic               fcmd_resync_q;
+  logic               fcmd_cal_q;
+  logic               fcmd_l1a_q;
   logic               lock_seen_q;
   logic [PHASE_W-1:0] phase_q;
   logic               start_q;
@@ -33,10 +49,29 @@ module dky_phase_lock
   logic               realign_now;
   logic               capture_now;
 
+  // BOUNDARY REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_q <= 1'b0;
+      fcmd_bcr_q <= 1'b0;
+      fcmd_ecr_q <= 1'b0;
+      fcmd_resync_q <= 1'b0;
+      fcmd_cal_q <= 1'b0;
+      fcmd_l1a_q <= 1'b0;
+    end else begin
+      strobe_q <= adc_strobe;
+      fcmd_bcr_q <= fcmd_bcr;
+      fcmd_ecr_q <= fcmd_ecr;
+      fcmd_resync_q <= fcmd_resync;
+      fcmd_cal_q <= fcmd_cal;
+      fcmd_l1a_q <= fcmd_l1a;
+    end
+  end
+
   // STROBE CLASSES
   assign phase_last = (phase_q == PHASE_W'(PHASE_LAST));
-  assign strobe_first = adc_strobe && !lock_seen_q;
-  assign strobe_stray = adc_strobe && lock_seen_q && !phase_last;
+  assign strobe_first = strobe_q && !lock_seen_q;
+  assign strobe_stray = strobe_q && lock_seen_q && !phase_last;
   assign stray_in_row = (stray_row_q != '0) && (stray_gap_q == GAP_PERIOD);
   assign realign_now = strobe_stray && stray_in_row && (stray_row_q == ROW_REALIGN);
   assign capture_now = (lock_seen_q && phase_last) || strobe_first || realign_now;
@@ -83,7 +118,7 @@ module dky_phase_lock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stray_row_q <= '0;
-    end else if (adc_strobe) begin
+    end else if (strobe_q) begin
       if (!strobe_stray || realign_now) begin
         stray_row_q <= '0;
       end else if (stray_in_row) begin
@@ -99,8 +134,13 @@ module dky_phase_lock
   assign pl_all_locked = lock_seen_q;
   assign pl_all_capture = capture_now;
   assign pl_all_start = start_q;
-  assign pl_tt_strobe_ok = capture_now && adc_strobe;
+  assign pl_tt_strobe_ok = capture_now && strobe_q;
   assign pl_all_realign = realign_now;
   assign pl_cfg_phase_error = strobe_stray;
+  assign pl_all_fcmd_bcr = fcmd_bcr_q;
+  assign pl_tt_fcmd_ecr = fcmd_ecr_q;
+  assign pl_all_fcmd_resync = fcmd_resync_q;
+  assign pl_tt_fcmd_cal = fcmd_cal_q;
+  assign pl_tt_fcmd_l1a = fcmd_l1a_q;
 
 endmodule

@@ -11,7 +11,7 @@ module dky_self_test
   input  logic                                pl_st_start,
   input  logic                                pl_st_strobe_ok,
   input  logic                                pl_st_realign,
-  input  logic                                fcmd_resync,
+  input  logic                                pl_st_fcmd_resync,
   input  xing_info_t                          tt_st_xing,
   input  logic [COMMIT_STAGES-1:0]            cfg_st_commit_stage,
   input  lane_global_cfg_t                    cfg_st_global,
@@ -58,7 +58,7 @@ module dky_self_test
       resync_q <= 1'b0;
       realign_q <= 1'b0;
     end else if (pl_st_capture) begin
-      resync_q <= pl_st_strobe_ok && fcmd_resync;
+      resync_q <= pl_st_strobe_ok && pl_st_fcmd_resync;
       realign_q <= pl_st_realign;
     end
   end

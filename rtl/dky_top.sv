@@ -53,7 +53,7 @@ module dky_top
     .rst_n_sync  (rst_n_core)
   );
 
-  // CROSSING PHASE
+  // STROBE, FAST COMMANDS AND CROSSING PHASE
   logic [PHASE_W-1:0] pl_all_phase;
   logic               pl_all_locked;
   logic               pl_all_capture;
@@ -61,40 +61,34 @@ module dky_top
   logic               pl_all_strobe_ok;
   logic               pl_all_realign;
   logic               pl_cfg_phase_error;
+  logic               pl_all_fcmd_bcr;
+  logic               pl_tt_fcmd_ecr;
+  logic               pl_all_fcmd_resync;
+  logic               pl_tt_fcmd_cal;
+  logic               pl_tt_fcmd_l1a;
 
   dky_phase_lock u_phase_lock (
     .clk                (clk),
     .rst_n              (rst_n_core),
     .adc_strobe         (adc_strobe),
+    .fcmd_bcr           (fcmd_bcr),
+    .fcmd_ecr           (fcmd_ecr),
+    .fcmd_resync        (fcmd_resync),
+    .fcmd_cal           (fcmd_cal),
+    .fcmd_l1a           (fcmd_l1a),
     .pl_all_phase       (pl_all_phase),
     .pl_all_locked      (pl_all_locked),
     .pl_all_capture     (pl_all_capture),
     .pl_all_start       (pl_all_start),
     .pl_tt_strobe_ok    (pl_all_strobe_ok),
     .pl_all_realign     (pl_all_realign),
-    .pl_cfg_phase_error (pl_cfg_phase_error)
+    .pl_cfg_phase_error (pl_cfg_phase_error),
+    .pl_all_fcmd_bcr    (pl_all_fcmd_bcr),
+    .pl_tt_fcmd_ecr     (pl_tt_fcmd_ecr),
+    .pl_all_fcmd_resync (pl_all_fcmd_resync),
+    .pl_tt_fcmd_cal     (pl_tt_fcmd_cal),
+    .pl_tt_fcmd_l1a     (pl_tt_fcmd_l1a)
   );
-
-  // The trigger timing takes its capture from a kept copy of the phase lock, so the strobe
-  // reaches its command decode without the buffer tree of the shared capture net.
-  logic pl_tt_capture;
-  logic pl_tt_strobe_ok;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  (* keep_hierarchy *)
-  dky_phase_lock u_phase_lock_timing (
-    .clk                (clk),
-    .rst_n              (rst_n_core),
-    .adc_strobe         (adc_strobe),
-    .pl_all_phase       (),
-    .pl_all_locked      (),
-    .pl_all_capture     (pl_tt_capture),
-    .pl_all_start       (),
-    .pl_tt_strobe_ok    (pl_tt_strobe_ok),
-    .pl_all_realign     (),
-    .pl_cfg_phase_error ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // CONFIGURATION SIGNALS
   reg_req_t                                apb_cfg_req;
@@ -246,14 +240,14 @@ module dky_top
     .rst_n                (rst_n_core),
     .test_mode            (test_mode),
     .pl_tt_phase          (pl_all_phase),
-    .pl_tt_capture        (pl_tt_capture),
+    .pl_tt_capture        (pl_all_capture),
     .pl_tt_start          (pl_all_start),
-    .pl_tt_strobe_ok      (pl_tt_strobe_ok),
-    .fcmd_bcr             (fcmd_bcr),
-    .fcmd_ecr             (fcmd_ecr),
-    .fcmd_resync          (fcmd_resync),
-    .fcmd_cal             (fcmd_cal),
-    .fcmd_l1a             (fcmd_l1a),
+    .pl_tt_strobe_ok      (pl_all_strobe_ok),
+    .pl_tt_fcmd_bcr       (pl_all_fcmd_bcr),
+    .pl_tt_fcmd_ecr       (pl_tt_fcmd_ecr),
+    .pl_tt_fcmd_resync    (pl_all_fcmd_resync),
+    .pl_tt_fcmd_cal       (pl_tt_fcmd_cal),
+    .pl_tt_fcmd_l1a       (pl_tt_fcmd_l1a),
     .cfg_tt_mode          (cfg_all_mode),
     .cfg_tt_trig          (cfg_tt_trig),
     .lb_tt_fill           (lb_tt_fill),
@@ -286,8 +280,8 @@ module dky_top
     .pl_ic_start         (pl_all_start),
     .pl_ic_locked        (pl_all_locked),
     .pl_ic_strobe_ok     (pl_all_strobe_ok),
-    .fcmd_bcr            (fcmd_bcr),
-    .fcmd_resync         (fcmd_resync),
+    .pl_ic_fcmd_bcr      (pl_all_fcmd_bcr),
+    .pl_ic_fcmd_resync   (pl_all_fcmd_resync),
     .tt_ic_xing          (tt_all_xing),
     .tt_ic_skip_natural  (tt_ic_skip_natural),
     .tt_ic_skip_preset   (tt_ic_skip_preset),
@@ -345,7 +339,7 @@ module dky_top
     .pl_st_start         (pl_all_start),
     .pl_st_strobe_ok     (pl_all_strobe_ok),
     .pl_st_realign       (pl_all_realign),
-    .fcmd_resync         (fcmd_resync),
+    .pl_st_fcmd_resync   (pl_all_fcmd_resync),
     .tt_st_xing          (tt_all_xing),
     .cfg_st_commit_stage (cfg_all_commit_stage),
     .cfg_st_global       (cfg_all_global),

@@ -16,11 +16,11 @@ module dky_trigger_timing
   input  logic                             pl_tt_capture,
   input  logic                             pl_tt_start,
   input  logic                             pl_tt_strobe_ok,
-  input  logic                             fcmd_bcr,
-  input  logic                             fcmd_ecr,
-  input  logic                             fcmd_resync,
-  input  logic                             fcmd_cal,
-  input  logic                             fcmd_l1a,
+  input  logic                             pl_tt_fcmd_bcr,
+  input  logic                             pl_tt_fcmd_ecr,
+  input  logic                             pl_tt_fcmd_resync,
+  input  logic                             pl_tt_fcmd_cal,
+  input  logic                             pl_tt_fcmd_l1a,
   input  run_mode_e                        cfg_tt_mode,
   input  trig_cfg_t                        cfg_tt_trig,
   input  logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
@@ -69,11 +69,11 @@ module dky_trigger_timing
   logic cmd_cal;
   logic cmd_l1a;
 
-  assign cmd_resync = pl_tt_capture && pl_tt_strobe_ok && fcmd_resync;
-  assign cmd_bcr = pl_tt_capture && pl_tt_strobe_ok && fcmd_bcr && !fcmd_resync;
-  assign cmd_ecr = pl_tt_capture && pl_tt_strobe_ok && fcmd_ecr;
-  assign cmd_cal = pl_tt_capture && pl_tt_strobe_ok && fcmd_cal;
-  assign cmd_l1a = pl_tt_capture && pl_tt_strobe_ok && fcmd_l1a;
+  assign cmd_resync = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_resync;
+  assign cmd_bcr = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_bcr && !pl_tt_fcmd_resync;
+  assign cmd_ecr = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_ecr;
+  assign cmd_cal = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_cal;
+  assign cmd_l1a = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_l1a;
 
   // CROSSING COUNTERS
   xing_info_t          xing_q;
