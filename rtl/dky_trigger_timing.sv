@@ -87,6 +87,7 @@ module dky_trigger_timing
   logic [BCID_W-1:0]   bcid_natural_next;
   logic [BCID_W-1:0]   bcid_preset_next;
   logic [BCID_W-1:0]   bcid_plus_capture;
+  logic [ORBIT_W-1:0]  orbit_natural_next;
   logic [ORBIT_W-1:0]  orbit_capture;
   logic [ORBIT_W-1:0]  orbit_plus_capture;
   logic [LB_XING_W-1:0] xing_addr_capture;
@@ -96,7 +97,7 @@ module dky_trigger_timing
   // The increments are kept as sums of their own. Otherwise synthesis folds the
   // capture enable and the command select back into their carry chains.
   (* keep *) logic [BCID_W-1:0]  bcid_plus_next;
-  (* keep *) logic [ORBIT_W-1:0] orbit_natural_next;
+  (* keep *) logic [ORBIT_W-1:0] orbit_held_next;
   (* keep *) logic [ORBIT_W-1:0] orbit_bcr_next;
 
   assign bcid_wrap = !first_q && (bcid_plus_q >= cfg_tt_trig.orbit_len);
@@ -129,8 +130,11 @@ module dky_trigger_timing
     end
   end
 
-  assign orbit_natural_next = orbit_natural + 1'b1;
+  // The orbit wrap selects between two increments, so that the compare with the
+  // orbit length stays off the carry chain
+  assign orbit_held_next = xing_q.orbit + 1'b1;
   assign orbit_bcr_next = orbit_plus_q + 1'b1;
+  assign orbit_natural_next = bcid_wrap ? orbit_bcr_next : orbit_held_next;
 
   always_comb begin
     orbit_plus_capture = orbit_natural_next;
