@@ -27,19 +27,31 @@ module dky_capture_phase_env
   logic               pl_ic_capture;
   logic               pl_ic_start;
   logic               pl_ic_strobe_ok;
+  logic               pl_ic_fcmd_bcr;
+  logic               pl_ic_fcmd_resync;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dky_phase_lock u_phase_lock (
     .clk                (clk),
     .rst_n              (rst_n),
     .adc_strobe         (adc_strobe),
+    .fcmd_bcr           (fcmd_bcr),
+    .fcmd_ecr           (1'b0),
+    .fcmd_resync        (fcmd_resync),
+    .fcmd_cal           (1'b0),
+    .fcmd_l1a           (1'b0),
     .pl_all_phase       (pl_ic_phase),
     .pl_all_locked      (pl_ic_locked),
     .pl_all_capture     (pl_ic_capture),
     .pl_all_start       (pl_ic_start),
     .pl_tt_strobe_ok    (pl_ic_strobe_ok),
     .pl_all_realign     (),
-    .pl_cfg_phase_error ()
+    .pl_cfg_phase_error (),
+    .pl_all_fcmd_bcr    (pl_ic_fcmd_bcr),
+    .pl_tt_fcmd_ecr     (),
+    .pl_all_fcmd_resync (pl_ic_fcmd_resync),
+    .pl_tt_fcmd_cal     (),
+    .pl_tt_fcmd_l1a     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -55,8 +67,8 @@ module dky_capture_phase_env
     .pl_ic_start         (pl_ic_start),
     .pl_ic_locked        (pl_ic_locked),
     .pl_ic_strobe_ok     (pl_ic_strobe_ok),
-    .fcmd_bcr            (fcmd_bcr),
-    .fcmd_resync         (fcmd_resync),
+    .pl_ic_fcmd_bcr      (pl_ic_fcmd_bcr),
+    .pl_ic_fcmd_resync   (pl_ic_fcmd_resync),
     .tt_ic_xing          (tt_ic_xing),
     .tt_ic_skip_natural  (tt_ic_skip_natural),
     .tt_ic_skip_preset   (tt_ic_skip_preset),

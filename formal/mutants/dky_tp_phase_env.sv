@@ -28,13 +28,23 @@ module dky_tp_phase_env
     .clk                (clk),
     .rst_n              (rst_n),
     .adc_strobe         (adc_strobe),
+    .fcmd_bcr           (1'b0),
+    .fcmd_ecr           (1'b0),
+    .fcmd_resync        (1'b0),
+    .fcmd_cal           (1'b0),
+    .fcmd_l1a           (1'b0),
     .pl_all_phase       (pl_tp_phase),
     .pl_all_locked      (),
     .pl_all_capture     (pl_tp_capture),
     .pl_all_start       (pl_tp_start),
     .pl_tt_strobe_ok    (),
     .pl_all_realign     (pl_tp_realign),
-    .pl_cfg_phase_error ()
+    .pl_cfg_phase_error (),
+    .pl_all_fcmd_bcr    (),
+    .pl_tt_fcmd_ecr     (),
+    .pl_all_fcmd_resync (),
+    .pl_tt_fcmd_cal     (),
+    .pl_tt_fcmd_l1a     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
