@@ -34,8 +34,8 @@ set flop_output_min 45
 set input_classes {
   {^(adc_strobe|fcmd_\w+|apb_p\w+|link_ready|adc_sample)}  0.4  0
   {^edge_(left|right)_in}                                 0.6  0
-  {^pl_\w+_(capture|realign|strobe_ok|phase_error)$}       0.6  flop
-  {^(pz_flush|hf_flush)$}                                  0.6  flop
+  {^pl_\w+_(capture|realign|strobe_ok|phase_error)$}       0.35 flop
+  {^(pz_flush|hf_flush)$}                                  0.35 flop
   {^(pt_upd|pt_rd|hf_in|pz_hist|hf_hist)_|^(pt|hf)_rb_slot$} 0.15 flop
   {^lane_hist_xing}                                        0.25 flop
   {^hist_lane_(upd_(y|prime|restart|start|saturated|masked)|(prime|restart)_drop|(load|restart|start)_cut)} 0.85 flop
@@ -46,6 +46,7 @@ set input_classes {
 set output_classes {
   {^hist_lane_(upd_(y|prime|restart|start|saturated|masked)|(prime|restart)_drop|(load|restart|start)_cut)} 0.15 load
   {^lane_hist_xing}                                     0.75 load
+  {^pl_\w+_(capture|realign|strobe_ok|phase_error)$}    0.65 load
   {^(apb_p\w+|(link|tp)_(data|valid|last|first)|cal_inject|alarm)}  0.4  0
   {^edge_(left|right)_out}                              0.4  0
   {.}                                                   0.4  load
@@ -55,16 +56,17 @@ set output_classes {
 # the clock of their neighbour. Edge bits are sampled at phase 5, so a board path of up to one
 # cycle is allowed in each direction.
 #
-# The phase lock drives its phase, lock and start signals from its own flops, so only the
-# clock-to-output time and the wire across the die come before them (0.15). Its capture,
-# realign, strobe and phase-error signals are decoded from adc_strobe in the same cycle, after
-# the 0.4 of the chip input and up to 0.2 of the phase lock's own logic (0.6). Each unit takes
-# them under its own name (pl_ic_capture, pl_st_strobe_ok, pl_mon_realign), so the class goes
-# by the meaning at the end of the name. Configuration values leave their registers through a
-# majority voter or an address decode (0.25).
+# The phase lock registers adc_strobe and the fast commands as they enter the block, and drives
+# its phase, lock, start and command signals from its own flops, so only the clock-to-output
+# time and the wire across the die come before them (0.15). Its capture, realign, strobe and
+# phase-error signals are decoded from the registered strobe and the phase counter, after that
+# and up to 0.2 of the phase lock's own logic (0.35), and the phase lock's outputs are held to
+# the same figure. Each unit takes them under its own name (pl_ic_capture, pl_st_strobe_ok,
+# pl_mon_realign), so the class goes by the meaning at the end of the name. Configuration
+# values leave their registers through a majority voter or an address decode (0.25).
 #
 # Inside a lane the realign signal of the phase lock also reaches the filter and hit finder as
-# their flush inputs, so those take its class (0.6). The pt_upd,
+# their flush inputs, so those take its class (0.35). The pt_upd,
 # pt_rd, hf_in, pz_hist and hf_hist inputs of the lane units are driven straight by flops of the
 # filter, the hit finder or the lane itself, and the two readback slot inputs by the bank's
 # request register, so these take the class of a flop output (0.15).
@@ -74,7 +76,7 @@ set output_classes {
 # period for it and the history the rest. The history's dropped prime and return bits, the
 # sample fields of its update read and its cut bits (load, return and start) reach the lane's
 # registers through one gate, so the history has 0.85 for them and the lane the rest. The
-# dropped and cut bits are formed from the phase lock's realign signal (0.6) in the history's
+# dropped and cut bits are formed from the phase lock's realign signal (0.35) in the history's
 # own cycle.
 #
 # Every other unit output leaves a flop through at most a select, a decode or a small compare,
