@@ -14,7 +14,8 @@ Units
    * - Module
      - Holds
    * - ``dky_phase_lock``
-     - phase counter, strobe checks, realignment
+     - boundary registers of the strobe and fast commands, phase counter, strobe checks,
+       realignment
    * - ``dky_trigger_timing``
      - BCID, orbit and event counters, fast commands, accept queue, outstanding count
    * - ``dky_input_capture``
@@ -57,6 +58,18 @@ Units
 Crossing signals
 ----------------
 
+``adc_strobe`` and the five fast commands are registered in ``dky_phase_lock`` as they enter
+the block, in the core reset, and no other logic reads these pins. The capture is decoded from
+the registered strobe, so the decode starts from flops. A "strobe cycle" in these notes is
+therefore the cycle after the strobe at the pins, and every period starts one cycle later
+against the pins. A strobe in the first cycle after reset is still taken and one in the last
+cycle of reset is not. The ADC words are not registered again. The capture register loads them
+from the pins on the capture, one cycle after their strobe, and stays clock-gated.
+
+There is one phase lock for the whole block, so no two copies of its state can disagree after an
+upset. A single register with a large fan-out, such as the registered strobe, may be
+duplicated, but a state machine never is.
+
 ``dky_phase_lock`` drives, for every unit:
 
 - ``pl_all_phase``: 0 to 10 while locked, 0 while unlocked;
@@ -64,14 +77,15 @@ Crossing signals
   realigning strobe);
 - ``pl_all_start``: high in phase 0, the cycle after a capture;
 - ``pl_all_locked``: high from the first phase 0 after lock;
-- ``pl_tt_strobe_ok``: high in a capture cycle that carries a strobe;
+- ``pl_tt_strobe_ok``: high in a capture cycle that carries a registered strobe;
 - ``pl_all_realign``: high in a realigning capture cycle;
-- ``pl_cfg_phase_error``: high in the cycle of an ignored strobe.
+- ``pl_cfg_phase_error``: high in the cycle of an ignored strobe;
+- ``pl_all_fcmd_bcr``, ``pl_tt_fcmd_ecr``, ``pl_all_fcmd_resync``, ``pl_tt_fcmd_cal`` and
+  ``pl_tt_fcmd_l1a``: the fast commands of the cycle before, registered with the strobe. A
+  command counts only with ``pl_tt_strobe_ok``.
 
-The top holds a second instance, ``u_phase_lock_timing``, whose capture and strobe qualifier go to
-``dky_trigger_timing`` alone. Synthesis keeps the instance whole, so the late strobe reaches the
-command decode without passing the buffer tree of the shared capture net. Both instances see the
-same strobe and reset and hold the same state.
+BCR and RESYNC go to the trigger timing and the input capture, RESYNC also to the self-test, and
+the other three to the trigger timing alone.
 
 ``dky_trigger_timing`` registers ``tt_all_xing`` at the capture cycle, so it describes crossing
 ``n`` for the whole of ``P(n)``: BCID, orbit, crossing address (``n`` modulo
@@ -93,9 +107,9 @@ capture cycle itself, for its clock gate:
 - ``tt_ic_skip_preset``: the same if it takes ``BCID_PRESET`` (a BCR or RESYNC with the strobe).
 
 Both are meaningful only while ``pl_all_capture`` is high. ``dky_input_capture`` selects between
-them with ``pl_tt_strobe_ok``, ``fcmd_bcr`` and ``fcmd_resync``, as ``dky_trigger_timing`` does
-for the record, so the strobe reaches the capture gate through a select and an AND inside one
-unit. The tests are not registered a cycle ahead, because the run mode can be written in any
+them with ``pl_tt_strobe_ok``, ``pl_all_fcmd_bcr`` and ``pl_all_fcmd_resync``, as
+``dky_trigger_timing`` does for the record, so the strobe reaches the capture gate through a
+select and an AND inside one unit. The tests are not registered a cycle ahead, because the run mode can be written in any
 cycle, a realignment can capture in the cycle after a stage-0 copy, and two captures can follow
 each other.
 
@@ -463,9 +477,9 @@ Neighbour keep
   period never reached read as 0. A cut at phase 5 passes the edge inputs straight to the
   snapshot. The crossing's run mode is shifted into the OFF history at the same edge, from
   ``tt_all_xing`` of the period that ends.
-- The capture signal is decoded from ``adc_strobe`` in its own cycle, so it reaches the
-  boundary clock gate, the slot gates and the snapshot enables late. The hit and edge-select
-  paths do not depend on it: each slot's bit is muxed by phase alone.
+- The capture signal is decoded in the phase lock and crosses the die to every unit, so it
+  reaches the boundary clock gate, the slot gates and the snapshot enables late. The hit and
+  edge-select paths do not depend on it: each slot's bit is muxed by phase alone.
 - ``lane_nk_map[l]`` carries the map entries of slot ``s = phase`` in every cycle at phase
   ``s``, taken from the bank's active copy. The bank copies the map at phase 9 of ``P(B+3)``,
   two cycles before stage 4, so that the registered entries of slots 0 and 1 of ``S(B)`` are
