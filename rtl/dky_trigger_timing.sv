@@ -16,11 +16,11 @@ module dky_trigger_timing
   input  logic                             pl_tt_capture,
   input  logic                             pl_tt_start,
   input  logic                             pl_tt_strobe_ok,
-  input  logic                             fcmd_bcr,
-  input  logic                             fcmd_ecr,
-  input  logic                             fcmd_resync,
-  input  logic                             fcmd_cal,
-  input  logic                             fcmd_l1a,
+  input  logic                             pl_tt_fcmd_bcr,
+  input  logic                             pl_tt_fcmd_ecr,
+  input  logic                             pl_tt_fcmd_resync,
+  input  logic                             pl_tt_fcmd_cal,
+  input  logic                             pl_tt_fcmd_l1a,
   input  run_mode_e                        cfg_tt_mode,
   input  trig_cfg_t                        cfg_tt_trig,
   input  logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
@@ -69,11 +69,11 @@ module dky_trigger_timing
   logic cmd_cal;
   logic cmd_l1a;
 
-  assign cmd_resync = pl_tt_capture && pl_tt_strobe_ok && fcmd_resync;
-  assign cmd_bcr = pl_tt_capture && pl_tt_strobe_ok && fcmd_bcr && !fcmd_resync;
-  assign cmd_ecr = pl_tt_capture && pl_tt_strobe_ok && fcmd_ecr;
-  assign cmd_cal = pl_tt_capture && pl_tt_strobe_ok && fcmd_cal;
-  assign cmd_l1a = pl_tt_capture && pl_tt_strobe_ok && fcmd_l1a;
+  assign cmd_resync = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_resync;
+  assign cmd_bcr = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_bcr && !pl_tt_fcmd_resync;
+  assign cmd_ecr = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_ecr;
+  assign cmd_cal = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_cal;
+  assign cmd_l1a = pl_tt_capture && pl_tt_strobe_ok && pl_tt_fcmd_l1a;
 
   // CROSSING COUNTERS
   xing_info_t          xing_q;
@@ -87,6 +87,7 @@ module dky_trigger_timing
   logic [BCID_W-1:0]   bcid_natural_next;
   logic [BCID_W-1:0]   bcid_preset_next;
   logic [BCID_W-1:0]   bcid_plus_capture;
+  logic [ORBIT_W-1:0]  orbit_natural_next;
   logic [ORBIT_W-1:0]  orbit_capture;
   logic [ORBIT_W-1:0]  orbit_plus_capture;
   logic [LB_XING_W-1:0] xing_addr_capture;
@@ -96,7 +97,7 @@ module dky_trigger_timing
   // The increments are kept as sums of their own. Otherwise synthesis folds the
   // capture enable and the command select back into their carry chains.
   (* keep *) logic [BCID_W-1:0]  bcid_plus_next;
-  (* keep *) logic [ORBIT_W-1:0] orbit_natural_next;
+  (* keep *) logic [ORBIT_W-1:0] orbit_held_next;
   (* keep *) logic [ORBIT_W-1:0] orbit_bcr_next;
 
   assign bcid_wrap = !first_q && (bcid_plus_q >= cfg_tt_trig.orbit_len);
@@ -129,8 +130,11 @@ module dky_trigger_timing
     end
   end
 
-  assign orbit_natural_next = orbit_natural + 1'b1;
+  // The orbit wrap selects between two increments, so that the compare with the
+  // orbit length stays off the carry chain
+  assign orbit_held_next = xing_q.orbit + 1'b1;
   assign orbit_bcr_next = orbit_plus_q + 1'b1;
+  assign orbit_natural_next = bcid_wrap ? orbit_bcr_next : orbit_held_next;
 
   always_comb begin
     orbit_plus_capture = orbit_natural_next;
