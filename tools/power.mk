@@ -15,31 +15,21 @@ $(POWER_SIM): FORCE
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --trace-saif -CFLAGS -DDKY_POWER_TRACE --top-module $(TOP) \
 	  -Mdir $(@D) $(HARNESS_INCLUDE) -f $(SIM_LIST) -f rtl/build_default.f $(HARNESS_CPP)
 
+# Each run is simulated, mapped and reported in an OpenSTA session of its own, at most
+# POWER_SESSIONS at once. Every session reads the same netlist, libraries and constraints, and
+# every activity file annotates the same pins, so a run comes out as it did in one session for
+# all runs. A session holds up to 7 GB.
+POWER_SESSIONS ?= 2
+POWER_LIB_FILES = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS)) \
+  $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)
+
 .PHONY: power
 power: $(POWER_SIM)
 	@test -s $(SYNTH_DIR)/$(TOP).v && test -s $(SYNTH_DIR)/registers.txt || \
 	  { echo "power: no netlist or register record in $(SYNTH_DIR); run make synth first"; exit 1; }
 	@test -n "$(POWER_PERIOD)" || { echo "power: no clock period in syn/dky.sdc"; exit 1; }
 	@rm -rf $(POWER_DIR) && mkdir -p $(POWER_DIR)
-	@for run in $(POWER_RUNS); do \
-	  name=$${run%%:*}; seed=$${run##*:}; log=$(POWER_DIR)/$$name.log; \
-	  echo "simulating $$name seed $$seed"; \
-	  $(POWER_SIM) +test=$$name +seed=$$seed +saif=$(POWER_DIR)/$$name.rtl.saif $(RUN_FLAGS) > $$log 2>&1; \
-	  if ! grep -qw PASS $$log || grep -qw FAIL $$log || [ ! -s $(POWER_DIR)/$$name.rtl.saif ]; then \
-	    echo "power: $$name failed or wrote no activity ($$log)"; tail -n 5 $$log; exit 1; fi; \
-	  $(PYTHON) tools/power_activity.py map --registers $(SYNTH_DIR)/registers.txt \
-	    --netlist $(SYNTH_DIR)/$(TOP).v --saif $(POWER_DIR)/$$name.rtl.saif --top $(TOP) \
-	    --period $(POWER_PERIOD) --out $(POWER_DIR)/$$name.saif > $(POWER_DIR)/$$name.mapping.txt || \
-	    { echo "power: activity mapping of $$name failed"; cat $(POWER_DIR)/$$name.mapping.txt; exit 1; }; \
-	done
-	@echo "reporting power"
-	@POWER_NETLIST=$(SYNTH_DIR)/$(TOP).v POWER_TOP=$(TOP) POWER_SDC=syn/dky.sdc POWER_PERIOD=$(POWER_PERIOD) \
-	  POWER_LIBS="$(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CORNER_LIBS)) $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)" \
-	  POWER_ACTIVITY="$(POWER_NAMES:%=$(POWER_DIR)/%.saif)" POWER_REPORT="$(POWER_NAMES:%=$(POWER_DIR)/%)" \
-	  $(POWER_STA) -no_splash -exit syn/power.tcl > $(POWER_DIR)/sta.log 2>&1 || \
-	  { echo "power: the power report failed"; tail -n 20 $(POWER_DIR)/sta.log; exit 1; }
-	@if grep -q '^Error' $(POWER_DIR)/sta.log; then \
-	  echo "power: errors in the power report"; grep '^Error' $(POWER_DIR)/sta.log | head; exit 1; fi
+	@$(MAKE) --no-print-directory -j $(POWER_SESSIONS) $(POWER_NAMES:%=power-run-%)
 	@for name in $(POWER_NAMES); do \
 	  $(PYTHON) tools/power_activity.py units --netlist $(SYNTH_DIR)/$(TOP).v \
 	    --mapping $(POWER_DIR)/$$name.mapping.txt --annotation $(POWER_DIR)/$$name.annotation.txt \
@@ -54,6 +44,26 @@ power: $(POWER_SIM)
 	    printf "%s: %.3f mW (routed target at most 120 mW)\n", name, total[files[number]]} \
 	  printf "power_pedestal / power_run: %.1f%% (target at most 45%%)\n", 100 * pedestal / run}' \
 	  $(POWER_NAMES:%=$(POWER_DIR)/%.power.txt)
+
+# One run: its simulation, its activity on the netlist's pins and its power report
+power-run-%:
+	@name=$*; seed=$(lastword $(subst :, ,$(filter $*:%,$(POWER_RUNS)))); log=$(POWER_DIR)/$$name.log; \
+	echo "simulating $$name seed $$seed"; \
+	$(POWER_SIM) +test=$$name +seed=$$seed +saif=$(POWER_DIR)/$$name.rtl.saif $(RUN_FLAGS) > $$log 2>&1; \
+	if ! grep -qw PASS $$log || grep -qw FAIL $$log || [ ! -s $(POWER_DIR)/$$name.rtl.saif ]; then \
+	  echo "power: $$name failed or wrote no activity ($$log)"; tail -n 5 $$log; exit 1; fi; \
+	$(PYTHON) tools/power_activity.py map --registers $(SYNTH_DIR)/registers.txt \
+	  --netlist $(SYNTH_DIR)/$(TOP).v --saif $(POWER_DIR)/$$name.rtl.saif --top $(TOP) \
+	  --period $(POWER_PERIOD) --out $(POWER_DIR)/$$name.saif > $(POWER_DIR)/$$name.mapping.txt || \
+	  { echo "power: activity mapping of $$name failed"; cat $(POWER_DIR)/$$name.mapping.txt; exit 1; }; \
+	echo "reporting power of $$name"; sta_log=$(POWER_DIR)/sta.$$name.log; \
+	POWER_NETLIST=$(SYNTH_DIR)/$(TOP).v POWER_TOP=$(TOP) POWER_SDC=syn/dky.sdc POWER_PERIOD=$(POWER_PERIOD) \
+	  POWER_LIBS="$(POWER_LIB_FILES)" POWER_ACTIVITY=$(POWER_DIR)/$$name.saif POWER_REPORT=$(POWER_DIR)/$$name \
+	  $(POWER_STA) -no_splash -exit syn/power.tcl > $$sta_log 2>&1 || \
+	  { echo "power: the power report of $$name failed"; tail -n 20 $$sta_log; exit 1; }; \
+	if grep -q '^Error' $$sta_log; then \
+	  echo "power: errors in the power report of $$name"; grep '^Error' $$sta_log | head; exit 1; fi; \
+	echo "power of $$name reported"
 
 # ROUTED POWER
 # make pnr-power takes the routed netlist and parasitics of every unit that make pnr has laid
