@@ -242,10 +242,40 @@ module dky_lane_history
         assign over_clock_enable[slot] = over_slot_write || drop_prev || drop_over_current;
       end
 
-      assign hist_lane_prime_drop[slot] =
-        (drop_current && prime_current) || (drop_prev && prime_prev);
-      assign hist_lane_restart_drop[slot] =
-        (drop_current && restart_current) || (drop_prev && restart_prev);
+      // WRITTEN FLAG
+      // A crossing in which a gated lane or an OFF crossing gave the slot no
+      // record leaves its entry with the bits of a crossing eight or more back.
+      // The flag tells whether the slot's latest record phase wrote its entry,
+      // and a realignment drops a prime or a return only from a written entry.
+      // The flag is clocked with the record bank, which stays shut for a physics
+      // slot of a skipped crossing, so there the skip bits mask the entry. Once
+      // crossing c - 7 had no work the lane clock may stop, so a skipped crossing
+      // then clears the flag as well, and no flag outlives a stop.
+      localparam int RECORD_SKIP = (slot == SLOTS_PER_LANE - 1) ? 1 : 0;  // slot 10 at phase 0
+
+      logic record_phase;
+      logic skip_hold;
+      logic written_enable;
+      logic written_q;
+      logic entry_written;
+
+      assign record_phase = pl_hist_phase == PHASE_W'((slot + 1) % SLOTS_PER_LANE);
+      assign skip_hold = slot_physics(slot) && lane_hist_skip[RECORD_SKIP] && lane_hist_upd_work[0];
+      assign written_enable = record_phase && !skip_hold;
+      assign entry_written = record_slot_write || (written_q && !record_phase);
+
+      always_ff @(posedge record_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          written_q <= 1'b0;
+        end else if (written_enable) begin
+          written_q <= record_slot_write;
+        end
+      end
+
+      assign hist_lane_prime_drop[slot] = entry_written
+        && ((drop_current && prime_current) || (drop_prev && prime_prev));
+      assign hist_lane_restart_drop[slot] = entry_written
+        && ((drop_current && restart_current) || (drop_prev && restart_prev));
 
       if (slot < FIRST_LATE_SLOT) begin : g_cut_early
         logic cut_here;
@@ -265,7 +295,7 @@ module dky_lane_history
         assign hist_lane_start_cut[slot] = cut_here && bank_y_start[cut_late_xing[ENTRY_W-1:0]];
       end
 
-      assign record_clock_enable[slot] = record_slot_write || pl_hist_realign;
+      assign record_clock_enable[slot] = record_slot_write || pl_hist_realign || written_enable;
       assign y_clock_enable[slot] = y_slot_write;
 
       dky_clock_gate u_record_gate (
