@@ -13,6 +13,7 @@ module dky_lane_history_checker
   input logic [SLOT_W-1:0] lane_hist_slot,
   input logic              lane_hist_prime,
   input logic [SLOTS_PER_LANE-1:0] hist_lane_prime_drop,
+  input logic [SLOTS_PER_LANE-1:0] hist_lane_restart_drop,
   input logic              pz_hist_valid,
   input logic [SLOT_W-1:0] pz_hist_slot,
   input logic [SLOT_W-1:0] hist_lane_upd_slot,
@@ -129,6 +130,42 @@ module dky_lane_history_checker
   prime_drop_of_strobe_record: assert property (
     @(posedge clk) disable iff (!rst_n)
     pl_hist_realign && lane_hist_valid |-> prime_drop_padded[lane_hist_slot] == lane_hist_prime
+  );
+
+  // UNWRITTEN ENTRIES
+  // A slot's record phase is phase s + 1, and its latest one wrote the entry
+  // that a realignment reads. Unlike the design, this copy is cleared in
+  // skipped crossings too.
+  logic [SLOTS_PER_LANE-1:0] record_phase;
+  logic [SLOTS_PER_LANE-1:0] record_here;
+  logic [SLOTS_PER_LANE-1:0] written_q;
+  logic [SLOTS_PER_LANE-1:0] written_now;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS_PER_LANE; slot++) begin
+      record_phase[slot] = int'(pl_hist_phase) == (slot + 1) % SLOTS_PER_LANE;
+      record_here[slot] = lane_hist_valid && int'(lane_hist_slot) == slot;
+    end
+  end
+
+  assign written_now = record_here | (written_q & ~record_phase);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      written_q <= (record_here & record_phase) | (written_q & ~record_phase);
+    end
+  end
+
+  restart_drop_only_written: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (hist_lane_restart_drop & ~written_now) == '0
+  );
+
+  prime_drop_only_written: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (hist_lane_prime_drop & ~written_now) == '0
   );
 
   y_at_slot_phase: assert property (
