@@ -415,7 +415,22 @@ to ``t + 7`` and the ``over`` bits of ``t - 2`` to ``t + 6``. Each record entry 
 slot's mask, acquisition prime and return bits, which a realignment reads, and each ``y`` entry
 the start and return bits that the update reads. A physics slot of a skipped crossing writes
 none of its banks, so its entries keep older values. The lane masks its ``over`` bits in the
-gate window, and the history masks its prime and return bits where a realignment reads them. The update of crossing ``t`` reads
+gate window, and the history masks its prime and return bits where a realignment reads them.
+
+A slot also writes nothing in a crossing in which its lane is gated, beyond the samples that the
+input capture still presents after the last work, or in an OFF crossing, and then its entry still
+holds a crossing eight or more back. The update, the cut loads and restarts and the buffer words
+are read only for crossings with work, so only the drops of a realignment could take such a bit.
+Each slot therefore keeps a flag that is set by its record and cleared at its record phase (phase
+``s + 1``, slot 10 at phase 0) when no record arrives, and a prime or a return is dropped only from
+an entry whose flag is set, or from the record of the strobe cycle. The flag is clocked with the
+record bank, which stays shut for a physics slot of a skipped crossing while the lane has work, so
+there the skip bits mask the entry instead. When crossing ``c - 7`` had no work a skipped crossing
+clears the flag as well, because the lane clock may stop at the end of the next crossing and a set
+flag would outlive the stop. A lane whose clock stops has had at least one record phase without a
+record in every slot, so every flag is clear when the clock starts again.
+
+The update of crossing ``t`` reads
 ``over(t - 2)`` to ``over(t + 2)`` after ``over(t + 6)`` of the same slot has been written, so
 the ``over`` bits need nine entries. The lane's crossing count wraps at 16, not at a multiple of
 nine, so the history counts the entry of the current crossing itself. While the lane clock is stopped the count falls
@@ -432,7 +447,7 @@ update of another slot, and the packer reads four records at once:
      - Writes per cycle
      - Reads per cycle
    * - records with mask, prime and return bits
-     - 1,672 (11 x 8 x 19)
+     - 1,683 (11 x 8 x 19, and 11 written flags)
      - 1
      - 1, or 5 in a packing cycle
    * - ``y`` with start and return bits
@@ -749,7 +764,9 @@ them and in the units around them, registers that load on a known event take a g
 - ``dky_lane_history``: the buffer-word registers load only while ``back_end_active`` holds,
   so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load for processed
   slots, because the pedestal update reads them, and not for the physics slots of a skipped
-  crossing. The ``over``-entry count clocks once a crossing.
+  crossing. The record bank's gate also opens at a slot's record phase in a crossing that gives
+  it no record, to clear the slot's written flag, except for a skipped physics slot while the
+  lane has work. The ``over``-entry count clocks once a crossing.
 - ``dky_neighbor_keep``: each slot's hit bits and ``S`` history sit in a physics bank and, where
   the slot has shadow lanes, a shadow bank, each with its own gates. The hit bits of slot ``s``
   clock at phase ``s`` and at the period boundary, except in a physics bank while the crossing
