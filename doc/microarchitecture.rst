@@ -423,12 +423,13 @@ holds a crossing eight or more back. The update, the cut loads and restarts and 
 are read only for crossings with work, so only the drops of a realignment could take such a bit.
 Each slot therefore keeps a flag that is set by its record and cleared at its record phase (phase
 ``s + 1``, slot 10 at phase 0) when no record arrives, and a prime or a return is dropped only from
-an entry whose flag is set, or from the record of the strobe cycle. The flag is clocked with the
-record bank, which stays shut for a physics slot of a skipped crossing while the lane has work, so
-there the skip bits mask the entry instead. When crossing ``c - 7`` had no work a skipped crossing
-clears the flag as well, because the lane clock may stop at the end of the next crossing and a set
-flag would outlive the stop. A lane whose clock stops has had at least one record phase without a
-record in every slot, so every flag is clear when the clock starts again.
+an entry whose flag is set, or from the record of the strobe cycle. The flag is set from reset,
+because the empty entries of reset hold for every crossing before the first record. The flag is
+clocked with the record bank, which stays shut for a physics slot of a skipped crossing, so there
+the skip bits mask the entry instead. When crossing ``c - 7`` had no work a skipped crossing clears
+the flag as well, because the lane clock may stop at the end of the next crossing and a set flag
+would outlive the stop. A lane whose clock stops has had at least one record phase without a record
+in every slot, so every flag is clear when the clock starts again.
 
 The update of crossing ``t`` reads
 ``over(t - 2)`` to ``over(t + 2)`` after ``over(t + 6)`` of the same slot has been written, so
@@ -765,8 +766,8 @@ them and in the units around them, registers that load on a known event take a g
   so in PEDESTAL they stay still. The record, ``y`` and ``over`` banks still load for processed
   slots, because the pedestal update reads them, and not for the physics slots of a skipped
   crossing. The record bank's gate also opens at a slot's record phase in a crossing that gives
-  it no record, to clear the slot's written flag, except for a skipped physics slot while the
-  lane has work. The ``over``-entry count clocks once a crossing.
+  it no record, to clear the slot's written flag, except for a physics slot of a skipped
+  crossing while crossing ``c - 7`` had work. The ``over``-entry count clocks once a crossing.
 - ``dky_neighbor_keep``: each slot's hit bits and ``S`` history sit in a physics bank and, where
   the slot has shadow lanes, a shadow bank, each with its own gates. The hit bits of slot ``s``
   clock at phase ``s`` and at the period boundary, except in a physics bank while the crossing

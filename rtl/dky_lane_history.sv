@@ -245,12 +245,14 @@ module dky_lane_history
       // WRITTEN FLAG
       // A crossing in which a gated lane or an OFF crossing gave the slot no
       // record leaves its entry with the bits of a crossing eight or more back.
-      // The flag tells whether the slot's latest record phase wrote its entry,
-      // and a realignment drops a prime or a return only from a written entry.
-      // The flag is clocked with the record bank, which stays shut for a physics
-      // slot of a skipped crossing, so there the skip bits mask the entry. Once
-      // crossing c - 7 had no work the lane clock may stop, so a skipped crossing
-      // then clears the flag as well, and no flag outlives a stop.
+      // The flag tells whether the entry of the slot's latest record phase holds
+      // that crossing, and a realignment drops a prime or a return only from
+      // such an entry. The entries are empty from reset, which is right for
+      // every crossing before the first record, so the flag starts set. It is
+      // clocked with the record bank, which stays shut for a physics slot of a
+      // skipped crossing, so there the skip bits mask the entry. Once crossing
+      // c - 7 had no work the lane clock may stop, so a skipped crossing then
+      // clears the flag as well, and no flag outlives a stop.
       localparam int RECORD_SKIP = (slot == SLOTS_PER_LANE - 1) ? 1 : 0;  // slot 10 at phase 0
 
       logic record_phase;
@@ -266,7 +268,7 @@ module dky_lane_history
 
       always_ff @(posedge record_clk or negedge rst_n) begin
         if (!rst_n) begin
-          written_q <= 1'b0;
+          written_q <= 1'b1;
         end else if (written_enable) begin
           written_q <= record_slot_write;
         end
