@@ -133,9 +133,11 @@ module dky_lane_history_checker
   );
 
   // UNWRITTEN ENTRIES
-  // A slot's record phase is phase s + 1, and its latest one wrote the entry
-  // that a realignment reads. Unlike the design, this copy is cleared in
-  // skipped crossings too.
+  // A realignment drops a prime or a return only from the entry that the
+  // slot's latest record phase (phase s + 1) wrote, or from the record of the
+  // strobe cycle. Unlike the design's flag, this copy is clear from reset and
+  // cleared in skipped crossings too, so an entry not written since reset, or
+  // one of a skipped crossing, must read empty.
   logic [SLOTS_PER_LANE-1:0] record_phase;
   logic [SLOTS_PER_LANE-1:0] record_here;
   logic [SLOTS_PER_LANE-1:0] written_q;
