@@ -407,6 +407,18 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Point ``skipped_after_command`` (bin ``resync``), from a ``BCID_PRESET`` drawn off the
        ``DECIM`` pattern. The rest is counted by the test, seed by seed, and the settings that a
        checker sees are also counted by the points of the other rows.
+   * - Clock gates forced open by ``test_mode``
+     - ``test_mode_idle``, ``test_mode_open``
+     - written
+     - ``test_mode_idle``: ``test_mode`` high for 300 cycles after reset, with no strobe and no
+       access, then a reset and a random pedestal run as in ``random_pedestal_run``, an eighth of
+       its length, checked the same way, and the trigger-primitive port through the window.
+       ``test_mode_open``: the whole of ``random_pedestal_run`` with ``test_mode`` high from the
+       first cycle after reset, every result against the model, listed as a known issue because
+       the neighbour keep's gate and keep bits then load in every cycle. Minimum build, seed 1
+
+       Counted by the test. Only these runs reach the ``else`` arms of flop enables whose clock
+       gate opens on the same condition (see Line and branch coverage).
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written

@@ -249,18 +249,19 @@ void segment(Bench& bench, PedestalRun& run) {
   run.segments++;
 }
 
-}  // namespace
-
-// RANDOM DECIMATED PEDESTAL RUNS
-DKY_TEST(random_pedestal_run) {
-  const dky::Params& params = bench.params;
+// Reset, then random segments up to crossing end with every check against the model.
+// test_mode goes high after the release, because it also takes the reset past its synchroniser.
+void random_run(Bench& bench, int64_t end, bool test_mode) {
   bench.budget = 3000000;
   PedestalRun run;
   bench.reset();
+  if (test_mode) {
+    bench.top->test_mode = 1;
+    std::printf("random_pedestal_run: test_mode high from cycle %llu\n", (unsigned long long)bench.cycle);
+  }
   configure(bench, run);
 
   bench.start_strobes();
-  const int64_t end = params.channels > 64 ? 2500 : 5000;
   while (bench.captured() < end) segment(bench, run);
 
   dky::drain_and_stop(bench, run.latency);
@@ -276,4 +277,33 @@ DKY_TEST(random_pedestal_run) {
   bench.check_trigger_primitives();
   std::printf("random_pedestal_run: %llu trigger-primitive frames checked\n", (unsigned long long)bench.tp_frames_checked());
   if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
+}
+
+int64_t run_length(const dky::Params& params) { return params.channels > 64 ? 2500 : 5000; }
+
+}  // namespace
+
+// RANDOM DECIMATED PEDESTAL RUNS
+DKY_TEST(random_pedestal_run) { random_run(bench, run_length(bench.params), false); }
+
+// THE SAME WITH EVERY CLOCK GATE OPEN
+// The specification gives test_mode no effect beyond forcing the clock gates open, which
+// carry no function of their own, so every result must be the model's.
+DKY_TEST(test_mode_open) { random_run(bench, run_length(bench.params), true); }
+
+// CLOCK GATES OPEN BEFORE THE FIRST STROBE
+// test_mode is high for 300 cycles after reset, with no strobe and no access, so every gated
+// register takes clock edges with its enable low while the checkers watch. Nothing in the
+// specification ties a result to those cycles, so a reset follows, the trigger-primitive port is
+// compared through the window at that reset, and a short random run is checked as in
+// random_pedestal_run.
+DKY_TEST(test_mode_idle) {
+  bench.reset();
+  bench.top->test_mode = 1;
+  const uint64_t from = bench.cycle;
+  bench.steps(300);
+  bench.top->test_mode = 0;
+  std::printf("test_mode_idle: test_mode high in cycles %llu to %llu\n", (unsigned long long)from,
+              (unsigned long long)bench.cycle - 1);
+  random_run(bench, run_length(bench.params) / 8, false);
 }
