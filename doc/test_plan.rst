@@ -600,6 +600,15 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        and channel staged registers read back with their staged values while a commit is pending;
        ``STROBE_PHASE``, ``BCR_MISALIGNED`` and ``L1A_REJECTED`` cleared one at a time, with
        writes of 0, of 1s outside the set bits and with the byte lane of a bit off
+   * - Saturation of the 32-bit event counters
+     - ``counter_saturation``
+     - written
+     - ``ACCEPTED`` set to 0xFFFFFFFD through the public build before the first L1A, then five
+       accepts, each read after its decision, the last three at 0xFFFFFFFF; a ``COUNTER_CLEAR``
+       and two more accepts; frames and the rejection counters against the model
+
+       Counted by the test. The expected values are the model's accepts added to the value set,
+       held at full scale.
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written

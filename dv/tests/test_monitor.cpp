@@ -233,3 +233,75 @@ void clear_landings(Bench& bench) {
 
 }  // namespace monitor
 }  // namespace dky
+
+// COUNTER SATURATION
+// ACCEPTED is set to two below full through the public build before the first L1A. From then
+// on it must read that value plus the model's accepts, held at 0xFFFFFFFF, and a COUNTER_CLEAR
+// takes it to the accepts after the clear.
+namespace {
+constexpr uint32_t COUNTER_FULL = 0xFFFFFFFF;
+
+review::Signal accepted_counter() {
+  std::vector<review::Instance> found;
+  for (const auto& instance : review::instances("dky_sat_counter"))
+    if (instance.name.find("u_monitor.g_counter[0].") != std::string::npos) found.push_back(instance);
+  if (found.size() != 1)
+    throw dky::Failure(std::to_string(found.size()) + " counter instances named u_monitor.g_counter[0]");
+  return review::signal(found[0], "count_value");
+}
+
+uint32_t saturating(uint64_t start, uint64_t events) { return uint32_t(std::min<uint64_t>(start + events, COUNTER_FULL)); }
+}  // namespace
+
+DKY_TEST(counter_saturation) {
+  bench.budget = 60000;
+  if (!review::public_access()) throw dky::Failure("counter_saturation needs a build with public signal access");
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  setup.edges = false;
+  setup.min_spacing = 4;
+  bench.edge_probability = 0;
+  review::start(bench, setup);
+  bench.run_crossings(10);
+  review::expect_register(bench, reg::ACCEPTED, 0, "ACCEPTED before the first L1A");
+
+  const review::Signal counter = accepted_counter();
+  const uint32_t start = COUNTER_FULL - 2;
+  review::put(counter, {start});
+  bench.step();
+  review::expect_register(bench, reg::ACCEPTED, start, "ACCEPTED once set");
+
+  // One accept a round, read well after its decision
+  for (int round = 1; round <= 5; round++) {
+    review::l1a_at(bench, review::next_crossing(bench) + 2);
+    bench.run_crossings(setup.latency + 10);
+    const dky::Model model = review::model_now(bench);
+    if (model.accepted != uint32_t(round)) bench.error("the model accepts " + std::to_string(model.accepted) +
+                                                       " of " + std::to_string(round) + " L1As");
+    review::expect_register(bench, reg::ACCEPTED, saturating(start, model.accepted),
+                            "ACCEPTED after accept " + std::to_string(round));
+  }
+
+  // The clear starts the count again from 0
+  review::drain(bench);
+  bench.write(reg::COUNTER_CLEAR, 1);
+  const dky::Model cleared = review::model_now(bench);
+  review::expect_register(bench, reg::ACCEPTED, 0, "ACCEPTED after COUNTER_CLEAR");
+  for (int round = 0; round < 2; round++) {
+    review::l1a_at(bench, review::next_crossing(bench) + 2);
+    bench.run_crossings(setup.latency + 10);
+  }
+
+  dky::drain_and_stop(bench, setup.latency);
+  dky::check_against_model(bench);
+  const dky::Model& model = bench.model;
+  const uint32_t after_clear = model.accepted - cleared.accepted;
+  review::expect_register(bench, reg::ACCEPTED, after_clear, "ACCEPTED after the clear");
+  review::expect_register(bench, reg::REJECTED_MODE, model.rejected_mode - cleared.rejected_mode, "REJECTED_MODE");
+  review::expect_register(bench, reg::REJECTED_FULL, model.rejected_full - cleared.rejected_full, "REJECTED_FULL");
+  review::expect_register(bench, reg::REJECTED_SPACING, model.rejected_spacing - cleared.rejected_spacing,
+                          "REJECTED_SPACING");
+  if (after_clear != 2) bench.error("the model accepts " + std::to_string(after_clear) + " of 2 L1As after the clear");
+  std::printf("counter_saturation: %u accepts, %u after the clear\n", model.accepted, after_clear);
+}
