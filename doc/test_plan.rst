@@ -1173,6 +1173,15 @@ The lines and branches that were not hit are sorted by reason below. None of the
      - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
        has not been decided from the specification.
 
+Later, in a coverage build of the minimum build, the 107 runs of that build in the test list hit
+21 of 36 branches in ``dky_pz_filter``, 34 of 42 in ``dky_neighbor_keep``, 15 of 18 in
+``dky_input_capture`` and 2 of 4 in ``dky_monitor`` and ``dky_sat_counter``, the same counts as
+the CI run over all four builds. All but one of the 29 branches missed there are ``else`` arms of
+flop enables whose clock gate opens on the same condition (15, 8, 3, 2 and 1 in the order above).
+The last is the saturating arm of ``dky_sat_counter``. ``test_mode_idle`` reaches the first kind
+with the gates forced open, and ``counter_saturation`` reaches the second in the public build.
+With both, the five files hit every branch, and none is excluded.
+
 Netlist tests
 -------------
 
