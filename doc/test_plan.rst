@@ -603,7 +603,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
    * - Saturation of the 32-bit event counters
      - ``counter_saturation``
      - written
-     - ``ACCEPTED`` set to 0xFFFFFFFD through the public build before the first L1A, then five
+     - ``ACCEPTED`` set to 0xFFFFFFFD through the public build in reset, then five
        accepts, each read after its decision, the last three at 0xFFFFFFFF; a ``COUNTER_CLEAR``
        and two more accepts; frames and the rejection counters against the model
 

@@ -235,9 +235,11 @@ void clear_landings(Bench& bench) {
 }  // namespace dky
 
 // COUNTER SATURATION
-// ACCEPTED is set to two below full through the public build before the first L1A. From then
-// on it must read that value plus the model's accepts, held at 0xFFFFFFFF, and a COUNTER_CLEAR
-// takes it to the accepts after the clear.
+// ACCEPTED is set to two below full through the public build in the third cycle of reset, where
+// the checkers are off, since one of them holds every counter still between its counts. The
+// asynchronous reset acts on its falling edge only, so the value stays. From then on ACCEPTED
+// must read that value plus the model's accepts, held at 0xFFFFFFFF, and a COUNTER_CLEAR takes
+// it to the accepts after the clear.
 namespace {
 constexpr uint32_t COUNTER_FULL = 0xFFFFFFFF;
 
@@ -262,15 +264,17 @@ DKY_TEST(counter_saturation) {
   setup.edges = false;
   setup.min_spacing = 4;
   bench.edge_probability = 0;
-  review::start(bench, setup);
-  bench.run_crossings(10);
-  review::expect_register(bench, reg::ACCEPTED, 0, "ACCEPTED before the first L1A");
-
   const review::Signal counter = accepted_counter();
   const uint32_t start = COUNTER_FULL - 2;
-  review::put(counter, {start});
-  bench.step();
-  review::expect_register(bench, reg::ACCEPTED, start, "ACCEPTED once set");
+  int reset_cycles = 0;
+  bench.cycle_hooks.push_back([&](Bench& b) {
+    if (!b.top->rst_n && ++reset_cycles == 3) review::put(counter, {start});
+  });
+  review::start(bench, setup);
+  bench.cycle_hooks.pop_back();
+  if (reset_cycles < 3) bench.error("reset too short to set the counter");
+  bench.run_crossings(10);
+  review::expect_register(bench, reg::ACCEPTED, start, "ACCEPTED before the first L1A");
 
   // One accept a round, read well after its decision
   for (int round = 1; round <= 5; round++) {
