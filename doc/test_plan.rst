@@ -1180,7 +1180,10 @@ the CI run over all four builds. All but one of the 29 branches missed there are
 flop enables whose clock gate opens on the same condition (15, 8, 3, 2 and 1 in the order above).
 The last is the saturating arm of ``dky_sat_counter``. ``test_mode_idle`` reaches the first kind
 with the gates forced open, and ``counter_saturation`` reaches the second in the public build.
-With both, the five files hit every branch, and none is excluded.
+With both, the five files hit every branch, and none is excluded. A ``make coverage`` over the
+whole test list with these tests, 266 top-level runs of the four builds, then hit 3,169 of 3,190
+lines (99.3%) and 909 of 918 branches (99.0%), and all 205 cover points. Every file was at 95% or
+more of its lines and branches but ``dky_lane``, at 94.7% of its lines.
 
 Netlist tests
 -------------
