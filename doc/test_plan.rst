@@ -407,6 +407,18 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Point ``skipped_after_command`` (bin ``resync``), from a ``BCID_PRESET`` drawn off the
        ``DECIM`` pattern. The rest is counted by the test, seed by seed, and the settings that a
        checker sees are also counted by the points of the other rows.
+   * - Clock gates forced open by ``test_mode``
+     - ``test_mode_idle``, ``test_mode_open``
+     - written
+     - ``test_mode_idle``: ``test_mode`` high for 300 cycles after reset, with no strobe and no
+       access, then a reset and a random pedestal run as in ``random_pedestal_run``, an eighth of
+       its length, checked the same way, and the trigger-primitive port through the window.
+       ``test_mode_open``: the whole of ``random_pedestal_run`` with ``test_mode`` high from the
+       first cycle after reset, every result against the model, listed as a known issue because
+       the neighbour keep's gate and keep bits then load in every cycle. Minimum build, seed 1
+
+       Counted by the test. Only these runs reach the ``else`` arms of flop enables whose clock
+       gate opens on the same condition (see Line and branch coverage).
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written
@@ -588,6 +600,15 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        and channel staged registers read back with their staged values while a commit is pending;
        ``STROBE_PHASE``, ``BCR_MISALIGNED`` and ``L1A_REJECTED`` cleared one at a time, with
        writes of 0, of 1s outside the set bits and with the byte lane of a bit off
+   * - Saturation of the 32-bit event counters
+     - ``counter_saturation``
+     - written
+     - ``ACCEPTED`` set to 0xFFFFFFFD through the public build in reset, then five
+       accepts, each read after its decision, the last three at 0xFFFFFFFF; a ``COUNTER_CLEAR``
+       and two more accepts; frames and the rejection counters against the model
+
+       Counted by the test. The expected values are the model's accepts added to the value set,
+       held at full scale.
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written
@@ -1151,6 +1172,18 @@ The lines and branches that were not hit are sorted by reason below. None of the
      - 1
      - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
        has not been decided from the specification.
+
+Later, in a coverage build of the minimum build, the 107 runs of that build in the test list hit
+21 of 36 branches in ``dky_pz_filter``, 34 of 42 in ``dky_neighbor_keep``, 15 of 18 in
+``dky_input_capture`` and 2 of 4 in ``dky_monitor`` and ``dky_sat_counter``, the same counts as
+the CI run over all four builds. All but one of the 29 branches missed there are ``else`` arms of
+flop enables whose clock gate opens on the same condition (15, 8, 3, 2 and 1 in the order above).
+The last is the saturating arm of ``dky_sat_counter``. ``test_mode_idle`` reaches the first kind
+with the gates forced open, and ``counter_saturation`` reaches the second in the public build.
+With both, the five files hit every branch, and none is excluded. A ``make coverage`` over the
+whole test list with these tests, 266 top-level runs of the four builds, then hit 3,169 of 3,190
+lines (99.3%) and 909 of 918 branches (99.0%), and all 205 cover points. Every file was at 95% or
+more of its lines and branches but ``dky_lane``, at 94.7% of its lines.
 
 Netlist tests
 -------------
