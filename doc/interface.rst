@@ -76,7 +76,8 @@ on the rising edge of ``clk``.
    * - ``test_mode``
      - in
      - 1
-     - forces every internal clock gate open; 0 in normal operation
+     - forces every internal clock gate open and takes ``rst_n`` to the logic without its
+       synchroniser; 0 in normal operation (see Reset)
    * - ``adc_sample``
      - in
      - ``14*NUM_CHANNELS``
@@ -166,7 +167,10 @@ synchronised release, no port accepts a transfer:
   in reset.
 
 The release is synchronised by two flops, so the block leaves reset on the second rising edge
-after ``rst_n`` rises. From then on every register has its reset value, the phase lock is lost
+after ``rst_n`` rises. With ``test_mode`` high the release is not synchronised, and every result
+is the same as with ``test_mode`` low, because every register that a clock gate holds also has
+an enable of its own. ``test_mode`` is changed only while ``rst_n`` is low or the block is
+unlocked and idle. From then on every register has its reset value, the phase lock is lost
 (the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
 contents are not reset and are never read before they are written. An APB access, a strobe and
 an L1A in the first cycle after reset ends are handled normally. A strobe or fast command at the
