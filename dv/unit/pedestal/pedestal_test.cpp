@@ -437,28 +437,41 @@ int main(int argc, char** argv) {
   Bench bench(argc, argv);
   char detail[320];
 
-  // +part=accuracy_k12 runs only the k = 12 accuracy run, which is listed on its own
+  // +part=accuracy_k12 runs the k = 12 accuracy run for its RMS target alone, which misses and
+  // is listed on its own. Its fixed-point and bias checks run in the main part.
   const char* part_arg = Verilated::commandArgsPlusMatch("part=");
   const std::string part = part_arg[0] ? std::string(part_arg).substr(6) : "main";
-  const std::vector<int> accuracy_k =
-      part == "accuracy_k12" ? std::vector<int>{12} : std::vector<int>{4, 8};
+  const bool rms_k12 = part == "accuracy_k12";
+  if (!rms_k12 && part != "main") {
+    std::printf("FAIL unknown part '%s'\n", part.c_str());
+    return 1;
+  }
+  const std::vector<int> accuracy_k = rms_k12 ? std::vector<int>{12} : std::vector<int>{4, 8, 12};
 
   // ACCURACY FOR EACH K
   for (const int k : accuracy_k) {
     const int crossings = k == 12 ? 90000 : 40000;
     const Scenario scenario = accuracy_scenario(k, crossings, 100 + k);
     bench.run(scenario);
-    std::snprintf(detail, sizeof detail, "k %d, %zu reads, %d mismatches", k,
-                  bench.reads.size(), bench.mismatches);
-    report(bench.mismatches == 0, "accuracy_bit_exact", detail);
     const Accuracy accuracy = measure(bench, scenario, 100 + (8 << k));
     std::snprintf(detail, sizeof detail,
                   "k %d, %ld reads, bias %+.3f rms %.3f counts (double %+.3f rms %.3f), "
                   "noise estimate %.2f counts rms",
                   k, accuracy.samples, accuracy.bias, accuracy.rms, accuracy.bias_double,
                   accuracy.rms_double, accuracy.noise_rms);
-    report(accuracy.samples > 0 && std::fabs(accuracy.bias) < 0.2 && accuracy.rms <= 0.3,
-           "accuracy_target", detail);
+    if (rms_k12) {
+      report(accuracy.samples > 0 && accuracy.rms <= 0.3, "accuracy_rms", detail);
+      break;
+    }
+    if (k == 12) {
+      report(accuracy.samples > 0 && std::fabs(accuracy.bias) < 0.2, "accuracy_bias", detail);
+    } else {
+      report(accuracy.samples > 0 && std::fabs(accuracy.bias) < 0.2 && accuracy.rms <= 0.3,
+             "accuracy_target", detail);
+    }
+    std::snprintf(detail, sizeof detail, "k %d, %zu reads, %d mismatches", k,
+                  bench.reads.size(), bench.mismatches);
+    report(bench.mismatches == 0, "accuracy_bit_exact", detail);
     std::snprintf(detail, sizeof detail,
                   "k %d, %.4f%% of reads within 1 count of the double-precision average", k,
                   100.0 * accuracy.within_lsb);
@@ -467,7 +480,7 @@ int main(int argc, char** argv) {
 
   // ACCURACY UNDER SLOW DRIFT
   for (const int k : {4, 8, 12}) {
-    if (part == "accuracy_k12") break;
+    if (rms_k12) break;
     const int crossings = k == 12 ? 90000 : 40000;
     const Scenario scenario = accuracy_scenario(k, crossings, 200 + k, true);
     bench.run(scenario);
@@ -483,7 +496,7 @@ int main(int argc, char** argv) {
            "slow_drift_target", detail);
   }
 
-  if (part == "accuracy_k12") {
+  if (rms_k12) {
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed == 0 ? 0 : 1;
   }
