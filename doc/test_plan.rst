@@ -354,9 +354,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        ``l1a_rejected_for_spacing``, ``l1a_with_sixteen_outstanding``, ``stall_inside_frame``
        and ``stall_at_last_word``. The targets are measured by the test.
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
-     - ``ped_accuracy``
+     - ``ped_accuracy``, ``ped_accuracy_k12_fast``
      - written
-     - k = 4, 8 and 12 with drift, with and without 20% occupancy
+     - k = 4, 8 and 12 in turn under the fast drift, then the bias at 20% occupancy; both tests
+       run the same stimulus from one start, ``ped_accuracy`` judges every target but the RMS at
+       k = 12 and ``ped_accuracy_k12_fast`` judges that one alone, which misses and is a known
+       issue
 
        Point ``pedestal_k`` (bins ``k4``, ``k8`` and ``k12``). Drift and occupancy are
        stimulus.

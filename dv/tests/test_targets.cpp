@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <string>
+#include <vector>
 
 #include "Vdky_top.h"
 #include "review_util.h"
@@ -52,8 +54,12 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers);
 }  // namespace
 
 // PEDESTAL ACCURACY
-DKY_TEST(ped_accuracy) {
-  bench.budget = 3000000;
+// The fast drift is measured at k = 4, 8 and 12 in turn, from one start, and the RMS error at
+// each k is returned. ped_accuracy judges k = 4 and 8 and goes on to the bias at 20% occupancy
+// on the same timeline. The k = 12 target, which misses, is judged apart by
+// ped_accuracy_k12_fast on the same stimulus.
+namespace {
+std::vector<double> fast_drift_errors(Bench& bench) {
   RunSetup setup;
   setup.short_filter = false;
   setup.peak_only = false;
@@ -62,6 +68,7 @@ DKY_TEST(ped_accuracy) {
   review::start(bench, setup, false);
 
   // Noise and drift alone, pass coefficients
+  std::vector<double> rms;
   for (int k : {4, 8, 12}) {
     review::commit_value(bench, reg::PEDESTAL, uint32_t(k));
     bench.run_crossings(2 << k);
@@ -74,8 +81,23 @@ DKY_TEST(ped_accuracy) {
       }
       bench.run_crossings(20);
     }
-    target(bench, "ped_rms_k" + std::to_string(k), std::sqrt(sum / count), 0.3, true);
+    rms.push_back(std::sqrt(sum / count));
   }
+  return rms;
+}
+
+void figure(const std::string& name, double value) {
+  std::printf("FIGURE %s %.4f counts RMS, not judged here\n", name.c_str(), value);
+  std::fflush(stdout);
+}
+}  // namespace
+
+DKY_TEST(ped_accuracy) {
+  bench.budget = 3000000;
+  const std::vector<double> rms = fast_drift_errors(bench);
+  target(bench, "ped_rms_k4", rms[0], 0.3, true);
+  target(bench, "ped_rms_k8", rms[1], 0.3, true);
+  figure("ped_rms_k12", rms[2]);
 
   // Bias at 20% occupancy, k = 8, with the tail-cancelling filter of the pulse shape. This
   // part runs in RUN, because PEDESTAL mode bypasses the filter whose tails it cancels.
@@ -100,6 +122,14 @@ DKY_TEST(ped_accuracy) {
   }
   target(bench, "ped_bias_20pct", std::fabs(sum / count), 0.2, true);
   review::stop_and_check(bench);
+}
+
+DKY_TEST(ped_accuracy_k12_fast) {
+  bench.budget = 3000000;
+  const std::vector<double> rms = fast_drift_errors(bench);
+  figure("ped_rms_k4", rms[0]);
+  figure("ped_rms_k8", rms[1]);
+  target(bench, "ped_rms_k12", rms[2], 0.3, true);
 }
 
 // PEDESTAL-RUN ACCURACY
