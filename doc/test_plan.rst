@@ -58,7 +58,9 @@ sinusoidal drift of 1.5 counts over 20,000 crossings. That drift is much faster 
 drift, so it stresses the pedestal average: at k = 12 its time constant of 4096 crossings
 cannot follow it. The pedestal unit test also runs a slow drift, a ramp of 2.5e-6 counts per
 crossing (one count in 10 ms) with a 1.5-count swing over 4e6 crossings, and reports the
-accuracy target under both. A pulse rises over two samples (0.55
+accuracy target under both. The RMS target at k = 12 under the fast drift misses, so it runs
+alone as ``pedestal_k12``, a known issue, and every other check of that run (bias, bit
+exactness and the double-precision bound) runs in ``pedestal``. A pulse rises over two samples (0.55
 and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the tail that the
 "short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
 give pile-up, and a fifth of them saturate.
