@@ -888,6 +888,23 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        slot 0 starts to acquire at B while slots 5 to 7 stay masked, never acquire or return
        and keep the noise of reset in the model, and compares frames, counters, every
        lane-resident value and ``PHASE_REALIGNS`` with the model.
+   * - Realignment beside a lane gated after or across a return to RUN
+     - ``pedrun_gated_return``, ``pedrun_gated_return_phase0``, ``pedrun_gated_lost_return``
+     - written
+     - a return from a pedestal run at ``DECIM`` 3 with every used slot of lane 1 masked from an
+       orbit start B1, either from the crossing after the return (B1 - 1) or across it (return
+       at B1 + 11); the unmask of slot 0 alone committed for B2 = B1 + 64, with ``ORBIT_LEN``
+       32, and a cut at phase 3 or 5 (``pedrun_gated_return``) or 0
+       (``pedrun_gated_return_phase0``) of P(B2) after the first, and at phases 0, 3 and 5
+       after the second (``pedrun_gated_lost_return``); the commit at B1 raises
+       ``NOISE_DEFAULT`` from 3000 to 5000; ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of
+       the masked slots read after the updates that follow, each run from reset
+
+       Counted by the test, which also checks that the masked slots dropped at B2 - 1 return
+       at B1 - 1 in the first kind and never in the second, never acquire or return after
+       it, and keep the noise of the return or of the pedestal run in the model, that slot 0
+       acquires from B2, and compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
    * - Tower sums of clusters, towers across two slots in the 100-channel build
      - ``tp_clusters``
      - written

@@ -1382,3 +1382,132 @@ DKY_TEST(pedrun_gated_cut) {
   compare(bench, true);
   review::expect_register(bench, review::PHASE_REALIGNS, 1, "PHASE_REALIGNS");
 }
+
+// RETURN TO RUN BESIDE A GATED LANE AND A REALIGNMENT
+// A decimated pedestal run returns to RUN while every used slot of lane 1 is masked, from an
+// orbit start B1 on, and an unmask of slot 0 alone at the orbit start B2 = B1 + 64 ungates the
+// lane with a realigning strobe at phase p of P(B2). The cut drops slots p + 2 to 10 of
+// B2 - 1, a crossing in which the gated lane processed nothing, 64 crossings after B1 - 1, the
+// last crossing before the lane was gated. The slots left masked have no return at B2 or
+// after it, so their noise must stay as it was.
+// In a run gated after the return, the lane processes the return crossing, B1 - 1, and the
+// commit at B1 that gates it also raises NOISE_DEFAULT, so a second return of a masked slot
+// shows as the new default. In a run gated across the return, the lane is gated from B1 in
+// PEDESTAL, so it loses the return at B1 + 11 and its masked slots keep the noise of the
+// pedestal run. Each run starts from reset.
+namespace {
+struct GatedReturn {
+  bool across;
+  int phase;
+};
+
+void gated_return_runs(Bench& bench, const std::vector<GatedReturn>& runs_wanted) {
+  constexpr uint32_t NOISE_DEFAULT = 3000, NOISE_DEFAULT_LATER = 5000;
+  constexpr int LANE = 1;
+  constexpr int64_t SPAN = 64;  // crossings from B1 to B2
+  bench.budget = 40000 * runs_wanted.size();
+  const dky::Params& params = bench.params;
+  const std::vector<int> gated = review::lane_slots(params, LANE);
+  const int opened = params.index_of_slot(0 * params.lanes() + LANE);
+  std::vector<int> held;
+  for (int c : gated)
+    if (c != opened) held.push_back(c);
+
+  int runs = 0, dropped_held = 0;
+  for (const GatedReturn& run : runs_wanted) {
+    const std::string what = std::string(run.across ? "gated across the return" : "gated after the return") +
+                             ", cut at phase " + std::to_string(run.phase);
+    std::printf("run: %s\n", what.c_str());
+    RunSetup setup;
+    setup.latency = LATENCY;
+    setup.orbit_length = 32;
+    setup.pileup = PILEUP;
+    start_decimated(bench, setup, {{reg::NOISE_DEFAULT, NOISE_DEFAULT}});
+    bench.run_crossings(4 * STEP);
+    ModeWriter mode;
+    mode.probe(bench, dky::MODE_PEDESTAL);
+    StillReads still;
+
+    // The lane gated at B1 and the return to RUN at B1 - 1 or B1 + 11
+    for (int c : gated) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+    bench.write(reg::NOISE_DEFAULT, NOISE_DEFAULT_LATER);
+    const int64_t b1 = review::commit_ahead(bench, 6);
+    const int64_t r = run.across ? b1 + 11 : b1 - 1;
+    mode.at(bench, r, dky::MODE_RUN, dky::MODE_PEDESTAL);
+    for (int64_t t = r + 3; t < r + 120; t += 7) review::l1a_at(bench, t);
+    review::wait_commit(bench);
+
+    // The unmask of slot 0 at B2 and the cut at phase p of P(B2)
+    run_to(bench, b1 + SPAN - 12);
+    bench.write(reg::channel(opened, reg::CH_CTRL), 0);
+    const int64_t b2 = review::commit_ahead(bench, 4);
+    if (b2 != b1 + SPAN) throw dky::Failure("the unmask is committed for " + std::to_string(b2) + ", not B1 + 64");
+    while (bench.captured() + 3 < b2) bench.step();
+    if (bench.realign(run.phase) - 1 != b2) throw dky::Failure("the cut missed crossing " + std::to_string(b2));
+    const dky::Model seen = still.read(bench, held, b2 + 3, b2 + 30, what + ", masked slots after the cut");
+    run_to(bench, b2 + 60);
+
+    // The model against the stimulus and the rules of Return to RUN
+    const dky::Model& model = end_run(bench);
+    mode.check(bench);
+    const size_t first = size_t(params.slot_of_index(opened));
+    if (model.bcid[size_t(b1)] != 0 || model.bcid[size_t(b2)] != 0 || model.mode[size_t(b2)] != dky::MODE_RUN ||
+        model.realign_phase[size_t(b2) + 1] != run.phase)
+      bench.error("stimulus: crossings " + std::to_string(b1) + " and " + std::to_string(b2) +
+                  " are not orbit starts with a cut of B2 at phase " + std::to_string(run.phase));
+    const bool returned_before = model.mode[size_t(b1) - 1] == dky::MODE_RUN && !model.skipped[size_t(b1) - 1];
+    const bool gated_in_pedestal = model.mode[size_t(b1)] == dky::MODE_PEDESTAL && model.mode[size_t(r)] == dky::MODE_RUN;
+    if (run.across ? !gated_in_pedestal : !returned_before)
+      bench.error("stimulus: the return at " + std::to_string(r) + " does not fall " +
+                  (run.across ? "after B1, in the gated lane" : "on B1 - 1, before the lane is gated"));
+    for (int c : gated) {
+      const size_t q = size_t(params.slot_of_index(c));
+      if (model.config_at(b1 - 1).of_slot(params, int(q)).mask)
+        bench.error("stimulus: " + name(bench, c) + " is masked before B1");
+      for (int64_t t = b1; t < b2; t++)
+        if (!model.config_at(t).of_slot(params, int(q)).mask)
+          bench.error("stimulus: " + name(bench, c) + " is unmasked at " + std::to_string(t) + ", before B2");
+    }
+    if (!model.acquiring[size_t(b2)][first] || model.config_at(b2).of_slot(params, int(first)).mask)
+      bench.error("stimulus: " + name(bench, opened) + " does not start to acquire at the unmask at " +
+                  std::to_string(b2));
+    int dropped = 0;
+    for (int c : held) {
+      const size_t q = size_t(params.slot_of_index(c));
+      if (!model.config_at(b2).of_slot(params, int(q)).mask)
+        bench.error("stimulus: " + name(bench, c) + " is not masked at B2");
+      dropped += model.dropped[size_t(b2) - 1][q];
+      if (c >= 128) continue;
+      const bool returns = !run.across;
+      if (bool(model.returned[size_t(r)][q]) != returns)
+        bench.error("the model " + std::string(returns ? "does not return " : "returns ") + name(bench, c) +
+                    " at crossing " + std::to_string(r));
+      for (int64_t t = r + 1; t < int64_t(model.returned.size()); t++)
+        if (model.returned[size_t(t)][q] || model.acquiring[size_t(t)][q])
+          bench.error("the model returns or acquires " + name(bench, c) + " at crossing " + std::to_string(t));
+      const int64_t before = returns ? int64_t(NOISE_DEFAULT) : model.noise_history[q][size_t(b1) - 1];
+      if (seen.pedestal[q].noise != before || before == int64_t(NOISE_DEFAULT_LATER) || before == 0)
+        bench.error("the model leaves " + name(bench, c) + " with noise " + std::to_string(seen.pedestal[q].noise) +
+                    " after the cut, where it had " + std::to_string(before));
+    }
+    std::printf("%s: return at %lld, B1 = %lld, B2 = %lld, %d masked slots dropped at B2 - 1\n", what.c_str(),
+                (long long)r, (long long)b1, (long long)b2, dropped);
+    if (dropped == 0) bench.error("stimulus: the cut at phase " + std::to_string(run.phase) + " drops no masked slot");
+    dropped_held += dropped;
+    still.check(bench);
+    compare(bench, true);
+    review::expect_register(bench, review::PHASE_REALIGNS, 1, "PHASE_REALIGNS");
+    runs++;
+  }
+  std::printf("%d runs, %d masked slots dropped by the cuts\n", runs, dropped_held);
+}
+}  // namespace
+
+// Gated after the return, cut at phases 3 and 5
+DKY_TEST(pedrun_gated_return) { gated_return_runs(bench, {{false, 3}, {false, 5}}); }
+
+// Gated after the return, cut at phase 0, which leaves every slot of B2 unprocessed
+DKY_TEST(pedrun_gated_return_phase0) { gated_return_runs(bench, {{false, 0}}); }
+
+// Gated across the return, cut at phases 0, 3 and 5
+DKY_TEST(pedrun_gated_lost_return) { gated_return_runs(bench, {{true, 0}, {true, 3}, {true, 5}}); }
