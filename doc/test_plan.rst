@@ -58,7 +58,9 @@ sinusoidal drift of 1.5 counts over 20,000 crossings. That drift is much faster 
 drift, so it stresses the pedestal average: at k = 12 its time constant of 4096 crossings
 cannot follow it. The pedestal unit test also runs a slow drift, a ramp of 2.5e-6 counts per
 crossing (one count in 10 ms) with a 1.5-count swing over 4e6 crossings, and reports the
-accuracy target under both. A pulse rises over two samples (0.55
+accuracy target under both. The RMS target at k = 12 under the fast drift misses, so it runs
+alone as ``pedestal_k12``, a known issue, and every other check of that run (bias, bit
+exactness and the double-precision bound) runs in ``pedestal``. A pulse rises over two samples (0.55
 and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the tail that the
 "short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
 give pile-up, and a fifth of them saturate.
@@ -354,9 +356,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        ``l1a_rejected_for_spacing``, ``l1a_with_sixteen_outstanding``, ``stall_inside_frame``
        and ``stall_at_last_word``. The targets are measured by the test.
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
-     - ``ped_accuracy``
+     - ``ped_accuracy``, ``ped_accuracy_k12_fast``
      - written
-     - k = 4, 8 and 12 with drift, with and without 20% occupancy
+     - k = 4, 8 and 12 in turn under the fast drift, then the bias at 20% occupancy; both tests
+       run the same stimulus from one start, ``ped_accuracy`` judges every target but the RMS at
+       k = 12 and ``ped_accuracy_k12_fast`` judges that one alone, which misses and is a known
+       issue
 
        Point ``pedestal_k`` (bins ``k4``, ``k8`` and ``k12``). Drift and occupancy are
        stimulus.
@@ -904,6 +909,23 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        slot 0 starts to acquire at B while slots 5 to 7 stay masked, never acquire or return
        and keep the noise of reset in the model, and compares frames, counters, every
        lane-resident value and ``PHASE_REALIGNS`` with the model.
+   * - Realignment beside a lane gated after or across a return to RUN
+     - ``pedrun_gated_return``, ``pedrun_gated_return_phase0``, ``pedrun_gated_lost_return``
+     - written
+     - a return from a pedestal run at ``DECIM`` 3 with every used slot of lane 1 masked from an
+       orbit start B1, either from the crossing after the return (B1 - 1) or across it (return
+       at B1 + 11); the unmask of slot 0 alone committed for B2 = B1 + 64, with ``ORBIT_LEN``
+       32, and a cut at phase 3 or 5 (``pedrun_gated_return``) or 0
+       (``pedrun_gated_return_phase0``) of P(B2) after the first, and at phases 0, 3 and 5
+       after the second (``pedrun_gated_lost_return``); the commit at B1 raises
+       ``NOISE_DEFAULT`` from 3000 to 5000; ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of
+       the masked slots read after the updates that follow, each run from reset
+
+       Counted by the test, which also checks that the masked slots dropped at B2 - 1 return
+       at B1 - 1 in the first kind and never in the second, never acquire or return after
+       it, and keep the noise of the return or of the pedestal run in the model, that slot 0
+       acquires from B2, and compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
    * - Tower sums of clusters, towers across two slots in the 100-channel build
      - ``tp_clusters``
      - written
