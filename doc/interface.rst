@@ -1001,7 +1001,8 @@ follows Acquisition, whose load sets the noise anyway, and the noise restart doe
 place. A later acquisition start ends a noise restart in progress,
 and a later return starts it again from its first update. A slot of a gated lane processes
 nothing and does not return, so a lane that is gated at the crossing that would be a return
-loses the return. A return whose sample a realignment drops (slots 0 to ``p - 1`` of crossing
+loses the return. The slot is still presented in those crossings (its pile-up state advances,
+see Capture), so the crossing that ungates the lane is no return either. A return whose sample a realignment drops (slots 0 to ``p - 1`` of crossing
 ``n`` and slots ``p + 2`` to 10 of crossing ``n - 1``, see Phase lock) is taken by the slot's
 next presented crossing, as an acquisition prime is, when that crossing is in RUN. When it is
 not, the return is dropped. When the update of ``t_r`` is one that a realignment does not make
