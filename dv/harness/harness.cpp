@@ -256,11 +256,13 @@ void Bench::start_strobes() {
   strobing_ = true;
   rebase_pending_ = false;
   silent_crossings.clear();
-  first_strobe_ = cycle;
+  first_strobe_ = cycle + STROBE_LEAD;
+  if (first_strobe_ < model.reset_release_cycle + STROBE_LEAD)
+    throw Failure("first strobe at the pins before the first cycle after reset");
   model.crossings.clear();
   ahead_crossing_ = -1;
   drive_samples(0);
-  model.crossings[0].capture_cycle = cycle;
+  model.crossings[0].capture_cycle = first_strobe_;
 }
 
 // CLOCK
@@ -278,9 +280,7 @@ void Bench::step() {
   if (cycle >= budget) throw Failure("watchdog: cycle budget of " + std::to_string(budget) + " cycles spent");
   if (context_->gotError()) throw Failure("assertion failed in the design");
 
-  // Strobe, fast commands and samples
-  top->adc_strobe = 0;
-  top->fcmd_bcr = top->fcmd_ecr = top->fcmd_resync = top->fcmd_cal = top->fcmd_l1a = 0;
+  // Captures and samples
   if (rebase_pending_ && cycle == rebase_cycle_) {
     first_strobe_ = rebase_first_;
     rebase_pending_ = false;
@@ -288,31 +288,13 @@ void Bench::step() {
   }
   if (strobing_ && cycle >= first_strobe_) {
     const uint64_t since = cycle - first_strobe_;
-    if (since % 11 == 0 && silent_crossings.count(int64_t(since / 11))) {
+    if (since % 11 == 0) {
       const int64_t crossing = int64_t(since / 11);
       generate(crossing);
-      model.crossings[size_t(crossing)].capture_cycle = cycle;
-      model.crossings[size_t(crossing)].strobe = false;
-      bcid_ = bcid_ + 1 >= orbit_length ? 0 : bcid_ + 1;
-      last_capture_ = crossing;
-    } else if (since % 11 == 0) {
-      const int64_t crossing = int64_t(since / 11);
-      generate(crossing);
-      CrossingInput& input = model.crossings[size_t(crossing)];
-      input.capture_cycle = cycle;
-      decide_commands(input, crossing);
-      top->adc_strobe = 1;
-      top->fcmd_bcr = input.bcr;
-      top->fcmd_ecr = input.ecr;
-      top->fcmd_resync = input.resync;
-      top->fcmd_cal = input.cal;
-      top->fcmd_l1a = input.l1a;
-      if (input.bcr || input.resync) bcid_set_since_commit = true;
       last_capture_ = crossing;
     } else if (since % 11 == 1) {
       drive_samples(last_capture_ + 1);
     }
-    if (stray_strobes.count(cycle)) top->adc_strobe = 1;
 
     // Adjacent chips launch H(t) at the start of their own P(t+3)
     auto edge_value = [&](int offset, bool left) -> uint8_t {
@@ -325,6 +307,7 @@ void Bench::step() {
     top->edge_left_in = edge_value(left_offset, true);
     top->edge_right_in = edge_value(right_offset, false);
   }
+  drive_strobe();
 
   // APB and link inputs
   top->apb_psel = apb_sel_;
@@ -347,6 +330,45 @@ void Bench::step() {
   top->eval();
   context_->timeInc(1);
   cycle++;
+}
+
+// Strobe and fast commands at the pins for the cycle in which the block sees them
+void Bench::drive_strobe() {
+  top->adc_strobe = 0;
+  top->fcmd_bcr = top->fcmd_ecr = top->fcmd_resync = top->fcmd_cal = top->fcmd_l1a = 0;
+  if (!strobing_) return;
+  if (cycle >= first_strobe_ && stray_strobes.count(cycle) && stray_driven_ != cycle)
+    throw Failure("stray strobe of cycle " + std::to_string(cycle) + " placed after its cycle at the pins");
+  const uint64_t seen = cycle + STROBE_LEAD;
+  const uint64_t first = rebase_pending_ && seen >= rebase_cycle_ ? rebase_first_ : first_strobe_;
+  if (seen < first) return;
+  if (stray_strobes.count(seen)) {
+    top->adc_strobe = 1;
+    stray_driven_ = seen;
+  }
+  const uint64_t since = seen - first;
+  if (since % 11) return;
+
+  const int64_t crossing = int64_t(since / 11);
+  generate(crossing);
+  CrossingInput& input = model.crossings[size_t(crossing)];
+  input.capture_cycle = seen;
+  if (silent_crossings.count(crossing)) {
+    input.strobe = false;
+    bcid_ = bcid_ + 1 >= orbit_length ? 0 : bcid_ + 1;
+  } else {
+    decide_commands(input, crossing);
+    top->adc_strobe = 1;
+    top->fcmd_bcr = input.bcr;
+    top->fcmd_ecr = input.ecr;
+    top->fcmd_resync = input.resync;
+    top->fcmd_cal = input.cal;
+    top->fcmd_l1a = input.l1a;
+    if (input.bcr || input.resync) bcid_set_since_commit = true;
+  }
+
+  // A cut of the record before the capture puts this input back
+  if (crossing == ahead_crossing_) ahead_ = input;
 }
 
 void Bench::steps(uint64_t count) {

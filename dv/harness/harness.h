@@ -136,13 +136,18 @@ class Bench {
   void assert_reset_outputs();
 
   // Crossings
+  // Cycles, phases and strobes count inside the block, as in the specification. The pins carry
+  // each strobe and its fast commands STROBE_LEAD cycles before the block sees them, so the
+  // first strobe of start_strobes() is at the pins in the current cycle and crossing 0 is
+  // captured in the next. The samples of a crossing are at the pins from the cycle after the
+  // capture before it up to its own capture cycle.
   void start_strobes();
   bool locked() const { return strobing_; }
   int64_t captured() const { return last_capture_; }
   uint64_t capture_cycle(int64_t crossing) const { return first_strobe_ + 11 * uint64_t(crossing); }
   void run_crossings(int64_t count);
   void wait_phase(int phase);
-  std::set<uint64_t> stray_strobes;
+  std::set<uint64_t> stray_strobes;  // cycles in which the block sees a stray strobe
 
   // Moves the strobe for good to phase p of P(n), n three crossings ahead: two ignored strobes
   // at that phase, captures n - 1 and n without a strobe, then the realigning strobe. Returns
@@ -200,13 +205,14 @@ class Bench {
  private:
   VerilatedContext* context_;
   bool strobing_ = false;
-  uint64_t first_strobe_ = 0;
+  uint64_t first_strobe_ = 0;  // capture cycle of crossing 0
   int64_t last_capture_ = -1;
   int64_t last_l1a_ = -1000000;
   int64_t bcid_ = 0;
   bool rebase_pending_ = false;
   uint64_t rebase_cycle_ = 0, rebase_first_ = 0;
   uint64_t cut_start_cycle_ = 0;  // a realigning strobe at phase 0 is the whole cut period
+  uint64_t stray_driven_ = 0;     // latest stray strobe put on the pins, in the cycle the block sees it
   CrossingInput ahead_;           // input of the latest crossing drawn
   int64_t ahead_crossing_ = -1;
 
@@ -237,6 +243,7 @@ class Bench {
 
   void generate(int64_t crossing);
   void drive_samples(int64_t crossing);
+  void drive_strobe();
   void decide_commands(CrossingInput& input, int64_t crossing);
   bool ready_now();
   void monitor();

@@ -102,8 +102,14 @@ struct Config {
 Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& registers);
 
 // RECORDED STIMULUS
+// adc_strobe and the fast commands are registered at the block boundary, so the pins carry a
+// strobe this many cycles before the block sees it in the capture cycle of its crossing. The
+// samples are not registered and are taken from the pins in the capture cycle itself. Every
+// cycle of the record and of the model counts inside the block.
+constexpr uint64_t STROBE_LEAD = 1;
+
 struct CrossingInput {
-  uint64_t capture_cycle = 0;
+  uint64_t capture_cycle = 0;  // the cycle after the one in which the pins carry its strobe
   std::vector<uint16_t> samples;  // physics channels
   bool strobe = true;             // fast commands only count with a strobe
   bool bcr = false, ecr = false, resync = false, cal = false, l1a = false;
@@ -175,7 +181,7 @@ class Model {
   std::vector<ApbWrite> writes;
   std::vector<uint64_t> frame_done;  // cycle of each frame's last word, in order
   std::vector<uint64_t> frame_start; // cycle of each frame's H0 word, in order
-  uint64_t reset_release_cycle = 0;  // first cycle out of reset
+  uint64_t reset_release_cycle = 0;  // first cycle out of reset, the earliest with a strobe at the pins
 
   // Uncorrectable memory errors, which the record does not show: the cycle from which the
   // sticky bit is set at the latest, and the bit (2 for the latency buffer, 3 for the
