@@ -23,19 +23,17 @@ std::string offset_name(int delta) {
   return delta < 0 ? "a cycle before" : delta == 0 ? "in" : "a cycle after";
 }
 
-// The first strobe after reset, from a hook in the given cycle. The harness presents the
-// samples of crossing 0 again in its period, so crossing 1 is forced to them.
+// The first strobe after reset, seen by the block in the given cycle, from a hook in the cycle
+// in which the pins carry it
 void strobe_in_cycle(Bench& bench, uint64_t strobe, bool l1a, bool cal) {
-  const dky::Params& params = bench.params;
-  bench.cycle_hooks.push_back([strobe, l1a, cal, &params](Bench& b) {
-    if (b.cycle != strobe) return;
+  bench.cycle_hooks.push_back([strobe, l1a, cal](Bench& b) {
+    if (b.cycle + dky::STROBE_LEAD != strobe) return;
     b.start_strobes();
     b.top->adc_strobe = 1;
     b.top->fcmd_l1a = l1a;
     b.top->fcmd_cal = cal;
     b.model.crossings[0].l1a = l1a;
     b.model.crossings[0].cal = cal;
-    for (int c = 0; c < params.channels; c++) b.adc.forced[{c, 1}] = b.model.crossings[0].samples[size_t(c)];
   });
 }
 

@@ -479,18 +479,20 @@ DKY_TEST(stray_strobe) {
 
 // Two strays at one phase soon after the reset, with the lanes off. The lock strobe comes a few
 // cycles after the release, so that a gap counted from the reset would line up with the strays.
+// Its capture cycle is a cycle later, and a stray there would be no stray.
 DKY_TEST(stray_after_reset) {
   bench.budget = 60000;
   for (int delay : {1, 5, 9}) {
     for (int offset : {10, 11, 12}) {
-      if ((offset - delay) % 11 == 0) continue;
+      const int64_t from_lock = offset - delay - int64_t(dky::STROBE_LEAD);
+      if (from_lock % 11 == 0) continue;
       bench.reset(3);
       const uint64_t release = bench.cycle;
       bench.steps(uint64_t(delay));
       bench.start_strobes();
       bench.stray_strobes.insert(release + uint64_t(offset));
       bench.stray_strobes.insert(release + uint64_t(offset) + 11);
-      const int64_t after = int64_t((uint64_t(offset) + 11 - uint64_t(delay)) / 11) + 2;
+      const int64_t after = (from_lock + 11) / 11 + 2;
       bench.scripted[after].l1a = true;
       bench.scripted[after + 1].bcr = true;
       std::vector<PositionRead> positions;
@@ -522,10 +524,13 @@ DKY_TEST(realign_after_reset) {
     bench.start_strobes();
     const uint64_t lock = bench.capture_cycle(0);
     const uint64_t moved = lock + 1 + uint64_t(phase);
+
+    // The hook drives the pins, a cycle ahead of the strobes that the block sees
     bench.cycle_hooks.clear();
     bench.cycle_hooks.push_back([lock, moved](Bench& b) {
-      if (b.cycle <= lock) return;
-      b.top->adc_strobe = b.cycle >= moved && (b.cycle - moved) % 11 == 0;
+      const uint64_t seen = b.cycle + dky::STROBE_LEAD;
+      if (seen <= lock) return;
+      b.top->adc_strobe = seen >= moved && (seen - moved) % 11 == 0;
       b.top->fcmd_bcr = b.top->fcmd_ecr = b.top->fcmd_resync = b.top->fcmd_cal = b.top->fcmd_l1a = 0;
     });
     const std::string what = "strobe moved to phase " + std::to_string(phase);

@@ -506,7 +506,6 @@ DKY_TEST(meeting_reads) {
 // last waits for B = 16, the next BCID 0, whose period starts late enough.
 DKY_TEST(meeting_commit_lock) {
   bench.budget = 60000;
-  const dky::Params& params = bench.params;
   for (int delta : {1, 0, -1}) {
     const std::string what = "first strobe " + std::string(delta > 0 ? "a cycle after" : delta == 0 ? "in" : "a cycle before") +
                              " the cycle of the COMMIT write";
@@ -518,16 +517,15 @@ DKY_TEST(meeting_commit_lock) {
     bench.write(reg::ORBIT_LEN, 24);
     bench.write(reg::WINDOW, 0x13);
 
-    // The strobe starts from a hook in the cycle chosen, so crossing 1 gets the samples of
-    // crossing 0 that the harness presents again in its period
+    // The strobe starts from a hook in the cycle in which the pins carry it, the cycle before
+    // the one chosen
     const int waits = bench.write(reg::COMMIT, 0).waits;
     const uint64_t written = bench.cycle + 1 + uint64_t(waits) + 3;
     const uint64_t strobe = written + uint64_t(int64_t(delta));
-    bench.cycle_hooks.push_back([strobe, &params](Bench& b) {
-      if (b.cycle != strobe) return;
+    bench.cycle_hooks.push_back([strobe](Bench& b) {
+      if (b.cycle + dky::STROBE_LEAD != strobe) return;
       b.start_strobes();
       b.top->adc_strobe = 1;
-      for (int c = 0; c < params.channels; c++) b.adc.forced[{c, 1}] = b.model.crossings[0].samples[size_t(c)];
     });
     bench.steps(3);
     bench.write(reg::COMMIT, 1);
