@@ -8,7 +8,8 @@ concrete replays before its RTL was written (S2 from the RTL's pipeline timing).
 the later architecture changes added the cases A1 to A5. Cases C1 to C4 came from the checks
 before the release, a stress test that drives every mechanism at once and reasoning on what it
 found. After release 1.0 the plans of the decimated pedestal run and of the tower trigger
-primitives were reviewed in the same way and gave the cases D1 to D5 and T1 to T7. Each row gives
+primitives were reviewed in the same way and gave the cases D1 to D5 and T1 to T7. The review of
+the registered strobe and fast commands at the block boundary gave case O4. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
 the result of the covering test in the last CI run (``make test``), or of the named target.
@@ -418,4 +419,16 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - The realignment after three strobes at one phase is specified (R1), and so is its effect
        on the three frames it meets.
      - ``tp_realign`` (strobes in mid-frame at several phases)
+     - passes
+   * - O4
+     - The boundary registers of ``adc_strobe`` and the fast commands are held in reset. A
+       draft moved every cycle one later against the pins, the end of reset included, but a
+       strobe at the pins in the first cycle after reset is still registered and captured, so
+       the first pin cycle at which a strobe counts does not move.
+     - medium
+     - The specification states both cycles. A strobe or fast command in the last cycle of
+       reset is lost, and one in the first cycle after reset has its capture cycle in the
+       second. Only the timeline inside the block moves.
+     - ``reset_first_cycle_strobe`` and ``reset_last_cycle_strobe`` on the three builds,
+       ``apb_first_cycle``
      - passes

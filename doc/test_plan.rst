@@ -66,8 +66,10 @@ give pile-up, and a fifth of them saturate.
 Single samples can also be forced by channel and crossing, for saturation and spikes that no
 pulse shape gives.
 
-The strobe comes every 11 cycles, and samples change in the cycle after the capture cycle.
-Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
+The strobe comes every 11 cycles. The pins carry it with its fast commands in the cycle before
+the capture cycle, and the samples change in the cycle after the capture cycle, so they are
+stable through it. Every other cycle of the testbench, a misplaced strobe included, is the
+cycle in which the block sees it. Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
 minimum spacing, or scripted by crossing, and BCR can be sent at each orbit wrap.
 
 The link sink takes words with one of four ready patterns: always, 8 in 11 cycles, random,
@@ -177,6 +179,19 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        Points ``reset_in_frame``, ``reset_with_events_outstanding`` and
        ``reset_with_commit_pending``.
+   * - Strobe, L1A and access at the pins in the first cycle after reset, and a strobe with an
+       L1A in the last cycle of reset
+     - ``reset_first_cycle_strobe``, ``reset_last_cycle_strobe``
+     - written
+     - the strobe of crossing 0 with an L1A at the pins in the first cycle after reset and
+       captured in the second, with a ``RUN_MODE`` write or a ``STATUS`` or ``EVENT_COUNT``
+       read starting in the same cycle; strobes with L1As every 11 cycles through reset, the
+       last in the cycle that the releasing edge ends, then the next strobe in the first cycle
+       after reset, 4 cycles later or 11 cycles after the lost one; ``STATUS``, ``BCID`` and
+       ``EVENT_COUNT`` read back to back across the lock edge; frames, event IDs, counters and
+       lane values against the model
+
+       The tests place these cases themselves, and only the phase lock sees the lost strobes.
    * - APB access: RW, RO, WO, W1C, PSTRB, PSLVERR
      - ``apb_regs``
      - written
