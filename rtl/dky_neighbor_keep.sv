@@ -483,7 +483,7 @@ module dky_neighbor_keep
     if (!rst_n) begin
       gate_shadow_q <= '0;
       keep_shadow_q <= '0;
-    end else begin
+    end else if (gate_clock_enable) begin
       gate_shadow_q <= gate_next & shadow_slots;
       keep_shadow_q <= keep_next & shadow_slots;
     end
@@ -492,7 +492,7 @@ module dky_neighbor_keep
   always_ff @(posedge gate_physics_clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_physics_q <= '0;
-    end else begin
+    end else if (gate_physics_clock_enable) begin
       gate_physics_q <= gate_next & ~shadow_slots;
     end
   end
@@ -500,7 +500,7 @@ module dky_neighbor_keep
   always_ff @(posedge keep_clk or negedge rst_n) begin
     if (!rst_n) begin
       keep_physics_q <= '0;
-    end else begin
+    end else if (keep_clock_enable) begin
       keep_physics_q <= keep_next & ~shadow_slots;
     end
   end
