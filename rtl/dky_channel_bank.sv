@@ -519,7 +519,7 @@ module dky_channel_bank
   always_ff @(posedge map_clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_nk_map <= {MAX_NEIGHBORS{MAP_NONE}};
-    end else begin
+    end else if (map_enable) begin
       for (int entry = 0; entry < MAX_NEIGHBORS; entry++) begin
         bank_nk_map[entry] <= (entry < NUM_NEIGHBORS) ? map_next[(entry % NUM_NEIGHBORS)*MAP_W+:MAP_W] : MAP_NONE;
       end
