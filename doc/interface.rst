@@ -76,7 +76,8 @@ on the rising edge of ``clk``.
    * - ``test_mode``
      - in
      - 1
-     - forces every internal clock gate open; 0 in normal operation
+     - forces every internal clock gate open and takes ``rst_n`` to the logic without its
+       synchroniser; 0 in normal operation (see Reset)
    * - ``adc_sample``
      - in
      - ``14*NUM_CHANNELS``
@@ -166,7 +167,10 @@ synchronised release, no port accepts a transfer:
   in reset.
 
 The release is synchronised by two flops, so the block leaves reset on the second rising edge
-after ``rst_n`` rises. From then on every register has its reset value, the phase lock is lost
+after ``rst_n`` rises. With ``test_mode`` high the release is not synchronised, and every result
+is the same as with ``test_mode`` low, because every register that a clock gate holds also has
+an enable of its own. ``test_mode`` is changed only while ``rst_n`` is low or the block is
+unlocked and idle. From then on every register has its reset value, the phase lock is lost
 (the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
 contents are not reset and are never read before they are written. An APB access, a strobe and
 an L1A in the first cycle after reset ends are handled normally. A strobe or fast command at the
@@ -997,7 +1001,8 @@ follows Acquisition, whose load sets the noise anyway, and the noise restart doe
 place. A later acquisition start ends a noise restart in progress,
 and a later return starts it again from its first update. A slot of a gated lane processes
 nothing and does not return, so a lane that is gated at the crossing that would be a return
-loses the return. A return whose sample a realignment drops (slots 0 to ``p - 1`` of crossing
+loses the return. The slot is still presented in those crossings (its pile-up state advances,
+see Capture), so the crossing that ungates the lane is no return either. A return whose sample a realignment drops (slots 0 to ``p - 1`` of crossing
 ``n`` and slots ``p + 2`` to 10 of crossing ``n - 1``, see Phase lock) is taken by the slot's
 next presented crossing, as an acquisition prime is, when that crossing is in RUN. When it is
 not, the return is dropped. When the update of ``t_r`` is one that a realignment does not make

@@ -58,7 +58,9 @@ sinusoidal drift of 1.5 counts over 20,000 crossings. That drift is much faster 
 drift, so it stresses the pedestal average: at k = 12 its time constant of 4096 crossings
 cannot follow it. The pedestal unit test also runs a slow drift, a ramp of 2.5e-6 counts per
 crossing (one count in 10 ms) with a 1.5-count swing over 4e6 crossings, and reports the
-accuracy target under both. A pulse rises over two samples (0.55
+accuracy target under both. The RMS target at k = 12 under the fast drift misses, so it runs
+alone as ``pedestal_k12``, a known issue, and every other check of that run (bias, bit
+exactness and the double-precision bound) runs in ``pedestal``. A pulse rises over two samples (0.55
 and 1.0 of its amplitude) and then decays by 0.875 per crossing, which is the tail that the
 "short" coefficient set cancels. Samples are rounded and clamped at 16383. Rare large pulses
 give pile-up, and a fifth of them saturate.
@@ -66,8 +68,10 @@ give pile-up, and a fifth of them saturate.
 Single samples can also be forced by channel and crossing, for saturation and spikes that no
 pulse shape gives.
 
-The strobe comes every 11 cycles, and samples change in the cycle after the capture cycle.
-Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
+The strobe comes every 11 cycles. The pins carry it with its fast commands in the cycle before
+the capture cycle, and the samples change in the cycle after the capture cycle, so they are
+stable through it. Every other cycle of the testbench, a misplaced strobe included, is the
+cycle in which the block sees it. Misplaced strobes can be added at chosen cycles. L1As are Poisson at a chosen rate with a
 minimum spacing, or scripted by crossing, and BCR can be sent at each orbit wrap.
 
 The link sink takes words with one of four ready patterns: always, 8 in 11 cycles, random,
@@ -177,6 +181,19 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        Points ``reset_in_frame``, ``reset_with_events_outstanding`` and
        ``reset_with_commit_pending``.
+   * - Strobe, L1A and access at the pins in the first cycle after reset, and a strobe with an
+       L1A in the last cycle of reset
+     - ``reset_first_cycle_strobe``, ``reset_last_cycle_strobe``
+     - written
+     - the strobe of crossing 0 with an L1A at the pins in the first cycle after reset and
+       captured in the second, with a ``RUN_MODE`` write or a ``STATUS`` or ``EVENT_COUNT``
+       read starting in the same cycle; strobes with L1As every 11 cycles through reset, the
+       last in the cycle that the releasing edge ends, then the next strobe in the first cycle
+       after reset, 4 cycles later or 11 cycles after the lost one; ``STATUS``, ``BCID`` and
+       ``EVENT_COUNT`` read back to back across the lock edge; frames, event IDs, counters and
+       lane values against the model
+
+       The tests place these cases themselves, and only the phase lock sees the lost strobes.
    * - APB access: RW, RO, WO, W1C, PSTRB, PSLVERR
      - ``apb_regs``
      - written
@@ -354,9 +371,12 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        ``l1a_rejected_for_spacing``, ``l1a_with_sixteen_outstanding``, ``stall_inside_frame``
        and ``stall_at_last_word``. The targets are measured by the test.
    * - Pedestal accuracy within 0.3 counts RMS, bias under 0.2 counts
-     - ``ped_accuracy``
+     - ``ped_accuracy``, ``ped_accuracy_k12_fast``
      - written
-     - k = 4, 8 and 12 with drift, with and without 20% occupancy
+     - k = 4, 8 and 12 in turn under the fast drift, then the bias at 20% occupancy; both tests
+       run the same stimulus from one start, ``ped_accuracy`` judges every target but the RMS at
+       k = 12 and ``ped_accuracy_k12_fast`` judges that one alone, which misses and is a known
+       issue
 
        Point ``pedestal_k`` (bins ``k4``, ``k8`` and ``k12``). Drift and occupancy are
        stimulus.
@@ -407,6 +427,18 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Point ``skipped_after_command`` (bin ``resync``), from a ``BCID_PRESET`` drawn off the
        ``DECIM`` pattern. The rest is counted by the test, seed by seed, and the settings that a
        checker sees are also counted by the points of the other rows.
+   * - Clock gates forced open by ``test_mode``
+     - ``test_mode_idle``, ``test_mode_open``
+     - written
+     - ``test_mode_idle``: ``test_mode`` high for 300 cycles after reset, with no strobe and no
+       access, then a reset and a random pedestal run as in ``random_pedestal_run``, an eighth of
+       its length, checked the same way, and the trigger-primitive port through the window.
+       ``test_mode_open``: the whole of ``random_pedestal_run`` with ``test_mode`` high from the
+       first cycle after reset, every result against the model, listed as a known issue because
+       the channel bank's neighbour-map registers then load in every cycle. Minimum build, seed 1
+
+       Counted by the test. Only these runs reach the ``else`` arms of flop enables whose clock
+       gate opens on the same condition (see Line and branch coverage).
    * - Cluster retention 99.5% and volume at most 35% of unsuppressed
      - ``retention_volume``
      - written
@@ -588,6 +620,15 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        and channel staged registers read back with their staged values while a commit is pending;
        ``STROBE_PHASE``, ``BCR_MISALIGNED`` and ``L1A_REJECTED`` cleared one at a time, with
        writes of 0, of 1s outside the set bits and with the byte lane of a bit off
+   * - Saturation of the 32-bit event counters
+     - ``counter_saturation``
+     - written
+     - ``ACCEPTED`` set to 0xFFFFFFFD through the public build in reset, then five
+       accepts, each read after its decision, the last three at 0xFFFFFFFF; a ``COUNTER_CLEAR``
+       and two more accepts; frames and the rejection counters against the model
+
+       Counted by the test. The expected values are the model's accepts added to the value set,
+       held at full scale.
    * - Latency-buffer, derandomizer and configuration upsets
      - ``secded_inject``, ``tmr_scrub``
      - written
@@ -883,6 +924,23 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        slot 0 starts to acquire at B while slots 5 to 7 stay masked, never acquire or return
        and keep the noise of reset in the model, and compares frames, counters, every
        lane-resident value and ``PHASE_REALIGNS`` with the model.
+   * - Realignment beside a lane gated after or across a return to RUN
+     - ``pedrun_gated_return``, ``pedrun_gated_return_phase0``, ``pedrun_gated_lost_return``
+     - written
+     - a return from a pedestal run at ``DECIM`` 3 with every used slot of lane 1 masked from an
+       orbit start B1, either from the crossing after the return (B1 - 1) or across it (return
+       at B1 + 11); the unmask of slot 0 alone committed for B2 = B1 + 64, with ``ORBIT_LEN``
+       32, and a cut at phase 3 or 5 (``pedrun_gated_return``) or 0
+       (``pedrun_gated_return_phase0``) of P(B2) after the first, and at phases 0, 3 and 5
+       after the second (``pedrun_gated_lost_return``); the commit at B1 raises
+       ``NOISE_DEFAULT`` from 3000 to 5000; ``CH_PEDESTAL``, ``CH_NOISE`` and ``CH_STATUS`` of
+       the masked slots read after the updates that follow, each run from reset
+
+       Counted by the test, which also checks that the masked slots dropped at B2 - 1 return
+       at B1 - 1 in the first kind and never in the second, never acquire or return after
+       it, and keep the noise of the return or of the pedestal run in the model, that slot 0
+       acquires from B2, and compares frames, counters, every lane-resident value and
+       ``PHASE_REALIGNS`` with the model.
    * - Tower sums of clusters, towers across two slots in the 100-channel build
      - ``tp_clusters``
      - written
@@ -1151,6 +1209,18 @@ The lines and branches that were not hit are sorted by reason below. None of the
      - 1
      - ``dky_self_test`` starting a replay in a capture cycle. Whether a replay can start there
        has not been decided from the specification.
+
+Later, in a coverage build of the minimum build, the 107 runs of that build in the test list hit
+21 of 36 branches in ``dky_pz_filter``, 34 of 42 in ``dky_neighbor_keep``, 15 of 18 in
+``dky_input_capture`` and 2 of 4 in ``dky_monitor`` and ``dky_sat_counter``, the same counts as
+the CI run over all four builds. All but one of the 29 branches missed there are ``else`` arms of
+flop enables whose clock gate opens on the same condition (15, 8, 3, 2 and 1 in the order above).
+The last is the saturating arm of ``dky_sat_counter``. ``test_mode_idle`` reaches the first kind
+with the gates forced open, and ``counter_saturation`` reaches the second in the public build.
+With both, the five files hit every branch, and none is excluded. A ``make coverage`` over the
+whole test list with these tests, 266 top-level runs of the four builds, then hit 3,169 of 3,190
+lines (99.3%) and 909 of 918 branches (99.0%), and all 205 cover points. Every file was at 95% or
+more of its lines and branches but ``dky_lane``, at 94.7% of its lines.
 
 Netlist tests
 -------------
