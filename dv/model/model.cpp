@@ -426,14 +426,19 @@ void Model::lane_pass() {
   noise_restart = grid8();
   edge_left_out.assign(count, 0);
   edge_right_out.assign(count, 0);
+  edge_left_in.assign(count, 0);
+  edge_right_in.assign(count, 0);
   tp_sum.assign(count, {});
   tp_marked.assign(count, {});
 
   // Realignment at phase p of P(n): crossing n and slots p + 2 to 10 of crossing n - 1 are
   // dropped. H(n - 1) and, in slots p + 2 to 10, H(n - 2) lose their look-ahead; slot p + 1
   // counts its peak of n - 2 but loses the hit bit. The neighbour stages of P(n) lose S(n - 4)
-  // in slots p + 1 to 10 and, below phase 5, the edge inputs of n - 3. At phase 0 of P(B + 2)
-  // of a commit B, H(B) goes out with the edge selects of B - 1.
+  // in slots p + 1 to 10 and, below phase 5, the edge inputs of n - 3. From phase 5 on, an
+  // adjacent chip that realigns with us launches its bits of n - 2 p + d - 5 cycles after the
+  // sample of n - 3, which reach our pins b cycles later, so with d + b < 5 - p they are taken
+  // for n - 3. At phase 0 of P(B + 2) of a commit B, H(B) goes out with the edge selects of
+  // B - 1.
   // The cut also ends the updates prepared from phase p of P(n) on: slots p + 6 to 10 of
   // n - 8 and max(p - 5, 0) to 5 of n - 7. Slots 6 to p + 5 of n - 7 follow an update of n - 8
   // of their slot by p + 1 cycles, too close to apply in sequence. Slots p to 10 of n are never
@@ -441,7 +446,7 @@ void Model::lane_pass() {
   dropped = grid8();
   Grid<uint8_t> lookahead_lost = grid8(), update_cut = grid8(), update_close = grid8(), unpresented = grid8();
   Grid<uint8_t> hit_cut = grid8(), spatial_cut = grid8();
-  std::vector<uint8_t> edges_lost(count, 0);
+  std::vector<uint8_t> edges_lost(count, 0), left_early(count, 0), right_early(count, 0);
   for (size_t k = 2; k < count; k++) {
     const int p = realign_phase[k];
     if (p < 0) continue;
@@ -460,6 +465,10 @@ void Model::lane_pass() {
       if (n >= 7 && p + 1 < 4 && s >= 6 && s <= p + 5) update_close[n - 7][size_t(q)] = 1;
     }
     if (n >= 3 && p < 5) edges_lost[n - 3] = 1;
+    const AdjacentChip& left = crossings[k].left_chip;
+    const AdjacentChip& right = crossings[k].right_chip;
+    if (n >= 3 && p >= 5 && left.offset + left.delay < 5 - p) left_early[n - 3] = 1;
+    if (n >= 3 && p >= 5 && right.offset + right.delay < 5 - p) right_early[n - 3] = 1;
   }
   std::vector<int64_t> select_from(count);
   for (size_t t = 0; t < count; t++) select_from[t] = int64_t(t);
@@ -728,7 +737,10 @@ void Model::lane_pass() {
         hit[t][size_t(q)] = found && !hit_cut[t][size_t(q)];
         if (peak) counted_peaks[size_t(q)].push_back(int64_t(t));
       }
-      const bool edges_taken = !edges_lost[t] && !skipped[t];
+      if (!edges_lost[t] && !skipped[t]) {
+        edge_left_in[t] = crossings[left_early[t] ? t + 1 : t].edge_left;
+        edge_right_in[t] = crossings[right_early[t] ? t + 1 : t].edge_right;
+      }
       for (int q = 0; q < slots; q++) {
         const int index = params_.index_of_slot(q);
         if (index < 0 || (skipped[t] && index < 128)) continue;
@@ -738,8 +750,8 @@ void Model::lane_pass() {
           const int entry = ch.neighbors[i];
           if (index < 128) {
             if (entry < channels) s |= hit[t][size_t(entry)];
-            else if (entry >= 0xE0 && entry <= 0xE7 && edges_taken) s |= crossings[t].edge_left >> (entry - 0xE0) & 1;
-            else if (entry >= 0xE8 && entry <= 0xEF && edges_taken) s |= crossings[t].edge_right >> (entry - 0xE8) & 1;
+            else if (entry >= 0xE0 && entry <= 0xE7) s |= edge_left_in[t] >> (entry - 0xE0) & 1;
+            else if (entry >= 0xE8 && entry <= 0xEF) s |= edge_right_in[t] >> (entry - 0xE8) & 1;
           } else if (entry >= 128 && entry < 132) {
             s |= hit[t][size_t(params_.slot_of_index(entry))];
           }

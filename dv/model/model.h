@@ -102,12 +102,20 @@ struct Config {
 Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& registers);
 
 // RECORDED STIMULUS
+// Strobe offset of an adjacent chip against ours (negative when it leads) and board delay from
+// it to our pins, in cycles
+struct AdjacentChip {
+  int offset = 0;
+  int delay = 0;
+};
+
 struct CrossingInput {
   uint64_t capture_cycle = 0;
   std::vector<uint16_t> samples;  // physics channels
   bool strobe = true;             // fast commands only count with a strobe
   bool bcr = false, ecr = false, resync = false, cal = false, l1a = false;
   uint8_t edge_left = 0, edge_right = 0;  // adjacent chips' bits for this crossing
+  AdjacentChip left_chip, right_chip;     // timing of the adjacent chips at its capture
 };
 
 struct ApbWrite {
@@ -190,6 +198,7 @@ class Model {
   std::vector<int> mode;
   std::vector<uint32_t> bcid, orbit;
   std::vector<uint8_t> edge_left_out, edge_right_out, cal_inject;
+  std::vector<uint8_t> edge_left_in, edge_right_in;  // adjacent chips' bits taken for the crossing
   std::vector<Event> events;                 // accepted, in order
   std::vector<uint8_t> decision;             // [crossing] outcome of its L1A, a Decision
   std::vector<std::vector<uint8_t>> hit;     // [crossing][slot] final hit H
