@@ -214,6 +214,11 @@ void Bench::generate(int64_t crossing) {
     if (i < map.rows && random.chance(edge_probability)) input.edge_left |= uint8_t(1 << i);
     if (i < map.rows && random.chance(edge_probability)) input.edge_right |= uint8_t(1 << i);
   }
+  auto edges = scripted_edges.find(crossing);
+  if (edges != scripted_edges.end()) {
+    input.edge_left = edges->second.first;
+    input.edge_right = edges->second.second;
+  }
   if (adjacent_quiet && adjacent_quiet(crossing)) input.edge_left = input.edge_right = 0;
   ahead_ = input;
   ahead_crossing_ = crossing;
@@ -257,6 +262,7 @@ void Bench::start_strobes() {
   rebase_pending_ = false;
   silent_crossings.clear();
   first_strobe_ = cycle;
+  adjacent_.lock(cycle);
   model.crossings.clear();
   ahead_crossing_ = -1;
   drive_samples(0);
@@ -314,16 +320,15 @@ void Bench::step() {
     }
     if (stray_strobes.count(cycle)) top->adc_strobe = 1;
 
-    // Adjacent chips launch H(t) at the start of their own P(t+3)
-    auto edge_value = [&](int offset, bool left) -> uint8_t {
-      const int64_t shifted = int64_t(cycle) - int64_t(first_strobe_) - 1 - offset;
-      if (shifted < 0) return 0;
-      const int64_t t = shifted / 11 - 3;
-      if (t < 0 || t >= int64_t(model.crossings.size())) return 0;
-      return left ? model.crossings[size_t(t)].edge_left : model.crossings[size_t(t)].edge_right;
-    };
-    top->edge_left_in = edge_value(left_offset, true);
-    top->edge_right_in = edge_value(right_offset, false);
+    // Adjacent chips
+    const AdjacentChip left{left_offset, left_delay}, right{right_offset, right_delay};
+    if (!AdjacentChips::tolerated(left) || !AdjacentChips::tolerated(right))
+      throw Failure("adjacent chips outside the strobe offset and board delay that the specification tolerates");
+    if (since % 11 == 0) {
+      model.crossings[size_t(last_capture_)].left_chip = left;
+      model.crossings[size_t(last_capture_)].right_chip = right;
+    }
+    adjacent_.drive(cycle, left, right, model.crossings, top->edge_left_in, top->edge_right_in);
   }
 
   // APB and link inputs
@@ -438,6 +443,7 @@ void Bench::reset(int cycles, bool access_in_reset) {
   resetting_ = true;
   strobing_ = false;
   rebase_pending_ = false;
+  adjacent_.unlock();
   silent_crossings.clear();
   last_capture_ = -1;
   last_l1a_ = -1000000;
@@ -454,6 +460,7 @@ void Bench::reset(int cycles, bool access_in_reset) {
   link_waiting_ = false;
   l1a_crossings.clear();
   scripted.clear();
+  scripted_edges.clear();
   edge_left_seen.clear();
   edge_right_seen.clear();
   cal_seen.clear();
@@ -587,6 +594,7 @@ int64_t Bench::realign(int phase) {
   rebase_pending_ = true;
   rebase_cycle_ = cut;
   rebase_first_ = cut - 11 * uint64_t(n + 1);
+  adjacent_.realign(n + 1, cut);
   if (phase == 0) cut_start_cycle_ = cut;
   return n + 1;
 }

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "adjacent.h"
 #include "model.h"
 
 class Vdky_top;
@@ -158,9 +159,11 @@ class Bench {
   std::map<int64_t, CrossingInput> scripted;  // fast commands by crossing
   std::vector<int64_t> l1a_crossings;
 
-  // Adjacent chips
+  // Adjacent chips, each keeping its strobe offset and board delay across our realignments
   int left_offset = 0, right_offset = 0;  // strobe offset in cycles
+  int left_delay = 0, right_delay = 0;    // board delay in cycles
   double edge_probability = 0;
+  std::map<int64_t, std::pair<uint8_t, uint8_t>> scripted_edges;  // left and right bits by crossing
 
   // Crossings for which both adjacent chips send zeros, such as those that a chip in a
   // decimated pedestal run skips or whose next crossing it skips. Given from the test's own
@@ -209,6 +212,7 @@ class Bench {
   uint64_t cut_start_cycle_ = 0;  // a realigning strobe at phase 0 is the whole cut period
   CrossingInput ahead_;           // input of the latest crossing drawn
   int64_t ahead_crossing_ = -1;
+  AdjacentChips adjacent_;
 
   bool apb_sel_ = false, apb_enable_ = false, apb_write_ = false;
   uint32_t apb_address_ = 0, apb_data_ = 0, apb_strobe_ = 0;
