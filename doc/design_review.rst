@@ -293,9 +293,9 @@ the result of the covering test in the last CI run (``make test``), or of the na
        crossings around the cut see the next crossing's bits from that side.
      - low
      - Specified in Phase lock, for every phase and offset within the tolerance.
-     - not tested: the harness moves its adjacent chips at our strobe and takes one edge
-       value per period, and ``stress_mix`` uses edge offsets of 0 to 4
-     - open in test
+     - ``realign_edge_lead``, and ``stress_mix`` with offsets of -4 to +4 and board delays of
+       0 and 1
+     - passes
    * - C4
      - Two outcomes were not given: the edge outputs of a crossing whose run mode differs from
        that of the period that sends them, and the values used for crossing 0 when a

@@ -76,7 +76,13 @@ is taken, assembles frames, and checks the marker, zero fields, bitmap count, wo
 padding and CRC of each.
 
 The adjacent chips drive their bits for crossing ``t`` for 11 cycles from the start of their
-own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip.
+own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip and a board delay
+of 0 or 1 cycle. Each chip keeps its offset across a realignment: it receives the same strobes
+as this chip, offset cycles later, and realigns at its own third strobe, so a chip that leads
+already drives its bits of the next crossing before our realigning strobe. The pins are formed
+cycle by cycle from each chip's own timeline. The model is given the offset and delay of each
+chip at each capture, and forms the bits taken for a crossing from the bits that the chips
+were given and the rule of the specification.
 A test can also name the crossings for which both adjacent chips send zeros, as chips in a
 decimated pedestal run do for the crossings they skip and for those whose next crossing they
 skip. The bits drawn for such a crossing are replaced by zeros, so the random draws of the run
@@ -429,6 +435,23 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        cut; ``H(B)`` on the edge outputs with the selects of ``B - 1``, and the edge outputs of
        ``B - 4`` to ``B + 7``, each period against the model; the hits of ``B`` chosen so that
        the two sets of selects give different outputs
+   * - Edge inputs at a realigning strobe at phase 5 to 8 with a leading adjacent chip
+     - ``realign_edge_lead``
+     - written
+     - per phase 5 to 8, every strobe offset and board delay of a chip whose bits of ``n - 2``
+       are taken for ``n - 3`` (``d`` from -4 to -1, ``b`` 0 and 1), on the left and the right
+       in turn, against a chip on the other side that leads by less, is level or lags; phases
+       4 and 9 with a chip at ``d = -4``; the first row of the adjacent chips hits at ``n - 3``,
+       the middle row at ``n - 2`` and the first row at ``n + 8``; ``CH_PEDESTAL``,
+       ``CH_NOISE``, ``CH_HIT_COUNT`` and ``CH_STATUS`` of the edge channels against the model
+       after each cut; L1As that trigger ``n - 5``, ``n - 3``, ``n - 1``, ``n + 3`` and
+       ``n + 8``, every frame against the model
+
+       The keep of ``n - 4`` to ``n - 2`` is never shipped, because no window that reaches
+       ``n`` is covered, so the rule is seen in the gate of ``n - 5`` to ``n - 1`` through the
+       pedestals. For each cut at phase 5 to 8 the test also runs the model with the other rule
+       on each side in turn and fails when the predicted pedestals do not change, so every
+       case tells the two rules apart.
    * - Prime eight crossings before the record of a realigning strobe at phase 0
      - ``realign_prime_phase0``
      - written

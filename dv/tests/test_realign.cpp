@@ -257,6 +257,107 @@ uint8_t selected_bits(const Model& model, const Config& config, int64_t crossing
   return bits;
 }
 
+
+// EDGE INPUTS AT A CUT
+// The adjacent chips realign with us, each at its own strobe offset d and board delay b. Their
+// first row carries a hit at n - 3, their middle row one at n - 2, and the first row another at
+// n + 8. At a cut at phase 5 to 8 a chip with d + b < 5 - p gives its bits of n - 2 for n - 3,
+// so its first row gates nothing around the cut and its middle row also gates n - 5. The keep
+// of n - 4 to n - 2 is never shipped, because no window that reaches n is covered, so the
+// pedestals of the edge channels show the rule. L1As trigger n - 5, n - 3 and n - 1, which
+// ship nothing, and n + 3 and n + 8, which are covered.
+struct EdgeCut {
+  int phase;
+  AdjacentChip left, right;
+};
+
+bool takes_next(const EdgeCut& cut, const AdjacentChip& chip) {
+  return cut.phase >= 5 && chip.offset + chip.delay < 5 - cut.phase;
+}
+
+std::string chip_name(const EdgeCut& cut, const AdjacentChip& chip) {
+  return "d " + std::to_string(chip.offset) + " b " + std::to_string(chip.delay) + " (bits of n - " +
+         (cut.phase < 5 ? "3 lost)" : takes_next(cut, chip) ? "2 for n - 3)" : "3)");
+}
+
+// Edge channels whose pedestal or noise the model predicts otherwise when the chip on one side
+// had the other timing at the cut
+int told_apart(Bench& bench, int64_t n, bool left, const AdjacentChip& other) {
+  Model changed = bench.model;
+  CrossingInput& capture = changed.crossings[size_t(n + 1)];
+  (left ? capture.left_chip : capture.right_chip) = other;
+  changed.run();
+  int count = 0;
+  for (int channel : edge_channels(bench, left)) {
+    const size_t slot = size_t(bench.params.slot_of_index(channel));
+    const PedestalState& want = bench.model.pedestal[slot];
+    const PedestalState& there = changed.pedestal[slot];
+    count += want.accumulator != there.accumulator || want.noise != there.noise;
+  }
+  return count;
+}
+
+void edge_cut(Bench& bench, const EdgeCut& cut, int latency) {
+  bench.left_offset = cut.left.offset;
+  bench.left_delay = cut.left.delay;
+  bench.right_offset = cut.right.offset;
+  bench.right_delay = cut.right.delay;
+  dky::set_mode(bench, MODE_RUN);
+  bench.run_crossings(95);
+
+  const int64_t n = bench.captured() + 8;
+  const uint8_t first = 0x01, middle = uint8_t(1 << (bench.map.rows / 2));
+  bench.scripted_edges[n - 3] = {first, first};
+  bench.scripted_edges[n - 2] = {middle, middle};
+  bench.scripted_edges[n + 8] = {first, first};
+  for (int64_t t0 : {n - 5, n - 3, n - 1, n + 3, n + 8}) review::l1a_at(bench, t0 + latency);
+  while (bench.captured() < n - 3) bench.step();
+  if (realign::cut(bench, cut.phase) != n + 1) throw Failure("the cut missed its crossing");
+  while (bench.captured() < n + 12 + latency) bench.step();
+  dky::set_mode(bench, MODE_OFF);
+  bench.run_crossings(12);
+
+  const std::string when = "cut at phase " + std::to_string(cut.phase) + ", left chip " + chip_name(cut, cut.left) +
+                           ", right chip " + chip_name(cut, cut.right);
+  std::vector<int> channels = edge_channels(bench, true);
+  for (int channel : edge_channels(bench, false)) channels.push_back(channel);
+  const int mismatches = compare_slots(bench, when, channels);
+
+  // A cut at phase 5 to 8 must tell the two rules apart on either side
+  int apart[2] = {0, 0};
+  if (cut.phase >= 5 && cut.phase <= 8) {
+    const AdjacentChip level{0, 0}, leading{-4, 0};
+    apart[0] = told_apart(bench, n, true, takes_next(cut, cut.left) ? level : leading);
+    apart[1] = told_apart(bench, n, false, takes_next(cut, cut.right) ? level : leading);
+    if (apart[0] == 0 || apart[1] == 0) bench.error(when + ": the pedestals do not tell the two rules apart");
+  }
+  std::printf("%s: %d lane values differ from the model; the other rule changes %d left and %d right edge channels\n",
+              when.c_str(), mismatches, apart[0], apart[1]);
+}
+
+// Per phase, chips whose bits of n - 2 are taken for n - 3, against chips that lead by less,
+// are level or lag, alternately on the left and the right
+std::vector<EdgeCut> edge_cuts() {
+  std::vector<EdgeCut> cuts;
+  for (int phase = 5; phase <= 8; phase++) {
+    std::vector<AdjacentChip> early, late;
+    for (int d = -4; d <= 4; d++)
+      for (int b = 0; b <= 1; b++) {
+        const int margin = d + b - (5 - phase);
+        if (margin < 0) early.push_back({d, b});
+        else if (margin <= 1 || d == 0 || (d == 1 && b == 0) || d == 4) late.push_back({d, b});
+      }
+    const size_t count = std::max(early.size(), late.size());
+    for (size_t i = 0; i < count; i++) {
+      const AdjacentChip a = early[i % early.size()], b = late[i % late.size()];
+      cuts.push_back(i % 2 ? EdgeCut{phase, b, a} : EdgeCut{phase, a, b});
+    }
+  }
+  cuts.push_back({4, {-4, 0}, {-1, 0}});
+  cuts.push_back({9, {-4, 0}, {4, 1}});
+  return cuts;
+}
+
 }  // namespace realign
 }  // namespace dky
 
@@ -411,4 +512,26 @@ DKY_TEST(realign_l1a) {
   std::printf("%zu frames, %u accepted, %u rejected for spacing, %d without a channel and not partial, "
               "%d shipped channels flagged for pile-up\n",
               bench.frames.size(), bench.model.accepted, bench.model.rejected_spacing, empty, flagged);
+}
+
+// EDGE INPUTS AT A CUT WITH A LEADING CHIP
+DKY_TEST(realign_edge_lead) {
+  const std::vector<dky::realign::EdgeCut> cuts = dky::realign::edge_cuts();
+  bench.budget = 400000 + 6000 * uint64_t(bench.params.channels / 32) * cuts.size();
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.write(dky::reg::PEDESTAL, 4);
+  bench.commit();
+  bench.start_strobes();
+  for (const dky::realign::EdgeCut& cut : cuts) dky::realign::edge_cut(bench, cut, setup.latency);
+  const dky::ScoreboardResult result = dky::check_against_model(bench);
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts.size()), "PHASE_REALIGNS");
+  int kept = 0;
+  for (const dky::Event& event : bench.model.events) kept += int(event.shipped.size());
+  std::printf("%zu cuts, %zu frames, %d frames checked, %d channels shipped\n", cuts.size(), bench.frames.size(),
+              result.frames_checked, kept);
+  if (kept == 0) bench.error("no frame shipped an edge channel");
 }

@@ -548,6 +548,5 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Drift lag of pedestal runs | `ped_run_lag` (k = 12, `DECIM` 3 against 0) runs in `make long` only, because it takes several time constants of 2^15 crossings (2.4 million cycles). It was run once, in the simulator on the minimum build, and not in plain Verilator. At `DECIM` 3 the pedestal lags a drift by 2^15 crossings, eight times as long as in RUN. |
 | Stale return bits in the lane history | Found by reasoning while a planted fault was hunted, not tested. The history marks a return with each record and masks the entries of skipped crossings, but not those of crossings in which a gated lane or an OFF crossing wrote nothing. A realigning strobe on the crossing that ungates a lane drops slots whose entry of the crossing before still holds the bit of an earlier crossing. If that crossing was a return, a slot that stays masked takes a return it never had, and its noise estimate is set to `NOISE_DEFAULT`. `pedrun_gated_cut` drives the same path with entries not written since reset. |
 | Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`, because the specification gives no edge at which `CH_PEDESTAL`, `CH_NOISE` or `CH_STATUS` change; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
-| Edge inputs at a realignment from a leading chip | The specification (Phase lock) gives which bits are taken for the crossings around a cut: at phase 5 to 8, an adjacent chip whose strobe leads ours by enough cycles within the tolerance gives its bits of `n - 2` at the sampling edge of `n - 3`, and the keep and gate of the crossings around the cut see them. The harness moves its adjacent chips to the new alignment at our strobe and keeps one edge value per period, so the model cannot follow this, and `stress_mix` drives edge offsets of 0 to 4 only. The rule is read from the RTL and not tested. |
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
