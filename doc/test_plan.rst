@@ -526,10 +526,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        The specification gives no bound on the time from an accept to the frame's last word, so
        the test takes twice the words of 16 full frames plus 400 cycles, from the crossing after
        the last L1A, with the link always ready. A realignment may fall inside a replay, and the
-       model then counts the four checks of that replay as suppressed. The adjacent chips of
-       the testbench move to the new strobe at once, so their strobe offsets are 0 to 4 cycles:
-       one that leads ours would drive the bits of ``n - 2`` when a cut at phase 5 samples
-       those of ``n - 3``. ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
+       model then counts the four checks of that replay as suppressed. The adjacent chips have
+       strobe offsets of -4 to +4 cycles and board delays of 0 or 1 cycle, drawn per seed.
+       ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
        not seen at the ports, and ``DR_HIGH_WATER`` is not read, because the model does not
        follow it over time.
    * - Shadow self-test: replays checked against expected results from the model

@@ -160,10 +160,10 @@ void setup(Bench& bench, Stress& stress) {
   bench.adc.share = 0.15;
   bench.adc.pileup_probability = bench.random.chance(0.5) ? 0.001 : 0;
   bench.edge_probability = 0.03;
-  // The adjacent chips of the testbench move to the new strobe at once. With their strobe ahead
-  // of ours they would already drive H(n - 2) when a cut at phase 5 samples the bits of n - 3.
-  bench.left_offset = bench.random.range(0, 4);
-  bench.right_offset = bench.random.range(0, 4);
+  bench.left_offset = bench.random.range(-4, 4);
+  bench.right_offset = bench.random.range(-4, 4);
+  bench.left_delay = bench.random.range(0, 1);
+  bench.right_delay = bench.random.range(0, 1);
   bench.l1a_min_spacing = 1;
 
   stress.hold = std::make_shared<LastWordHold>();
@@ -183,9 +183,10 @@ void setup(Bench& bench, Stress& stress) {
       hold->left--;
     }
   });
-  std::printf("stress_mix: orbit %d preset %d latency %d window 0x%02X spacing %d seeds %.4f edge offsets %d %d\n",
+  std::printf("stress_mix: orbit %d preset %d latency %d window 0x%02X spacing %d seeds %.4f edge offsets %d %d "
+              "board delays %d %d\n",
               stress.orbit, stress.preset, stress.latency, run.window, run.min_spacing, bench.adc.seed_probability,
-              bench.left_offset, bench.right_offset);
+              bench.left_offset, bench.right_offset, bench.left_delay, bench.right_delay);
 }
 
 // SEGMENTS
