@@ -3,26 +3,26 @@
 
 namespace dky {
 
-// A strobe at the pins starts its period the cycle after it
+// A period starts in the cycle after its capture cycle
 constexpr int64_t PERIOD_START = 1;
 
 bool AdjacentChips::tolerated(const AdjacentChip& chip) {
   return chip.offset >= -4 && chip.offset <= 4 && chip.delay >= 0 && chip.delay <= 1;
 }
 
-void AdjacentChips::lock(uint64_t strobe_cycle) { schedule_.assign(1, {0, strobe_cycle}); }
+void AdjacentChips::lock(uint64_t capture_cycle) { schedule_.assign(1, {0, capture_cycle}); }
 
-void AdjacentChips::realign(int64_t crossing, uint64_t strobe_cycle) { schedule_.push_back({crossing, strobe_cycle}); }
+void AdjacentChips::realign(int64_t crossing, uint64_t capture_cycle) { schedule_.push_back({crossing, capture_cycle}); }
 
 // Our pins show in cycle c what the chip drove in c - delay, which is what our own timeline
 // drives offset cycles earlier
 uint8_t AdjacentChips::output(uint64_t cycle, const AdjacentChip& chip, const std::vector<CrossingInput>& record,
                               bool left) const {
   const int64_t ours = int64_t(cycle) - chip.offset - chip.delay;
-  for (auto strobe = schedule_.rbegin(); strobe != schedule_.rend(); ++strobe) {
-    const int64_t start = int64_t(strobe->cycle) + PERIOD_START;
+  for (auto capture = schedule_.rbegin(); capture != schedule_.rend(); ++capture) {
+    const int64_t start = int64_t(capture->cycle) + PERIOD_START;
     if (ours < start) continue;
-    const int64_t t = strobe->crossing + (ours - start) / 11 - 3;
+    const int64_t t = capture->crossing + (ours - start) / 11 - 3;
     if (t < 0 || t >= int64_t(record.size())) return 0;
     return left ? record[size_t(t)].edge_left : record[size_t(t)].edge_right;
   }

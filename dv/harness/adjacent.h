@@ -9,16 +9,17 @@
 namespace dky {
 
 // Each chip receives our strobes offset cycles later, locks and realigns with them, and drives
-// H(t) for the whole of its own P(t + 3). Our pins see its outputs delay cycles later. Its
-// H(t) is the record's edge bits of crossing t.
+// H(t) for the whole of its own P(t + 3). Its capture cycles are ours offset cycles later, and
+// our pins see its outputs delay cycles after it drives them. Its H(t) is the record's edge
+// bits of crossing t.
 class AdjacentChips {
  public:
   static bool tolerated(const AdjacentChip& chip);  // within the budget of the specification
 
-  // Our strobe schedule at the pins: the strobe of crossing 0, and that of a realignment,
-  // from which the strobe of crossing k comes every 11 cycles
-  void lock(uint64_t strobe_cycle);
-  void realign(int64_t crossing, uint64_t strobe_cycle);
+  // Our capture cycles: that of crossing 0, and that of the crossing a realigning strobe
+  // captures, from which the capture of crossing k comes every 11 cycles
+  void lock(uint64_t capture_cycle);
+  void realign(int64_t crossing, uint64_t capture_cycle);
   void unlock() { schedule_.clear(); }
 
   // Our edge inputs in the given cycle

@@ -262,7 +262,7 @@ void Bench::start_strobes() {
   rebase_pending_ = false;
   silent_crossings.clear();
   first_strobe_ = cycle;
-  adjacent_.lock(cycle);
+  adjacent_.lock(first_strobe_);
   model.crossings.clear();
   ahead_crossing_ = -1;
   drive_samples(0);
