@@ -257,7 +257,6 @@ uint8_t selected_bits(const Model& model, const Config& config, int64_t crossing
   return bits;
 }
 
-
 // EDGE INPUTS AT A CUT
 // The adjacent chips realign with us, each at its own strobe offset d and board delay b. Their
 // first row carries a hit at n - 3, their middle row one at n - 2, and the first row another at
@@ -533,5 +532,5 @@ DKY_TEST(realign_edge_lead) {
   for (const dky::Event& event : bench.model.events) kept += int(event.shipped.size());
   std::printf("%zu cuts, %zu frames, %d frames checked, %d channels shipped\n", cuts.size(), bench.frames.size(),
               result.frames_checked, kept);
-  if (kept == 0) bench.error("no frame shipped an edge channel");
+  if (kept == 0) bench.error("no frame shipped a channel");
 }
