@@ -434,8 +434,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        access, then a reset and a random pedestal run as in ``random_pedestal_run``, an eighth of
        its length, checked the same way, and the trigger-primitive port through the window.
        ``test_mode_open``: the whole of ``random_pedestal_run`` with ``test_mode`` high from the
-       first cycle after reset, every result against the model, listed as a known issue because
-       the channel bank's neighbour-map registers then load in every cycle. Minimum build, seed 1
+       first cycle after reset, every result against the model. Minimum build, seed 1
 
        Counted by the test. Only these runs reach the ``else`` arms of flop enables whose clock
        gate opens on the same condition (see Line and branch coverage).
