@@ -68,6 +68,14 @@ Added since release 1.0:
   `CH_CTRL.TP_ENABLE` are staged and triplicated like the others. The interface specification
   (section "Trigger primitives") gives the rules, and the design review gives the cases T1 to
   T7 that shaped them.
+- Registered boundary inputs. `adc_strobe` and the five fast commands pass through one register
+  in the phase lock, in reset like every control flop, and no other logic reads the pins. The
+  capture decode therefore starts from flops, and the second, kept phase lock that drove the
+  trigger timing is gone. The ADC words are not registered again: the capture register loads them
+  from the pins in the cycle after the strobe. Every internal period, and every output, is one
+  cycle later against the pins, while the first pin cycle after reset at which a strobe or command
+  counts is unchanged. The interface specification (sections Reset and Phase lock) gives the
+  timing, and the design review gives the case O4.
 
 ## Features
 
@@ -86,7 +94,7 @@ Added since release 1.0:
   copies, scrubbing, SEU and trigger counters.
 - Run modes RUN, PEDESTAL and OFF, with the fast commands BCR, ECR, RESYNC, L1A and CAL, a
   calibration pulse with its gate window at a programmed delay, and a minimum L1A spacing.
-- Phase lock on `adc_strobe` with realignment when the strobe moves, after which every slot's
+- Phase lock on the registered `adc_strobe` with realignment when the strobe moves, after which every slot's
   pedestal and hit bit are live again within a bounded number of crossings.
 - Decimated pedestal runs, with the physics slots processed in one crossing of `2^DECIM`, the
   filter bypassed and the skipped work stopped at the clock, and a filter and noise restart at
@@ -202,7 +210,7 @@ the long runs among them. The layout tables name the RTL of each row.
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
 | Pedestal error, 1.2 counts RMS noise, slow drift, k = 4 / 8 / 12 | 0.222 / 0.054 / 0.016 counts RMS | at most 0.3 | `pedestal` unit test |
-| Pedestal error, 1.2 counts RMS noise, fast drift (a sine of 1.5 counts amplitude and 20,000 crossings period), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.935 counts RMS | at most 0.3 | `ped_accuracy` |
+| Pedestal error, 1.2 counts RMS noise, fast drift (a sine of 1.5 counts amplitude and 20,000 crossings period), k = 4 / 8 / 12 | 0.220 / 0.101 / 0.935 counts RMS | at most 0.3 | `ped_accuracy` (k = 4, 8), `ped_accuracy_k12_fast` (k = 12) |
 | Pedestal error of a pedestal run (`DECIM` 3, filter bypassed), 1.2 counts RMS noise, slow drift, k = 4 / 8 | 0.225 / 0.057 counts RMS, with a bias of -0.017 / -0.002 counts and a noise estimate of 1.25 / 1.23 counts RMS | at most 0.3 | `ped_run_accuracy` |
 | Lag of the tracked pedestal behind a ramp of 2.0e-5 counts per crossing, k = 12, `DECIM` 0 / 3 (figure, no target) | 4,279 / 32,548 crossings (0.086 / 0.651 counts), against time constants of 4,096 / 32,768 crossings | none | `ped_run_lag` in `make long`, simulator, minimum build |
 | Pedestal bias at 20% occupancy, in RUN with the tail-cancelling filter, k = 8 | 0.068 counts (0.0676 on the final RTL, simulator) | under 0.2 | `ped_accuracy` |
@@ -519,9 +527,8 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 
 | Item | Reason |
 |---|---|
-| Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). Listed tests: `pedestal_k12` (unit) and `ped_accuracy`. The slow-drift run meets the target at every k. Because `ped_accuracy` is listed as a whole, another target in it that misses does not fail CI: its 20%-occupancy bias read 0.99 counts from the pedestal-run RTL on, measured in PEDESTAL mode, whose filter bypass lets the pulse tails in, until the test was changed to measure it in RUN (0.068). |
+| Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). The slow-drift run meets the target at every k. Only the k = 12 fast-drift check is listed, as two runs of its own: `ped_accuracy_k12_fast` at the top level and the `pedestal_k12` unit run, which now holds the RMS check alone. Every other target of `ped_accuracy` and of the pedestal unit bench, the k = 12 fast-drift bias, bit-exactness and double-precision bound among them, fails CI when missed. `ped_accuracy` still runs the k = 12 stretch and prints its figure, so that its 20%-occupancy bias is measured on the same timeline as before. |
 | Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a`. |
-| Timing copy of the phase lock | With the trigger primitives `make synth` first missed 2272 ps by 128.2 ps at 67 ends in the trigger timing (`ee5da9a`): the path ran from `adc_strobe` through the phase lock's same-cycle capture decode and the buffer tree of the capture net that every unit loads into the BCID and calibration registers. The top now holds a second, kept instance of the phase lock whose capture and strobe qualifier drive the trigger timing alone, and `make synth` meets with 130.7 ps (`b9016e3`). Both instances take the same clock, reset and strobe, so they agree by construction, but no assertion compares them, and an upset in one would leave the trigger timing and the other units on different phases until the next realignment or reset. Copying the capture decode alone inside the phase lock was tried first: synthesis merged the shared net into the copy and missed by 234.7 ps. The copy is not yet in the layout or power unit lists, so `make pnr-power` leaves out its 11 registers. |
 | Routed power with trigger primitives | `make pnr-power` with the three runs (20% occupancy with trigger primitives off and on, and the pedestal run) had reported 14 of the 18 units when this was written, so the sums of the two 20%-occupancy runs against 120 mW are not measured. The trigger-primitive unit draws 0.015 mW with them off and 0.740 mW with them on, and the lanes' units 34.089 and 34.159 mW. The two 20%-occupancy runs share their traffic generator but not their triggers (44 and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream. `make power` on the synthesized netlist was not run with the trigger primitives. |
 | Netlist tests on the trigger-primitive RTL | `make netlist-test` was not run on the RTL with the trigger primitives, so the netlist rows of the results are of the release RTL. |
 | Planted fault m80 | m80 lets the crossing that a realigning strobe cuts start an arrival in the trigger-primitive unit. By reasoning its buffer is rewritten before any frame reads it, so the fault cannot be seen at the ports, and an equivalence proof gave no answer. It is killed by the checker's assertion `cut_crossing_not_summed`, which states the unit's own rule, not by a difference at the ports. |
@@ -546,7 +553,11 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Pedestal-run cases not tested | Read from the specification and the tests, not driven: a return whose update falls while an acquisition still waits for its load; a slot masked at its return; acquisition starts on a cut crossing at phases other than 3, 4 and 5; the edge inputs of a chip that realigns while both chips are decimated. A return taken late after a realignment was driven only at the phases of `pedrun_realign` and `pedrun_skipped_cut`. |
 | Lane values in pedestal runs | The specification gives `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` no edge at which they change, so the pedestal-run tests read them only between processed crossings or while samples saturate, and fail when a read runs past an update. |
 | Drift lag of pedestal runs | `ped_run_lag` (k = 12, `DECIM` 3 against 0) runs in `make long` only, because it takes several time constants of 2^15 crossings (2.4 million cycles). It was run once, in the simulator on the minimum build, and not in plain Verilator. At `DECIM` 3 the pedestal lags a drift by 2^15 crossings, eight times as long as in RUN. |
-| Stale return bits in the lane history | Found by reasoning while a planted fault was hunted, not tested. The history marks a return with each record and masks the entries of skipped crossings, but not those of crossings in which a gated lane or an OFF crossing wrote nothing. A realigning strobe on the crossing that ungates a lane drops slots whose entry of the crossing before still holds the bit of an earlier crossing. If that crossing was a return, a slot that stays masked takes a return it never had, and its noise estimate is set to `NOISE_DEFAULT`. `pedrun_gated_cut` drives the same path with entries not written since reset. |
 | Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`, because the specification gives no edge at which `CH_PEDESTAL`, `CH_NOISE` or `CH_STATUS` change; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
+| Limits of the pin-timing tests | The harness drives the strobe and fast commands one cycle before the capture cycle that the model counts. A command that a test scripts for a crossing whose pins have already gone out, its own capture cycle included, is ignored without a check, so tests place commands through the harness's next-crossing helpers. In `reset_first_cycle_strobe` the `RUN_MODE` write that starts in the first cycle after reset never ended in the capture cycle, so an L1A accepted at crossing 0 behind such a write is not driven. |
+| Edge inputs around a cut | `realign_edge_lead` checks the leading-chip rule of the interface specification (Phase lock) at cut phases 5 to 8 through the pedestal gating of the edge channels and every frame. No window that reaches the cut crossing is covered, so the keep of crossings `n - 4` to `n - 2` never reaches the link, and the scoreboard's check that every hit's neighbours are kept reads the recorded edge bits rather than those taken. Its adjacent chips may send any bits for `H(n - 2)` and `H(n - 1)`, where a real neighbour that realigns sends zeros for some of them. |
+| Plain Verilator runs without assertions | `make coverage` and `make test-plain` build the harness without the concurrent assertions, so in CI the bound checkers run in the simulator of `make test` only. A plain Verilator build with assertions on passed every run of the minimum build on the boundary RTL, and the new runs of this release (`test_mode_open`, the stale-return and leading-chip tests) on the minimum build. The default and partial builds were not run that way. |
+| Counter saturation test | `counter_saturation` sets `ACCEPTED` near its limit through the fault-injection build in the third cycle of reset, because a set while running trips the monitor checker. It keeps the value only because the simulated asynchronous reset acts on its falling edge. The model's counters do not saturate, so the test applies the register map's saturation rule itself. |
+| Pile-up state of a gated lane | By the interface specification the slots of a gated lane are still presented, so their pile-up state advances, and the model does so. No test reads a pile-up flag on the first crossing after a lane is ungated. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
