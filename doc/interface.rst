@@ -168,9 +168,9 @@ synchronised release, no port accepts a transfer:
 
 The release is synchronised by two flops, so the block leaves reset on the second rising edge
 after ``rst_n`` rises. With ``test_mode`` high the release is not synchronised, and every result
-is the same as with ``test_mode`` low, because every register that a clock gate holds also has
-an enable of its own. ``test_mode`` is changed only while ``rst_n`` is low or the block is
-unlocked and idle. From then on every register has its reset value, the phase lock is lost
+is the same as with ``test_mode`` low, since the clock gates save power and hold no state that a
+result depends on. ``test_mode`` is changed only while ``rst_n`` is low or the block is unlocked
+and idle. From then on every register has its reset value, the phase lock is lost
 (the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
 contents are not reset and are never read before they are written. An APB access, a strobe and
 an L1A in the first cycle after reset ends are handled normally. A strobe or fast command at the
