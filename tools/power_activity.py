@@ -66,8 +66,12 @@ def read_rtl_saif(path):
         with open(cache, "rb") as stored:
             return pickle.load(stored)
     parsed = parse_rtl_saif(path)
-    with open(cache, "wb") as stored:
+    # Units mapped side by side in separate make calls read the same cache, so it is written
+    # under a name of its own and renamed once complete
+    partial = "%s.%d" % (cache, os.getpid())
+    with open(partial, "wb") as stored:
         pickle.dump(parsed, stored)
+    os.replace(partial, cache)
     return parsed
 
 
