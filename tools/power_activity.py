@@ -311,6 +311,37 @@ def map_activity(args):
     return status
 
 
+def unpacked_ports(nets, inputs):
+    """Input ports that are unpacked arrays, with the element indices and width of each."""
+    widths = defaultdict(int)
+    for name in inputs:
+        match = VECTOR_BIT.match(name)
+        if match:
+            widths[match.group(1)] += 1
+    elements = defaultdict(lambda: defaultdict(int))
+    for key in nets:
+        match = re.match(r"^(\w+)\[(\d+)\]\[(\d+)\]$", key)
+        if match and match.group(1) in widths:
+            base, element, bit = match.group(1), int(match.group(2)), int(match.group(3))
+            elements[base][element] = max(elements[base][element], bit + 1)
+    ports = {}
+    for base, sizes in elements.items():
+        indices = sorted(sizes)
+        width = sizes[indices[0]]
+        if all(size == width for size in sizes.values()) and len(indices) * width == widths[base]:
+            ports[base] = (indices, width)
+    return ports
+
+
+def element_bit(base, port, bit):
+    """Activity name of a bit of a flat unpacked array port."""
+    # Synthesis puts the first element of the array in the top bits of the port, and the
+    # simulator names each element by its index with its bits numbered from 0. The indices are
+    # taken as declared ascending, as [N] declares them.
+    indices, width = port
+    return "%s[%d][%d]" % (base, indices[len(indices) - 1 - bit // width], bit % width)
+
+
 def map_scope(args, cycles, nets, out, record, netlist, removals):
     aliases = box_aliases(args.boxes) if args.boxes else {}
     period = args.period
@@ -395,9 +426,14 @@ def map_scope(args, cycles, nets, out, record, netlist, removals):
         counts["macros annotated"] += 1
 
     input_toggles = 0
+    unpacked = unpacked_ports(nets, netlist["inputs"])
     for name in netlist["inputs"]:
         counts["input bits"] += 1
-        found = nets.get(canonical(aliases.get(name, name)))
+        key = canonical(aliases.get(name, name))
+        match = VECTOR_BIT.match(key)
+        if key not in nets and match and match.group(1) in unpacked:
+            key = element_bit(match.group(1), unpacked[match.group(1)], int(match.group(2)))
+        found = nets.get(key)
         if found is None:
             missing.append(name)
             continue
@@ -422,6 +458,10 @@ def map_scope(args, cycles, nets, out, record, netlist, removals):
     print("pins written: %d" % written)
     for base in sorted(shifted):
         print("read from bit 0 of the activity file: %s, declared from bit %d" % (base, shifted[base]))
+    for base in sorted(unpacked):
+        indices, width = unpacked[base]
+        print("input read by element of the activity file: %s, %d elements of %d bits, element %d in the top bits"
+              % (base, len(indices), width, indices[0]))
     for name in missing[:20]:
         print("not in the activity file: " + name)
     print("%d names not in the activity file" % len(missing))
