@@ -125,7 +125,8 @@ PNR_POWER_BASE = $(PNR_POWER_ROUTED)/results/asap7/$(UNIT)/base
 PNR_POWER_RECORD = $(firstword $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) \
   $(PNR_POWER_UNIT_DIR)/synth/registers.txt)
 PNR_POWER_SYNTH = $(dir $(PNR_POWER_RECORD))$(UNIT).v
-# A unit is reported again when its layout, record, activity or scripts are newer than its last report
+# A unit is reported again when its layout, record, activity or scripts are newer than its last report.
+# find fails on a missing input, which then counts as changed.
 PNR_POWER_INPUTS = $(PNR_POWER_BASE)/6_final.v $(PNR_POWER_BASE)/6_final.spef $(PNR_POWER_BASE)/6_final.sdc \
   $(wildcard $(PNR_POWER_ROUTED)/synth/registers.txt) $(POWER_NAMES:%=$(PNR_POWER_DIR)/%.rtl.saif) \
   tools/power_activity.py syn/unit_power.tcl
@@ -133,7 +134,7 @@ PNR_POWER_INPUTS = $(PNR_POWER_BASE)/6_final.v $(PNR_POWER_BASE)/6_final.spef $(
 pnr-power-unit: SHELL = /bin/bash
 pnr-power-unit:
 	@if [ -n "$(PNR_POWER_ROUTED)" ] && [ "$$(cat $(PNR_POWER_UNIT_DIR)/done 2>/dev/null)" = "$(abspath $(PNR_POWER_ROUTED))" ] && \
-	  [ -z "$$(find $(PNR_POWER_INPUTS) -newer $(PNR_POWER_UNIT_DIR)/done)" ]; then \
+	  newer=$$(find $(PNR_POWER_INPUTS) -newer $(PNR_POWER_UNIT_DIR)/done) && [ -z "$$newer" ]; then \
 	  echo "$(UNIT): up to date"; exit 0; fi; \
 	rm -rf $(PNR_POWER_UNIT_DIR)/done $(PNR_POWER_UNIT_DIR)/*.txt $(PNR_POWER_UNIT_DIR)/*.saif $(PNR_POWER_UNIT_DIR)/*.log; \
 	mkdir -p $(PNR_POWER_UNIT_DIR); \
