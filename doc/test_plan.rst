@@ -1243,6 +1243,14 @@ whole test list with these tests, 266 top-level runs of the four builds, then hi
 lines (99.3%) and 909 of 918 branches (99.0%), and all 205 cover points. Every file was at 95% or
 more of its lines and branches but ``dky_lane``, at 94.7% of its lines.
 
+The CI run on the tree with the registered boundary inputs, the history's written flags and the
+explicit enables of the neighbour keep and channel bank (288 top-level and unit runs passed, the
+two listed known issues failing as listed) hit 3,189 of 3,210 lines (99.3%) and 915 of 924
+branches (99.0%), and all 205 cover points. The lowest files were ``dky_lane`` at 94.7% of its
+lines and ``dky_lane_history`` at 96.0% of its branches. ``dky_pz_filter``,
+``dky_neighbor_keep``, ``dky_input_capture``, ``dky_monitor`` and ``dky_sat_counter`` hit every
+line and branch.
+
 Netlist tests
 -------------
 
