@@ -169,8 +169,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are six unit runs of five benches (the pedestal
-bench runs twice) and 263 top-level runs of 99 tests (97 on the default build, 107 on the
-minimum build, 53 on the partial build and 6 on the fault-injection build), 269 runs in all. The target
+bench runs twice) and 284 top-level runs of 109 tests (104 on the default build, 115 on the
+minimum build, 58 on the partial build and 7 on the fault-injection build), 290 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
@@ -200,7 +200,8 @@ The tools behind each step are listed in the tools notes in `tools/`.
 
 Only what was measured is listed, with the target or test that measured it. Each row names the
 RTL or the run that measured it. The coverage, formal and mutant rows and the run counts are
-from one run of `.ci/run` on the final tree (`db44a1c`, with the trigger primitives). The
+from one run of `.ci/run` on a clean clone of `ab969f8`, the final RTL and testbench; the
+commits after it change documents and the routed power scripts only. The
 simulation figures come from `make test` (the test named in the last column); the synthesis
 figures from `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). Rows
 that name the release RTL (`290a1ce`) or the pedestal-run RTL (`397fd81`, `495430c`) were not
@@ -216,22 +217,22 @@ the long runs among them. The layout tables name the RTL of each row.
 | Pedestal bias at 20% occupancy, in RUN with the tail-cancelling filter, k = 8 | 0.068 counts (0.0676 on the final RTL, simulator) | under 0.2 | `ped_accuracy` |
 | Filter output within one count of the double-precision model and of `scipy.signal.lfilter` | 100% of 219,560 samples | 99.9% | `pz_filter` unit test |
 | Charge of clusters with a seed over threshold that appears in the output, 20% occupancy | 100% (release and final tree) | at least 99.5% | `retention_volume` |
-| Output volume against unsuppressed (keep-all) readout, 20% occupancy | 29.4% in the CI run on `db44a1c`, 27.7% on the release tree. The harness and tests changed since the release, and the difference was not traced to one change | at most 35% | `retention_volume` |
-| Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of the 134 frames of the measured part in the CI run on `db44a1c`, peak derandomizer fill 141 items of 256, and of its 134 L1As 134 accepted and none rejected (0 with 16 outstanding, 0 for the minimum spacing of 1, 0 for the run mode), from the model and checked against the counters. The run's first 25 frames, before its counters are cleared, are not counted and were truncated. On the release tree 0 of 136, with a peak fill of 94 | none truncated, none rejected with 16 outstanding | `throughput` |
+| Output volume against unsuppressed (keep-all) readout, 20% occupancy | 29.4% in the CI run on `ab969f8` (as on `db44a1c`), 27.7% on the release tree. The harness and tests changed since the release, and the difference was not traced to one change | at most 35% | `retention_volume` |
+| Truncated events, Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of the 134 frames of the measured part in the CI runs on `ab969f8` and `db44a1c`, peak derandomizer fill 141 items of 256, and of its 134 L1As 134 accepted and none rejected (0 with 16 outstanding, 0 for the minimum spacing of 1, 0 for the run mode), from the model and checked against the counters. The run's first 25 frames, before its counters are cleared, are not counted and were truncated. On the release tree 0 of 136, with a peak fill of 94 | none truncated, none rejected with 16 outstanding | `throughput` |
 | The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (605 s of processor time) and plain Verilator (131 s) gave the same figures on the release tree (`bf09741`, RTL `290a1ce`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (267 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,169 of 3,190), 94.4% of branches (867 of 918), by unit and by reason in the test plan | 90% each | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (288 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,189 of 3,210), 99.0% of branches (915 of 924), every unit file at 94.7% or more of its lines and 96.0% or more of its branches, by unit and by reason in the test plan | 90% each, in every unit file | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 205 of 205 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 51.0 mW (lanes 29.0, latency-buffer macros 11.7, channel banks 2.6, derandomizer macros 2.3, input capture 1.6) on the RTL of the decimated pedestal run (`397fd81`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 43.8 mW on the release RTL (`290a1ce`) | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 13.9 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 1.8, derandomizer macros 1.5), 27.1% of the run above, both runs reported in one `make power` on `397fd81`. 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 63.808 mW (9.521 mW of it clock trees); 74.743 mW with the estimated top-level wiring and clock. Activity simulated on `495430c`, layouts on `397fd81` and `495430c` (by unit in the routed power table). 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
-| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.665 mW, 29.3% of the run above (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.510 mW with trigger primitives off and 66.894 mW with them on (9.682 and 9.909 mW of it clock trees); 75.490 and 78.292 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`a394e41`), by unit in the routed power table. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.911 mW, 29.3% of the run with trigger primitives off (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); 941,438 cells, 201,498 registers, 1,695 clock gates, 232,355 um2 without the copy (`ee5da9a`); 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 130.7 ps with the trigger primitives on `b9016e3`, no failing end, worst path from `adc_strobe` through the phase lock's timing copy to the trigger timing's calibration gate count, and the synthesis tool's estimate of the layout meets with 34 ps. Before the copy (`ee5da9a`) -128.2 ps at 67 ends in the trigger timing, from `adc_strobe` through the buffer tree of the shared capture net. 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 71 s of processor time and 27 s of wall time in the CI run on `db44a1c`; the longest task took 39 s of processor time when run alone | all | `make formal` |
-| Deliberate one-line faults (mutants) | 81 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs and m76 to m85 from that of the trigger primitives. The CI run on `db44a1c` gave 68 killed, 11 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 2,258 s of processor time and 364 s of wall time. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 37 s of processor time and 23 s of wall time in the CI run on `ab969f8`; the longest task took 39 s of processor time when run alone | all | `make formal` |
+| Deliberate one-line faults (mutants) | 81 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs and m76 to m85 from that of the trigger primitives. The CI run on `ab969f8` gave 68 killed, 11 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 1,316 s of processor time and 315 s of wall time. Lines that moved with the registered boundary inputs and the history's written flags are followed in the table, and m67, m69 and m75 are now killed first by the history checker's new assertion. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
@@ -270,46 +271,45 @@ draw 3.9 mW less than on the release layouts (Routed power by unit).
 
 ### Routed power by unit
 
-Power of the routed units from `make pnr-power`, with the activity of the two runs above
-simulated on `495430c` and the layouts of the layout tables below (last column: the last RTL
-commit of each unit's layout run; the lane's own logic and pole-zero filter on `495430c`, every
-other unit on `397fd81`, and the lane's own logic changed after it only in `50d0c6d`). The
-target was run in the layout worktree with `PNR_POWER_FROM` naming its two layout folders, and
-took 31 minutes for the last 7 units. Each unit's routed netlist is read with its parasitics at
-the slow corner, its own clock tree included, and its power is reported once for every instance
-of the unit in the top, with that instance's activity from each run. Rows are summed over the
-instances. The clock tree columns are OpenSTA's clock group of each unit. The lane's units were
-laid out for lane 0, and each lane's activity is mapped onto that layout. The walker and packer
-are counted in the link framer and the builder lanes in the event builder. The PEDESTAL-mode run
-is a pedestal run at `DECIM` 3.
+Power of the routed units from `make pnr-power`, with the activity of the three runs of
+`dv/tests/power.list` simulated on the final RTL (`a394e41`) and the layouts of the layout tables
+below (last column: the last RTL commit of each unit's layout run, every one the final RTL of its
+unit). `PNR_POWER_FROM` named the three layout folders of the final RTL, and the report took 28
+minutes. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
+tree included, and its power is reported once for every instance of the unit in the top, with
+that instance's activity from each run. Rows are summed over the instances. The clock tree
+columns are OpenSTA's clock group of each unit. The lane's units were laid out for lane 0, and
+each lane's activity is mapped onto that layout. The walker and packer are counted in the link
+framer and the builder lanes in the event builder. The PEDESTAL-mode run is a pedestal run at
+`DECIM` 3. The two 20%-occupancy runs share their traffic generator but not their triggers (44
+and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream.
 
-| Unit | Instances | 20%-occupancy run (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
-|---|---|---|---|---|---|---|
-| phase lock | 1 | 0.012 | 0.002 | 0.012 | 0.002 | `397fd81` |
-| trigger timing | 1 | 0.518 | 0.145 | 0.514 | 0.144 | `397fd81` |
-| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | `397fd81` |
-| configuration registers with their submodules | 1 | 0.246 | 0.091 | 0.246 | 0.090 | `397fd81` |
-| input capture | 1 | 2.535 | 0.370 | 1.435 | 0.287 | `397fd81` |
-| lane, own logic | 12 | 3.038 | 0.507 | 1.026 | 0.288 | `495430c` |
-| lane, channel bank | 12 | 3.559 | 0.755 | 2.227 | 0.588 | `397fd81` |
-| lane, pole-zero filter | 12 | 13.460 | 3.064 | 1.554 | 0.606 | `495430c` |
-| lane, pedestal tracker | 12 | 9.612 | 1.602 | 1.670 | 0.400 | `397fd81` |
-| lane, hit finder | 12 | 3.636 | 0.657 | 0.830 | 0.364 | `397fd81` |
-| lane, history | 12 | 8.673 | 1.557 | 3.681 | 0.802 | `397fd81` |
-| neighbour keep | 1 | 1.363 | 0.089 | 0.296 | 0.055 | `397fd81` |
-| self-test | 1 | 0.022 | 0.007 | 0.022 | 0.007 | `397fd81` |
-| latency buffer with macros | 1 | 13.413 | 0.441 | 3.361 | 0.144 | `397fd81` |
-| event builder with its lanes | 1 | 0.414 | 0.099 | 0.067 | 0.003 | `397fd81` |
-| derandomizer with macros | 1 | 2.605 | 0.093 | 1.678 | 0.051 | `397fd81` |
-| link framer with walker and packer | 1 | 0.670 | 0.037 | 0.016 | 0.001 | `397fd81` |
-| sum of the routed instances | | 63.808 | 9.521 | 18.665 | 3.837 | |
+| Unit | Instances | 20% occupancy, trigger primitives off (mW) | of it clock tree | 20% occupancy, trigger primitives on (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
+|---|---|---|---|---|---|---|---|---|
+| phase lock | 1 | 0.016 | 0.003 | 0.016 | 0.003 | 0.016 | 0.003 | `5be5df1` |
+| trigger timing | 1 | 0.524 | 0.148 | 0.527 | 0.149 | 0.520 | 0.147 | `5be5df1` |
+| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | 0.031 | 0.008 | `b9016e3` |
+| configuration registers with their submodules | 1 | 0.249 | 0.097 | 0.249 | 0.097 | 0.249 | 0.097 | `b9016e3` |
+| input capture | 1 | 2.515 | 0.327 | 2.514 | 0.327 | 1.411 | 0.242 | `5be5df1` |
+| lane, own logic | 12 | 3.049 | 0.554 | 3.085 | 0.554 | 1.070 | 0.312 | `b9016e3` |
+| lane, channel bank | 12 | 3.930 | 0.865 | 3.930 | 0.865 | 2.374 | 0.691 | `a394e41` |
+| lane, pole-zero filter | 12 | 13.460 | 3.064 | 13.471 | 3.064 | 1.554 | 0.606 | `b9016e3` |
+| lane, pedestal tracker | 12 | 9.644 | 1.626 | 9.574 | 1.618 | 1.674 | 0.403 | `b9016e3` |
+| lane, hit finder | 12 | 4.011 | 0.785 | 4.105 | 0.785 | 0.950 | 0.437 | `b9016e3` |
+| lane, history | 12 | 8.497 | 1.462 | 8.500 | 1.462 | 3.637 | 0.675 | `f0f25af` |
+| neighbour keep | 1 | 1.432 | 0.085 | 1.433 | 0.085 | 0.301 | 0.048 | `a394e41` |
+| self-test | 1 | 0.021 | 0.006 | 0.021 | 0.006 | 0.021 | 0.006 | `5be5df1` |
+| latency buffer with macros | 1 | 13.424 | 0.420 | 13.847 | 0.432 | 3.327 | 0.117 | `b9016e3` |
+| event builder with its lanes | 1 | 0.414 | 0.099 | 0.610 | 0.152 | 0.067 | 0.003 | `b9016e3` |
+| derandomizer with macros | 1 | 2.606 | 0.093 | 3.160 | 0.117 | 1.678 | 0.051 | `b9016e3` |
+| link framer with walker and packer | 1 | 0.671 | 0.037 | 1.083 | 0.059 | 0.016 | 0.001 | `b9016e3` |
+| trigger primitives | 1 | 0.015 | 0.003 | 0.740 | 0.129 | 0.015 | 0.003 | `b9016e3` |
+| sum of the routed instances | | 64.510 | 9.682 | 66.894 | 9.909 | 18.911 | 3.849 | |
 
-Over the routed instances the PEDESTAL-mode run draws 29.3% of the 20%-occupancy run, against at
-most 45%. The lanes' units, input capture and neighbour keep went from 48.5 mW in the release's
-PEDESTAL-mode run to 12.7 mW. The 20%-occupancy run fell from the release's 68.453 mW, the
-lanes' units from 45.910 to 41.978 mW, so the rise of the lanes in the synthesized run (Power
-by unit) is not seen after layout. Every written pin of every instance was annotated. In the
-event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
+Over the routed instances both 20%-occupancy runs are within 120 mW, and the PEDESTAL-mode run
+draws 29.3% of the run with trigger primitives off, against at most 45%. Every flop, clock gate,
+macro read port and input bit of every instance was annotated in all three runs. In the event
+builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
 `saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next
 state, so the synthesized netlist has no path from it to an output, and the layout's floorplan
 step deleted them with their gates. They are named in the event builder's mapping reports and
@@ -317,12 +317,12 @@ draw no power.
 
 The sum leaves out the top level's own cells (the reset synchroniser and the logic that
 synthesis keeps at the top) and the wiring and clock tree between units, which are estimates.
-From the routed units' own wires (0.156 fF/um, 558,644 um2 of dies) we take each input bit of
-every instance as one net half the side of a square holding every die long (374 um). That gives
-10.091 mW of top-level wiring in the 20%-occupancy run (1,983 input toggles a cycle) and 1.989 mW
-in PEDESTAL mode (391 toggles). The clock between units, one such branch for each of the 83
-instances, gives 0.845 mW of wire, buffers not counted. With these estimates the runs come to
-74.743 mW and 21.499 mW (28.8%), against at most 120 mW for the 20%-occupancy run.
+From the routed units' own wires (0.156 fF/um, 562,588 um2 of dies) we take each input bit of
+every instance as one net half the side of a square holding every die long (375 um). That gives
+10.123 mW of top-level wiring in the run with trigger primitives off (1,986 input toggles a
+cycle), 10.542 mW with them on (2,068) and 2.008 mW in PEDESTAL mode (394). The clock between
+units, one such branch for each of the 84 instances, gives 0.856 mW of wire, buffers not
+counted. With these estimates the runs come to 75.490, 78.292 and 21.775 mW (28.8%).
 
 ### Size by unit
 
@@ -396,43 +396,38 @@ out whole and its per-lane part also on its own. The lane's units are in the sec
 below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
-each unit. Every unit was laid out again on the RTL of the decimated pedestal run (`397fd81`),
-and the lane's own logic on `495430c`, after the last change to its file. For the trigger
-primitives the new unit and every unit whose file changed were laid out once more: the
-trigger-primitive unit, the trigger timing and the lane's units on `ee5da9a`, and the
-configuration registers on `7aabc8b`, after the load stage of `SHIFT` moved. The RTL files of
-these units have changed since only in comments. The self-test and neighbour keep, whose files
-did not change but whose input records did, were laid out again on `ee5da9a` too. The other
-units' files did not change, but the package did (the crossing record gained the TP-active bit,
-which they do not use), and they were not laid out again, so their rows and equivalence checks are of the package before it. The
-configuration's global registers were laid out again only inside `dky_cfg_regs`; their own row
-is of `397fd81`. The SDC's split classes now name the history's return and start ports with its
-other cut and dropped bits, and the lane's own logic is laid out with a setup margin of 20 ps
-(`syn/units/dky_lane.mk`), because the repair stopped 19 ps short on its estimated wires and the
-routed lane missed by 0.6 ps without it.
+each unit. Every unit was laid out again on the final RTL, so that no layout or equivalence
+check is of an older package. The units whose files changed with the registered boundary inputs
+(the phase lock, trigger timing, input capture and self-test) were laid out on `5be5df1`, the
+lane history on `f0f25af` and the channel bank and neighbour keep on `a394e41`, each after the
+last change to its file. The other units' files and the package did not change after `b9016e3`,
+on which they were laid out. Every unit closed on its first layout. The SDC's split classes name
+the history's return and start ports with its other cut and dropped bits, and the lane's own
+logic is laid out with a setup margin of 20 ps (`syn/units/dky_lane.mk`), because the repair
+stopped 19 ps short on its estimated wires and the routed lane missed by 0.6 ps without it.
 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_phase_lock` | 106 | 0 | 10 | 53.8 | 59.2 | 25.4 | 244.3 | 8.6 | 4 (3.8%) | 0 | 0 | 0 | 0 / 0 | 0.017 | pass | yes | 397fd81 |
-| `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | 397fd81 |
-| `dky_commit_ctrl` | 205 | 0 | 21 | 53.2 | 88.7 | 39.0 | 263.7 | 19.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.015 | pass | yes | 397fd81 |
-| `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | 397fd81 |
-| `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | 397fd81 |
-| `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | 397fd81 |
-| `dky_self_test` | 3585 | 0 | 395 | 57.1 | 415.9 | 43.0 | 650.4 | 10.8 | 14 (0.4%) | 0 | 0 | 0 | 1 / 22 | 0.096 | pass | yes | ee5da9a |
-| `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | 397fd81 |
-| `dky_cfg_global` | 7176 | 0 | 922 | 43.6 | 333.9 | 52.5 | 551.2 | 27.4 | 9 (0.1%) | 0 | 0 | 0 | 5 / 26 | 0.451 | pass | yes | 397fd81 |
-| `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | 397fd81 |
-| `dky_cfg_regs` | 41348 | 0 | 5449 | 43.4 | 131.2 | 41.4 | 286.8 | 11.6 | 168 (0.4%) | 0 | 0 | 0 | 31 / 46 | 0.942 | pass | yes | 7aabc8b |
-| `dky_trigger_timing` | 10275 | 0 | 1442 | 43.5 | 326.6 | 32.4 | 550.1 | 2.6 | 108 (1.1%) | 0 | 0 | 0 | 1 / 19 | 1.409 | pass | yes | ee5da9a |
-| `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | 397fd81 |
-| `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | 397fd81 |
-| `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | 397fd81 |
-| `dky_input_capture` | 29253 | 0 | 4095 | 49.0 | 104.8 | 33.0 | 262.4 | 3.8 | 3715 (12.7%) | 0 | 0 | 0 | 134 / 43 | 1.809 | pass | yes | 397fd81 |
-| `dky_neighbor_keep` | 21811 | 0 | 2603 | 44.9 | 440.0 | 45.0 | 671.4 | 13.5 | 512 (2.3%) | 0 | 0 | 0 | 31 / 39 | 0.961 | pass | yes | ee5da9a |
-| `dky_latency_buffer` | 39427 | 24 | 84362 | 50.9 | 337.0 | 90.8 | 609.8 | 17.9 | 7644 (19.4%) | 0 | 0 | 0 | 15 / 38 | 12.082 | pass | yes | 397fd81 |
-| `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | 397fd81 |
-| `dky_trigger_primitive` | 4327 | 0 | 552 | 43.8 | 349.9 | 15.5 | 655.8 | 9.9 | 7 (0.2%) | 0 | 0 | 0 | 2 / 24 | 0.163 | pass | yes | ee5da9a |
+| `dky_phase_lock` | 138 | 0 | 14 | 58.8 | 248.9 | 35.3 | 516.5 | 5.6 | 12 (8.7%) | 0 | 0 | 0 | 0 / 0 | 0.022 | pass | yes | 5be5df1 |
+| `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | b9016e3 |
+| `dky_commit_ctrl` | 205 | 0 | 21 | 53.2 | 88.7 | 39.0 | 263.7 | 19.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.015 | pass | yes | b9016e3 |
+| `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | b9016e3 |
+| `dky_link_walker` | 2260 | 0 | 251 | 44.2 | 830.8 | 50.6 | 1093.3 | 28.1 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.505 | pass | yes | b9016e3 |
+| `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | b9016e3 |
+| `dky_self_test` | 3516 | 0 | 394 | 56.9 | 467.7 | 43.1 | 664.8 | 15.2 | 12 (0.3%) | 0 | 0 | 0 | 1 / 24 | 0.095 | pass | yes | 5be5df1 |
+| `dky_monitor` | 4118 | 0 | 512 | 46.9 | 536.9 | 5.4 | 713.2 | 14.5 | 42 (1.0%) | 0 | 0 | 0 | 21 / 36 | 0.466 | pass | yes | b9016e3 |
+| `dky_cfg_global` | 7530 | 0 | 982 | 43.7 | 320.2 | 51.6 | 549.3 | 26.5 | 19 (0.3%) | 0 | 0 | 0 | 5 / 42 | 0.399 | pass | yes | b9016e3 |
+| `dky_link_framer` | 7959 | 0 | 1009 | 45.1 | 113.2 | 36.8 | 274.1 | 18.7 | 2 (0.0%) | 0 | 0 | 0 | 1 / 19 | 6.356 | pass | yes | b9016e3 |
+| `dky_trigger_timing` | 10222 | 0 | 1434 | 43.3 | 295.9 | 39.5 | 530.2 | 12.6 | 89 (0.9%) | 0 | 0 | 0 | 1 / 24 | 1.352 | pass | yes | 5be5df1 |
+| `dky_neighbor_keep` | 22108 | 0 | 2633 | 44.4 | 421.8 | 43.3 | 756.3 | 11.1 | 220 (1.0%) | 0 | 0 | 0 | 31 / 38 | 1.203 | pass | yes | a394e41 |
+| `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | b9016e3 |
+| `dky_input_capture` | 30846 | 0 | 4188 | 50.0 | 90.3 | 49.5 | 260.3 | 10.2 | 5214 (16.9%) | 0 | 0 | 0 | 134 / 43 | 1.645 | pass | yes | 5be5df1 |
+| `dky_cfg_regs` | 41348 | 0 | 5449 | 43.4 | 131.2 | 41.4 | 286.8 | 11.6 | 168 (0.4%) | 0 | 0 | 0 | 31 / 46 | 0.942 | pass | yes | b9016e3 |
+| `dky_event_builder_lane` | 2814 | 0 | 359 | 44.2 | 308.7 | 14.2 | 359.5 | 13.2 | 24 (0.9%) | 0 | 0 | 0 | 0 / 0 | 0.497 | pass | yes | b9016e3 |
+| `dky_event_builder` | 35068 | 0 | 4670 | 43.2 | 290.6 | 32.8 | 356.0 | 3.6 | 365 (1.0%) | 0 | 0 | 0 | 1 / 22 | 4.587 | pass | yes | b9016e3 |
+| `dky_latency_buffer` | 35209 | 24 | 84120 | 50.8 | 279.4 | 75.0 | 576.8 | 24.1 | 5464 (15.5%) | 0 | 0 | 0 | 15 / 23 | 12.179 | pass | yes | b9016e3 |
+| `dky_derandomizer` | 45597 | 12 | 10264 | 42.7 | 581.3 | 21.1 | 973.1 | 9.5 | 1343 (2.9%) | 0 | 0 | 0 | 14 / 25 | 25.572 | pass | yes | b9016e3 |
+| `dky_trigger_primitive` | 4327 | 0 | 552 | 43.8 | 349.9 | 15.5 | 655.8 | 9.9 | 7 (0.2%) | 0 | 0 | 0 | 2 / 24 | 0.163 | pass | yes | b9016e3 |
 
 - Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
   without fillers. Utilization is that of the core.
@@ -440,7 +435,7 @@ routed lane missed by 0.6 ps without it.
   propagated clocks. Slew/cap counts the nets over a slew or capacitance limit at either
   corner.
 - Hold buffers are the buffers that the flow's hold repairs inserted, from its logs, with their
-  share of the routed cells. Three units are over a tenth. The input capture's 1,792 sample
+  share of the routed cells. Four units are over a tenth, the lane's own logic among them. The input capture's 1,792 sample
   bits, strobe and fast commands come from the chip's pins with a minimum delay of 0, so each
   needs the hold time of its flop and the uncertainty, about 34 ps at BC, which is two buffers a
   bit. The APB block's inputs are chip pins too, in a unit of 501 cells. The latency buffer has
@@ -474,12 +469,12 @@ was proved equal to the RTL with the units pasted back.
 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `dky_lane` (own logic) | 3381 | 0 | 353 | 65.4 | 16.4 | 10.2 | 117.6 | 11.8 | 449 (13.3%) | 0 | 0 | 0 | 7 / 40 | 0.187 | pass | yes | ee5da9a |
-| `dky_channel_bank` | 35705 | 0 | 5130 | 42.9 | 450.2 | 37.5 | 668.5 | 18.7 | 92 (0.3%) | 0 | 0 | 0 | 6 / 25 | 0.334 | pass | yes | ee5da9a |
-| `dky_pz_filter` | 7798 | 0 | 1130 | 42.8 | 748.6 | 21.4 | 809.6 | 12.5 | 15 (0.2%) | 0 | 0 | 0 | 26 / 42 | 0.180 | pass | yes | 397fd81 |
-| `dky_pedestal_tracker` | 7091 | 0 | 1051 | 43.5 | 91.1 | 30.4 | 259.0 | 15.4 | 71 (1.0%) | 0 | 0 | 0 | 13 / 32 | 0.798 | pass | yes | ee5da9a |
-| `dky_hit_finder` | 3873 | 0 | 538 | 44.0 | 123.6 | 23.1 | 275.5 | 17.9 | 25 (0.6%) | 0 | 0 | 0 | 24 / 45 | 0.267 | pass | yes | ee5da9a |
-| `dky_lane_history` | 18123 | 0 | 2750 | 43.0 | 140.8 | 33.6 | 386.4 | 18.0 | 142 (0.8%) | 0 | 0 | 0 | 46 / 25 | 0.927 | pass | yes | 397fd81 |
+| `dky_lane` (own logic) | 3381 | 0 | 353 | 65.4 | 16.4 | 10.2 | 117.6 | 11.8 | 449 (13.3%) | 0 | 0 | 0 | 7 / 40 | 0.187 | pass | yes | b9016e3 |
+| `dky_channel_bank` | 35910 | 0 | 5135 | 42.9 | 864.7 | 38.4 | 1109.2 | 21.0 | 96 (0.3%) | 0 | 0 | 0 | 6 / 39 | 0.331 | pass | yes | a394e41 |
+| `dky_pz_filter` | 8423 | 0 | 1220 | 43.3 | 713.1 | 23.8 | 797.1 | 11.0 | 92 (1.1%) | 0 | 0 | 0 | 26 / 47 | 0.206 | pass | yes | b9016e3 |
+| `dky_pedestal_tracker` | 7091 | 0 | 1051 | 43.5 | 91.1 | 30.4 | 259.0 | 15.4 | 71 (1.0%) | 0 | 0 | 0 | 13 / 32 | 0.798 | pass | yes | b9016e3 |
+| `dky_hit_finder` | 3873 | 0 | 538 | 44.0 | 123.6 | 23.1 | 275.5 | 17.9 | 25 (0.6%) | 0 | 0 | 0 | 24 / 45 | 0.267 | pass | yes | b9016e3 |
+| `dky_lane_history` | 18379 | 0 | 2764 | 42.9 | 152.4 | 34.2 | 471.6 | 16.6 | 125 (0.7%) | 0 | 0 | 0 | 46 / 40 | 0.876 | pass | yes | f0f25af |
 
 Cells and area are those of one lane; the default build has twelve.
 
@@ -528,9 +523,6 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Item | Reason |
 |---|---|
 | Pedestal accuracy at k = 12 under the fast drift | The bench drift in `ped_accuracy` is a sine of 1.5 counts amplitude and 20,000 crossings period. A 2^-12 average follows it with 0.84 counts RMS of steady error, and the measured window, two time constants after the switch from k = 8, adds 0.09 of unfinished settling (0.935 measured, 0.933 from the double-precision model on the same timeline). The slow-drift run meets the target at every k. Only the k = 12 fast-drift check is listed, as two runs of its own: `ped_accuracy_k12_fast` at the top level and the `pedestal_k12` unit run, which now holds the RMS check alone. Every other target of `ped_accuracy` and of the pedestal unit bench, the k = 12 fast-drift bias, bit-exactness and double-precision bound among them, fails CI when missed. `ped_accuracy` still runs the k = 12 stretch and prints its figure, so that its 20%-occupancy bias is measured on the same timeline as before. |
-| Routed units and the last RTL changes | The trigger-primitive unit, the trigger timing and the lane's units were laid out on `ee5da9a` and the configuration registers on `7aabc8b`, which is their final RTL but for comments. The other units' RTL files did not change after `397fd81`, but the package did: the crossing record gained the TP-active bit and the lanes' global settings the threshold. Their layouts and equivalence checks are of the package before that, and the routed power of the input capture and latency buffer maps the new record's activity onto the old ports. The self-test and neighbour keep were laid out again on `ee5da9a`. |
-| Routed power with trigger primitives | `make pnr-power` with the three runs (20% occupancy with trigger primitives off and on, and the pedestal run) had reported 14 of the 18 units when this was written, so the sums of the two 20%-occupancy runs against 120 mW are not measured. The trigger-primitive unit draws 0.015 mW with them off and 0.740 mW with them on, and the lanes' units 34.089 and 34.159 mW. The two 20%-occupancy runs share their traffic generator but not their triggers (44 and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream. `make power` on the synthesized netlist was not run with the trigger primitives. |
-| Netlist tests on the trigger-primitive RTL | `make netlist-test` was not run on the RTL with the trigger primitives, so the netlist rows of the results are of the release RTL. |
 | Planted fault m80 | m80 lets the crossing that a realigning strobe cuts start an arrival in the trigger-primitive unit. By reasoning its buffer is rewritten before any frame reads it, so the fault cannot be seen at the ports, and an equivalence proof gave no answer. It is killed by the checker's assertion `cut_crossing_not_summed`, which states the unit's own rule, not by a difference at the ports. |
 | Limits of the trigger-primitive tests | The directed `tp_*` tests use the pass-through filter and still baselines, so that each test can compute every code itself; the other filter sets run with trigger primitives only in the random configurations and traffic tests, checked by the model. A test that resets the block from its own cycle hook, rather than through the harness, gets only zeros predicted for the port until the harness's next reset. |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
