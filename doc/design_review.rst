@@ -9,7 +9,7 @@ the later architecture changes added the cases A1 to A5. Cases C1 to C4 came fro
 before the release, a stress test that drives every mechanism at once and reasoning on what it
 found. After release 1.0 the plans of the decimated pedestal run and of the tower trigger
 primitives were reviewed in the same way and gave the cases D1 to D5 and T1 to T7. The review of
-the registered strobe and fast commands at the block boundary gave case O4. Each row gives
+the registered strobe and fast commands at the block boundary gave the cases O4 and O5. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. Tests are named as
 in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
 the result of the covering test in the last CI run (``make test``), or of the named target.
@@ -432,3 +432,13 @@ the result of the covering test in the last CI run (``make test``), or of the na
      - ``reset_first_cycle_strobe`` and ``reset_last_cycle_strobe`` on the three builds,
        ``apb_first_cycle``
      - passes
+   * - O5
+     - A register bank for the 1,792 ADC sample bits would clock every cycle in every run mode,
+       about 1 mW in each run and in the pedestal run too, because no enable is known ahead of
+       the registered strobe.
+     - medium
+     - Only the strobe and the fast commands are registered. The capture register loads the
+       held ADC words from the pins on the registered strobe and stays clock-gated.
+     - ``make pnr-power`` of the 20%-occupancy runs and the pedestal run on the final RTL: the
+       input capture draws 2.515 and 1.411 mW, the phase lock 0.016 mW in each
+     - meets
