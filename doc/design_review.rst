@@ -11,9 +11,9 @@ found. After release 1.0 the plans of the decimated pedestal run and of the towe
 primitives were reviewed in the same way and gave the cases D1 to D5 and T1 to T7. The review
 of the registered strobe and fast commands at the block boundary gave the cases O4 and O5. Each
 row gives the failing case, its severity, the fix and the test or run that covers it. Tests are
-named as
-in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status column gives
-the result of the covering test in the last CI run (``make test``), or of the named target.
+named as in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status
+column gives the result of the covering test in the last CI run (``make test``), or of the named
+target.
 
 .. list-table::
    :header-rows: 1
