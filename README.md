@@ -552,4 +552,5 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Plain Verilator runs without assertions | `make coverage` and `make test-plain` build the harness without the concurrent assertions, so in CI the bound checkers run in the simulator of `make test` only. A plain Verilator build with assertions on passed every run of the minimum build on the boundary RTL, and the new runs of this release (`test_mode_open`, the stale-return and leading-chip tests) on the minimum build. The default and partial builds were not run that way. |
 | Counter saturation test | `counter_saturation` sets `ACCEPTED` near its limit through the fault-injection build in the third cycle of reset, because a set while running trips the monitor checker. It keeps the value only because the simulated asynchronous reset acts on its falling edge. The model's counters do not saturate, so the test applies the register map's saturation rule itself. |
 | Pile-up state of a gated lane | By the interface specification the slots of a gated lane are still presented, so their pile-up state advances, and the model does so. No test reads a pile-up flag on the first crossing after a lane is ungated. |
+| Layouts read by the routed power | `make pnr-power` prints the RTL commit of each layout it reads, but does not compare it with the unit's present RTL, and it takes each unit from the first folder of `PNR_POWER_FROM` that holds one, so a stale layout in an earlier folder would be reported as usual. The layouts of this release were checked against the RTL by hand: for every unit the diff from its layout commit over its files, submodules, packages and wrappers is empty. Its activity mapping infers the bit offset of a register declared from a bit above 0 from the bit counts, and the order of an unpacked input port from its declaration, which is ascending for the one such port. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
