@@ -80,7 +80,13 @@ is taken, assembles frames, and checks the marker, zero fields, bitmap count, wo
 padding and CRC of each.
 
 The adjacent chips drive their bits for crossing ``t`` for 11 cycles from the start of their
-own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip.
+own ``P(t+3)``, with a strobe offset of -4 to +4 cycles relative to this chip and a board delay
+of 0 or 1 cycle. Each chip keeps its offset across a realignment: it receives the same strobes
+as this chip, offset cycles later, and realigns at its own third strobe, so a chip that leads
+already drives its bits of the next crossing before our realigning strobe. The pins are formed
+cycle by cycle from each chip's own timeline. The model is given the offset and delay of each
+chip at each capture, and forms the bits taken for a crossing from the bits that the chips
+were given and the rule of the specification.
 A test can also name the crossings for which both adjacent chips send zeros, as chips in a
 decimated pedestal run do for the crossings they skip and for those whose next crossing they
 skip. The bits drawn for such a crossing are replaced by zeros, so the random draws of the run
@@ -434,8 +440,7 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        access, then a reset and a random pedestal run as in ``random_pedestal_run``, an eighth of
        its length, checked the same way, and the trigger-primitive port through the window.
        ``test_mode_open``: the whole of ``random_pedestal_run`` with ``test_mode`` high from the
-       first cycle after reset, every result against the model, listed as a known issue because
-       the channel bank's neighbour-map registers then load in every cycle. Minimum build, seed 1
+       first cycle after reset, every result against the model. Minimum build, seed 1
 
        Counted by the test. Only these runs reach the ``else`` arms of flop enables whose clock
        gate opens on the same condition (see Line and branch coverage).
@@ -461,6 +466,23 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        cut; ``H(B)`` on the edge outputs with the selects of ``B - 1``, and the edge outputs of
        ``B - 4`` to ``B + 7``, each period against the model; the hits of ``B`` chosen so that
        the two sets of selects give different outputs
+   * - Edge inputs at a realigning strobe at phase 5 to 8 with a leading adjacent chip
+     - ``realign_edge_lead``
+     - written
+     - per phase 5 to 8, every strobe offset and board delay of a chip whose bits of ``n - 2``
+       are taken for ``n - 3`` (``d`` from -4 to -1, ``b`` 0 and 1), on the left and the right
+       in turn, against a chip on the other side that leads by less, is level or lags; phases
+       4 and 9 with a chip at ``d = -4``; the first row of the adjacent chips hits at ``n - 3``,
+       the middle row at ``n - 2`` and the first row at ``n + 8``; ``CH_PEDESTAL``,
+       ``CH_NOISE``, ``CH_HIT_COUNT`` and ``CH_STATUS`` of the edge channels against the model
+       after each cut; L1As that trigger ``n - 5``, ``n - 3``, ``n - 1``, ``n + 3`` and
+       ``n + 8``, every frame against the model
+
+       The keep of ``n - 4`` to ``n - 2`` is never shipped, because no window that reaches
+       ``n`` is covered, so the rule is seen in the gate of ``n - 5`` to ``n - 1`` through the
+       pedestals. For each cut at phase 5 to 8 the test also runs the model with the other rule
+       on each side in turn and fails when the predicted pedestals do not change, so every
+       case tells the two rules apart.
    * - Prime eight crossings before the record of a realigning strobe at phase 0
      - ``realign_prime_phase0``
      - written
@@ -535,10 +557,9 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        The specification gives no bound on the time from an accept to the frame's last word, so
        the test takes twice the words of 16 full frames plus 400 cycles, from the crossing after
        the last L1A, with the link always ready. A realignment may fall inside a replay, and the
-       model then counts the four checks of that replay as suppressed. The adjacent chips of
-       the testbench move to the new strobe at once, so their strobe offsets are 0 to 4 cycles:
-       one that leads ours would drive the bits of ``n - 2`` when a cut at phase 5 samples
-       those of ``n - 3``. ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
+       model then counts the four checks of that replay as suppressed. The adjacent chips have
+       strobe offsets of -4 to +4 cycles and board delays of 0 or 1 cycle, drawn per seed.
+       ``TRUNCATED_EVENTS`` is checked as a range, because the builder's report cycle is
        not seen at the ports, and ``DR_HIGH_WATER`` is not read, because the model does not
        follow it over time.
    * - Shadow self-test: replays checked against expected results from the model
@@ -1221,6 +1242,14 @@ With both, the five files hit every branch, and none is excluded. A ``make cover
 whole test list with these tests, 266 top-level runs of the four builds, then hit 3,169 of 3,190
 lines (99.3%) and 909 of 918 branches (99.0%), and all 205 cover points. Every file was at 95% or
 more of its lines and branches but ``dky_lane``, at 94.7% of its lines.
+
+The CI run on the tree with the registered boundary inputs, the history's written flags and the
+explicit enables of the neighbour keep and channel bank (288 top-level and unit runs passed, the
+two listed known issues failing as listed) hit 3,189 of 3,210 lines (99.3%) and 915 of 924
+branches (99.0%), and all 205 cover points. The lowest files were ``dky_lane`` at 94.7% of its
+lines and ``dky_lane_history`` at 96.0% of its branches. ``dky_pz_filter``,
+``dky_neighbor_keep``, ``dky_input_capture``, ``dky_monitor`` and ``dky_sat_counter`` hit every
+line and branch.
 
 Netlist tests
 -------------
