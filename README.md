@@ -223,51 +223,47 @@ the long runs among them. The layout tables name the RTL of each row.
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (288 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,189 of 3,210), 99.0% of branches (915 of 924), every unit file at 94.7% or more of its lines and 96.0% or more of its branches, by unit and by reason in the test plan | 90% each, in every unit file | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 205 of 205 hit, none listed as not hit | every point hit or listed with its reason | `make coverage` |
-| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 51.0 mW (lanes 29.0, latency-buffer macros 11.7, channel banks 2.6, derandomizer macros 2.3, input capture 1.6) on the RTL of the decimated pedestal run (`397fd81`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 43.8 mW on the release RTL (`290a1ce`) | at most 120 mW, routed | `make power` |
-| Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 13.9 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 1.8, derandomizer macros 1.5), 27.1% of the run above, both runs reported in one `make power` on `397fd81`. 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the final RTL (`a394e41`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
+| Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.510 mW with trigger primitives off and 66.894 mW with them on (9.682 and 9.909 mW of it clock trees); 75.490 and 78.292 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`a394e41`), by unit in the routed power table. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.911 mW, 29.3% of the run with trigger primitives off (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 120 frames and the counters and lane values checked, 69,210 cycles, no error; netlist of 905,701 cells of the release RTL (`290a1ce`). The same test at its earlier length (224 frames, 118,710 cycles) passed on the netlist of `ea6c8a6` | passes one top-level test | `make netlist-test` |
-| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the release RTL (`290a1ce`) | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); 941,438 cells, 201,498 registers, 1,695 clock gates, 232,355 um2 without the copy (`ee5da9a`); 933,467 cells, 199,537 registers, 231,122 um2 on the RTL of the decimated pedestal run (`397fd81`, before the lane's last change); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | 130.7 ps with the trigger primitives on `b9016e3`, no failing end, worst path from `adc_strobe` through the phase lock's timing copy to the trigger timing's calibration gate count, and the synthesis tool's estimate of the layout meets with 34 ps. Before the copy (`ee5da9a`) -128.2 ps at 67 ends in the trigger timing, from `adc_strobe` through the buffer tree of the shared capture net. 137.8 ps on `397fd81`, no failing end, and the synthesis tool's estimate of the layout meets 2272 ps with 11 ps. 11.4 ps on the release RTL (`290a1ce`), no failing end, with ideal clocks, wires by fan-out and no repair. The worst path runs 27 cells from the link walker's queue read register to bit 3 of its queue count, the next ends at the link packer's accumulator (58.1 ps). The synthesis tool's estimate of the layout meets 2272 ps with 53 ps. On `ea6c8a6` the same target gave 81.1 ps with its worst path from `adc_strobe` into the channel bank; the link framer's RTL did not change between the two, and its routed layout meets setup with 113.2 ps at WC | 0 or more | `make synth` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the final RTL (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
+| Cells, registers, area | 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on the final RTL (`a394e41`), with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | 51.7 ps on the final RTL (`a394e41`), no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED. 37 s of processor time and 23 s of wall time in the CI run on `ab969f8`; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 81 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs and m76 to m85 from that of the trigger primitives. The CI run on `ab969f8` gave 68 killed, 11 proved equivalent and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 1,316 s of processor time and 315 s of wall time. Lines that moved with the registered boundary inputs and the history's written flags are followed in the table, and m67, m69 and m75 are now killed first by the history checker's new assertion. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Power by unit
 
-Power of each unit from one `make power` on the RTL of the decimated pedestal run (`397fd81`;
-the lane's own logic changed after it, in `50d0c6d`, which holds its update fields by their gate
-alone) in the two runs above (synthesized netlist, slow corner, ideal clocks). The PEDESTAL-mode
-run is a pedestal run at `DECIM` 3. "Other" is the top level's own cells and nets. On the release
-RTL (`290a1ce`) the same target gave 43.796 and 32.356 mW (73.9%), of which the lanes drew
-21.101 and 21.025 mW, the channel banks 2.561 in both and the input capture 1.565 in both.
+Power of each unit from one `make power` on the final RTL (`a394e41`) in the three runs above
+(synthesized netlist, slow corner, ideal clocks). The PEDESTAL-mode run is a pedestal run at
+`DECIM` 3. "Other" is the top level's own cells and nets. On the RTL of the decimated pedestal
+run (`397fd81`) the same target gave 51.044 and 13.855 mW (27.1%), and on the release RTL
+(`290a1ce`) 43.796 and 32.356 mW (73.9%).
 
-| Unit | 20%-occupancy run (mW) | PEDESTAL mode (mW) |
-|---|---|---|
-| channel bank | 2.620 | 1.759 |
-| configuration | 0.162 | 0.162 |
-| derandomizer | 0.149 | 0.056 |
-| derandomizer, macros | 2.345 | 1.547 |
-| event builder | 0.225 | 0.059 |
-| input capture | 1.566 | 0.845 |
-| lane | 28.964 | 5.126 |
-| latency buffer | 0.730 | 0.100 |
-| latency buffer, macros | 11.696 | 3.094 |
-| link framer | 0.617 | 0.023 |
-| neighbour keep | 0.568 | 0.112 |
-| other | 1.016 | 0.582 |
-| self-test | 0.012 | 0.012 |
-| trigger and timing | 0.381 | 0.378 |
-| total | 51.044 | 13.855 |
-| PEDESTAL mode against the run | | 27.1% |
+| Unit | 20% occupancy, trigger primitives off (mW) | 20% occupancy, trigger primitives on (mW) | PEDESTAL mode (mW) |
+|---|---|---|---|
+| channel bank | 2.905 | 2.905 | 2.031 |
+| configuration | 0.163 | 0.163 | 0.163 |
+| derandomizer | 0.149 | 0.205 | 0.055 |
+| derandomizer, macros | 2.345 | 2.820 | 1.547 |
+| event builder | 0.227 | 0.243 | 0.059 |
+| input capture | 1.561 | 1.559 | 0.830 |
+| lane | 28.344 | 28.382 | 5.137 |
+| latency buffer | 0.719 | 0.738 | 0.092 |
+| latency buffer, macros | 11.696 | 12.081 | 3.094 |
+| link framer | 0.681 | 1.049 | 0.023 |
+| neighbour keep | 0.569 | 0.570 | 0.111 |
+| other | 1.049 | 1.056 | 0.643 |
+| self-test | 0.012 | 0.012 | 0.012 |
+| trigger and timing | 0.385 | 0.387 | 0.382 |
+| trigger primitives | 0.012 | 0.513 | 0.012 |
+| total | 50.808 | 52.675 | 14.192 |
+| PEDESTAL mode against the run with trigger primitives off | | | 27.9% |
 
-The lanes, channel banks, input capture and neighbour keep, whose work scales with the slots
-processed, drew 25.8 of the release's 32.4 mW in PEDESTAL mode and now draw 7.8 mW. What stays
-on every cycle is mostly leakage (6.6 mW of the 13.9, 3.1 of it in the latency-buffer macros)
-and the trigger timing. The lanes draw 7.9 mW more than on the release RTL in the
-20%-occupancy run of the synthesized netlist, which has not been analysed. Their routed units
-draw 3.9 mW less than on the release layouts (Routed power by unit).
+The power runs were simulated with the testbench of `e5d731a`;
+the later testbench changes (adjacent chips, routed power mapping) were not run into this target.
 
 ### Routed power by unit
 
