@@ -322,37 +322,44 @@ counted. With these estimates the runs come to 75.490, 78.292 and 21.775 mW (28.
 
 ### Size by unit
 
-Flops, cells and area of each unit from `make synth` on the release RTL (`290a1ce`) (`units.txt`), summed over its copies;
+Flops, cells and area of each unit from `make synth` on the final RTL (`a394e41`) (`units.txt`), summed over its copies;
 the lane units have twelve copies.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 12,560 | 1,013 |
-| `u_apb_regs` | 1 | 52 | 111 | 26 |
-| `u_cfg_regs` | 1 | 97 | 8,211 | 849 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 20 | 92 | 14 |
-| `u_cfg_regs.u_global` | 1 | 1,072 | 4,331 | 699 |
-| `u_cfg_regs.u_monitor` | 1 | 549 | 2,925 | 433 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,723 | 2,862 |
-| `u_derandomizer` | 1 | 9,537 | 25,526 | 8,602 |
-| `u_event_builder` | 1 | 7,466 | 30,376 | 4,438 |
-| `u_input_capture` | 1 | 5,010 | 18,364 | 3,189 |
-| `u_lane` | 12 | 3,651 | 48,274 | 6,298 |
-| `u_lane.u_channel_bank` | 12 | 73,453 | 365,752 | 56,387 |
-| `u_lane.u_hit_finder` | 12 | 7,536 | 35,035 | 5,507 |
-| `u_lane.u_lane_history` | 12 | 44,268 | 147,261 | 25,714 |
-| `u_lane.u_pedestal_tracker` | 12 | 14,652 | 61,853 | 10,304 |
-| `u_lane.u_pz_filter` | 12 | 15,396 | 78,635 | 12,915 |
-| `u_latency_buffer` | 1 | 1,863 | 11,056 | 82,104 |
-| `u_link_framer` | 1 | 566 | 6,312 | 925 |
-| `u_link_framer.u_packer` | 1 | 218 | 3,171 | 449 |
-| `u_link_framer.u_walker` | 1 | 186 | 2,017 | 243 |
-| `u_neighbor_keep` | 1 | 1,373 | 16,859 | 2,297 |
-| `u_phase_lock` | 1 | 12 | 33 | 7 |
+| `top` | 1 | 0 | 16,958 | 1,253 |
+| `u_apb_regs` | 1 | 52 | 110 | 26 |
+| `u_cfg_regs` | 1 | 97 | 6,449 | 733 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 20 | 97 | 15 |
+| `u_cfg_regs.u_global` | 1 | 1,148 | 4,612 | 743 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 2,936 | 431 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 17,483 | 2,892 |
+| `u_derandomizer` | 1 | 9,537 | 24,439 | 8,562 |
+| `u_event_builder` | 1 | 7,466 | 30,360 | 4,453 |
+| `u_input_capture` | 1 | 5,155 | 18,889 | 3,265 |
+| `u_lane` | 12 | 2,679 | 46,542 | 6,044 |
+| `u_lane.u_channel_bank` | 12 | 73,981 | 370,809 | 56,985 |
+| `u_lane.u_cut_gate` | 12 | 0 | 92 | 11 |
+| `u_lane.u_gate_held_gate` | 12 | 0 | 12 | 3 |
+| `u_lane.u_hit_finder` | 12 | 7,944 | 36,290 | 5,755 |
+| `u_lane.u_lane_history` | 12 | 47,568 | 160,634 | 27,800 |
+| `u_lane.u_pedestal_tracker` | 12 | 15,900 | 67,939 | 11,213 |
+| `u_lane.u_pending_gate` | 12 | 0 | 24 | 4 |
+| `u_lane.u_pz_filter` | 12 | 17,508 | 90,245 | 14,434 |
+| `u_lane.u_read_gate` | 12 | 0 | 12 | 3 |
+| `u_lane.u_update_gate` | 12 | 0 | 12 | 3 |
+| `u_lane.u_update_held_gate` | 12 | 0 | 12 | 3 |
+| `u_latency_buffer` | 1 | 1,863 | 11,205 | 82,100 |
+| `u_link_framer` | 1 | 566 | 6,160 | 930 |
+| `u_link_framer.u_packer` | 1 | 218 | 3,153 | 445 |
+| `u_link_framer.u_walker` | 1 | 186 | 2,011 | 242 |
+| `u_neighbor_keep` | 1 | 1,377 | 17,004 | 2,360 |
+| `u_phase_lock` | 1 | 18 | 37 | 9 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_self_test` | 1 | 224 | 1,780 | 278 |
-| `u_trigger_timing` | 1 | 2,363 | 7,441 | 1,207 |
-| total | | 194,048 | 905,701 | 226,759 |
+| `u_self_test` | 1 | 224 | 1,954 | 285 |
+| `u_trigger_primitive` | 1 | 731 | 3,618 | 510 |
+| `u_trigger_timing` | 1 | 2,365 | 7,108 | 1,199 |
+| total | | 201,636 | 947,209 | 232,712 |
 
 ### Layout by unit
 
@@ -532,7 +539,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column is written as 167 cover points in the bound checkers, and `make coverage` counts each from the coverage data. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
 | Time of CI | `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
-| Synthesis and power of the synthesized netlist | `make synth`, `make netlist-test` and `make power` were run on the release RTL (`290a1ce`). The synthesized netlist meets setup before repair with 11.4 ps at its worst end in the link walker, whose RTL did not change since `ea6c8a6`, where the same target gave 81.1 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
+| Synthesis and power of the synthesized netlist | `make synth`, `make power` and `make netlist-test` were run on the final RTL (`a394e41`). The synthesized netlist meets setup before repair with 51.7 ps, and the synthesis tool's own estimate of the layout only with 6 ps. One commit earlier, with two one-line enables fewer, the same target gave 119.7 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
