@@ -530,7 +530,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Limits of the trigger-primitive tests | The directed `tp_*` tests use the pass-through filter and still baselines, so that each test can compute every code itself; the other filter sets run with trigger primitives only in the random configurations and traffic tests, checked by the model. A test that resets the block from its own cycle hook, rather than through the harness, gets only zeros predicted for the port until the harness's next reset. |
 | Memory pins in the layout | The derandomizer of the earlier constraints missed hold at write-data pins of lane 10's memory (`wd_in[19]` by 89.6 ps at WC and 89.0 ps at BC, reproduced by `make pnr` with those constraints). The path runs from the input `eb_dr_write[241]` through the input buffer and one full adder of the SECDED encoder to the pin, 115 ps at BC, while the memory clock reached the pin 104 ps after the edge behind the lane's clock gate. With the input counted from the ideal edge, 50 ps of uncertainty and the memory model's hold of 50 ps, the pin needed 204 ps. The path had 1,042 ps of setup slack, and the repair's log gives no reason for leaving it beyond rows packed where thousands of hold fixes wanted cells. The default tree also put the memory clock pins at 160 to 212 ps at WC and the prefetch flops behind the same lane gate at up to 442 ps. With the present constraints and clock tree settings every memory input meets hold: in the derandomizer by at least 9.5 ps at BC and 58.8 ps at WC, with the memory clocks at 144 to 152 ps at BC, and in the latency buffer's 24 memories by at least 9.4 ps at BC and 54.2 ps at WC, with the memory clocks at 276 to 291 ps at BC (`make pnr`, `timing.txt.macros`). The memory libraries have one corner, so their 50 ps hold and 218 ps read delay are taken at BC as well. |
 | Hold constraints of the units | The constraints take the top level to balance the unit trees, so that the flops of two units see the edge together within the 20 ps of hold uncertainty. No layout or timing run of the whole chip checks that. A unit's inputs count from its earliest register and its outputs from its latest one, picked at BC on the wires estimated after the tree, which after routing or at WC may not be the earliest and latest. The routed units have far fewer hold buffers than with the earlier constraints (input capture 4,910 of 29,997 cells, against 26,460 of 51,070; event builder 365 of 35,068, against 16,319 of 51,048; self-test configuration none of 29,009, against 8,657 of 37,674; latency buffer 34,385 cells and derandomizer 45,597, against 53,732 and 79,944). The input capture, APB block and latency buffer are over a tenth, for the reasons given under the layout table. |
-| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its slack is the thinnest of the lane units (43.4 ps of setup at WC, 9.5 ps of hold at BC). Hold at BC is between 9.5 and 17.9 ps in every lane unit (`make pnr`). |
+| Lane layout | The lane units were laid out for lane 0 (`LANE_INDEX` 0). Every lane of the default build uses all 11 slots, so the other lanes differ only in constants. The lane's own logic was laid out with its five units cut out as ports (`syn/units/dky_lane.boxes`), and its setup slack is the thinnest of the lane units (16.4 ps at WC). Hold at BC is between 11.0 and 21.0 ps in every lane unit (`make pnr` on the final RTL). |
 | Port budgets of the units | The SDC classes a unit port by the unit that drives or loads it (0.15, 0.25, 0.4 or 0.6 of the period), written from the port names. The default classes (0.4 of the period in and out) are not complementary, so a combinational output feeding a combinational input of another unit can overrun the period between two unit runs. Inside the lane the routed arrival times were summed across the units, which left at least 590 ps. The units outside the lane were not checked that way, and no timing run of the whole chip exists. |
 | Drive limits in the synthesis report | The synthesis report of the release RTL (`290a1ce`) lists 4,595 nets over the slew limit and 21 over the capacitance limit, the worst being clock-gate outputs of the ideal clock network, and 17 nets of the latency buffer of up to 467 ps against 320 ps (`make synth`). In the routed units no net is over a slew or capacitance limit at either corner, and the worst clock-gate output slew is 42 ps against 320 ps (`make pnr`, columns slew/cap and gates of the layout tables). The flow's repair buffers those nets, so no RTL change was made for them. |
 | A realignment and the pedestal | By the specification a realigning strobe at phase p does not make the pedestal updates prepared from that phase on (slots p + 6 to 10 of n - 8 and max(p - 5, 0) to 5 of n - 7), and at phase 1 or 2 the second of two close updates of slot 6 (and 7) is dropped rather than applied after the first, because the tracker reads its accumulator before the first update has written it. A load of an acquisition among the updates not made is taken by the slot's next made update with a clean sample, so a cut slot with clean samples is live again from crossing n + 67 (n + 68 in slots p + 2 to 5 for p up to 3). Windows that reach the cut crossing are never covered and ship as partial. These are rules of the design, tested on the three shipped builds with a pile-up window, edge selects and driven edge inputs by `phase_realign`, `realign_l1a` and `realign_acquire`. |
