@@ -190,6 +190,9 @@ it. Every rule of this document counts cycles and phases inside the block. A str
 cycle or "at phase ``p``" is one that the block sees there, which is one cycle after the pins
 carry it. Every period, phase, sampling edge and output cycle is therefore one cycle later
 against the pins than the strobe that starts it, with the same spacing as without the register.
+This holds for the edge outputs and ``cal_inject``, the phase-5 sampling of the edge inputs, the
+trigger-primitive words at their phases, the link words and the edges at which counters and
+status bits change.
 The ADC words are not registered. They are taken from the pins in the capture cycle, the cycle
 after the strobe at the pins, so they must be stable there. APB is not registered.
 
