@@ -294,21 +294,17 @@ void Bench::step() {
   }
   if (strobing_ && cycle >= first_strobe_) {
     const uint64_t since = cycle - first_strobe_;
-    if (since % 11 == 0) {
-      const int64_t crossing = int64_t(since / 11);
-      generate(crossing);
-      last_capture_ = crossing;
-    } else if (since % 11 == 1) {
-      drive_samples(last_capture_ + 1);
-    }
-
-    // Adjacent chips
     const AdjacentChip left{left_offset, left_delay}, right{right_offset, right_delay};
     if (!AdjacentChips::tolerated(left) || !AdjacentChips::tolerated(right))
       throw Failure("adjacent chips outside the strobe offset and board delay that the specification tolerates");
     if (since % 11 == 0) {
-      model.crossings[size_t(last_capture_)].left_chip = left;
-      model.crossings[size_t(last_capture_)].right_chip = right;
+      const int64_t crossing = int64_t(since / 11);
+      generate(crossing);
+      last_capture_ = crossing;
+      model.crossings[size_t(crossing)].left_chip = left;
+      model.crossings[size_t(crossing)].right_chip = right;
+    } else if (since % 11 == 1) {
+      drive_samples(last_capture_ + 1);
     }
     adjacent_.drive(cycle, left, right, model.crossings, top->edge_left_in, top->edge_right_in);
   }
