@@ -743,6 +743,7 @@ triggers crossing ``t0 = T - L``. The entry in the 16-deep accept queue holds:
   IDs to be meaningful, and a BCR or RESYNC between ``t0`` and ``T`` is not undone);
 - ``W = WINDOW.W_MINUS_1 + 1`` and ``off = min(WINDOW.OFFSET, W - 1)`` as active for ``T``; the
   window is crossings ``t0 - off`` to ``t0 - off + W - 1``, which always contains ``t0``;
+- ``OF_CTRL.ENABLE`` and ``OF_CTRL.RECORDS_ONLY`` as active for ``T`` (see Optimal filter);
 - the ``KEEP_ALL`` setting active for ``T`` (header bit only; the channel set follows the keep
   bits stored with ``t0``);
 - the dropped-before flag;
@@ -822,8 +823,14 @@ a word is taken in a cycle where both ``link_valid`` and ``link_ready`` are high
      - ``[12]``
      - keep-all
    * -
-     - ``[11:8]``
+     - ``[11:10]``
      - zero
+   * -
+     - ``[9]``
+     - records-only (see Optimal filter)
+   * -
+     - ``[8]``
+     - OF: the event has OF and the frame an OF section (see Optimal filter)
    * -
      - ``[7:0]``
      - number of shipped channels ``n``
@@ -846,8 +853,11 @@ a word is taken in a cycle where both ``link_valid`` and ``link_ready`` are high
      - ``ceil(2n / 32)`` words
      - per shipped channel in ascending order, two bits ``{saturated, pile-up}``
    * - payload
-     - ``ceil(14 n W / 32)`` words
+     - ``ceil(14 n W / 32)`` words, none when ``H0[9]`` is set
      - per shipped channel in ascending order, its ``W`` samples in time order, 14 bits each
+   * - OF
+     - ``n`` words when ``H0[8]`` is set, else none
+     - per shipped channel in ascending order, its record (see Optimal filter)
    * - T0
      - ``[31:16]``
      - word count of the whole frame, both trailer words included
@@ -864,7 +874,8 @@ a word is taken in a cycle where both ``link_valid`` and ``link_ready`` are high
 
 The flag section and the payload are each a continuous bit stream packed MSB-first: the first
 bit goes to bit 31 of the first word, and the last word is padded with zeros. With ``n = 0``
-both sections are empty. Status bit 4 is the sticky ``SELFTEST`` bit in the cycle in which the
+both sections are empty. A frame whose event has no OF has ``H0[9:8] = 0`` and no OF section,
+and is exactly the frame of a block without the optimal filter. Status bit 4 is the sticky ``SELFTEST`` bit in the cycle in which the
 link takes the frame's H0 word. Status bit 5 is set when a latency-buffer word or derandomizer item of the event was
 corrected.
 
@@ -1150,6 +1161,185 @@ Every other frame, that of ``n - 2`` in ``P(n + 1)`` included, is sent in full, 
 starts with ``tp_first`` on its header. A reset abandons the frame in progress, and no frame is
 sent until crossings of a new lock have become TP-active.
 
+Optimal filter
+--------------
+
+With ``OF_CTRL.ENABLE`` set for an event, the frame carries an energy and a time for every
+shipped channel, computed from the channel's window samples with a set of optimal-filter
+coefficients, so that the back end reads energies without fitting pulses. With
+``OF_CTRL.RECORDS_ONLY`` as well, the frame carries these records in place of the samples.
+
+Event setting
+~~~~~~~~~~~~~
+
+``OF_CTRL`` is staged. Its ``ENABLE`` and ``RECORDS_ONLY`` bits, as active for ``T``, are copied
+into the accept-queue entry of an event accepted at crossing ``T``, with ``W`` and ``off``, so
+every event is built and framed with one setting whatever commits follow. An event *has OF*
+when its ``ENABLE`` is 1, and it is *records-only* when both bits are 1. ``RECORDS_ONLY`` without
+``ENABLE`` has no effect. An event without OF is framed exactly as described under Frame format,
+bit for bit.
+
+Records
+~~~~~~~
+
+For a shipped channel ``c`` of an event with OF, let ``x_0`` to ``x_(W-1)`` be its ``W`` window
+samples in time order, as shipped in the payload (``x_0`` is crossing ``t0 - off``; an
+uncorrectable derandomizer item is used as read). Let ``s = OF_SET(c)`` and let ``a_i`` and
+``b_i`` be coefficients ``i`` of set ``s``, 16-bit two's complement with 12 fraction bits (S3.12,
+so the raw value ``0x1000`` is 1.0). With the raw coefficient values:
+
+::
+
+    S_A = sum over i = 0 .. W-1 of a_i * x_i        (exact, signed)
+    S_F = sum over i = 0 .. W-1 of b_i * x_i        (exact, signed)
+
+``S_A / 4096`` is the amplitude ``A`` in counts and ``S_F / 4096`` is ``F``. Coefficients ``W``
+to 7 of the set are not used.
+
+The record of the channel is one 32-bit word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - ``[31:14]``
+     - energy ``E``
+     - ``floor((S_A + 512) / 1024)`` clamped to -131072 .. 131071: ``A`` in quarter counts,
+       18-bit two's complement, rounded half up, saturated to the field
+   * - ``[13:2]``
+     - time ``tau``
+     - 12-bit two's complement in 1/256 crossing; 0 when the time is invalid
+   * - ``[1]``
+     - time-invalid
+     - 1 when the time is invalid
+   * - ``[0]``
+     - saturated
+     - the channel's saturated flag of the flag section (a ``sat`` in the window)
+
+The time is *valid* when the channel is not saturated, ``E >= OF_TIME_MIN`` and ``E >= 1``, so
+that ``S_A >= 512``. Then, with ``q = floor((512 * |S_F| + S_A) / (2 * S_A))``:
+
+::
+
+    tau = clamp( q, 0, 2047)      when S_F >= 0
+    tau = clamp(-q, -2048, 0)     when S_F < 0
+
+which is ``256 * S_F / S_A`` rounded half away from zero and clamped to the field: ``tau`` is
+``F / A`` in crossings, a positive ``tau`` for a pulse later than the one the coefficients were
+made for when ``b`` follows the sign convention below. ``tau`` comes from a restoring divider
+and ``E`` from the full sums, so neither depends on the clamp of the other.
+
+Coefficients
+~~~~~~~~~~~~
+
+The hardware computes with whatever coefficients are written. A set is *baseline-free* when
+``sum a_i = sum b_i = 0`` over ``i = 0 .. W-1``: then ``A`` and ``F`` do not depend on the
+baseline of the channel and no pedestal enters the records. Such a set is made by optimal
+filtering with the pedestal as a fitted parameter: for a pulse ``g(t)`` sampled at the window
+crossings, with the noise autocorrelation ``R``, the weights minimize the variance ``a^T R a``
+subject to ``sum a_i g_i = 1``, ``sum a_i g'_i = 0`` and ``sum a_i = 0``, and ``b`` minimizes
+``b^T R b`` subject to ``sum b_i g_i = 0``, ``sum b_i g'_i = -1`` and ``sum b_i = 0``, with
+``g'`` in counts per crossing, so that a pulse of amplitude ``A`` shifted later by ``d``
+crossings gives ``F / A = d`` to first order. The sums of the written raw values must be 0
+exactly for the records to be free of the baseline.
+
+A baseline-free set needs ``W >= 3`` to give both an energy and a time. With ``W = 1`` the
+constraint leaves ``a_0 = b_0 = 0``, so every record has ``E = 0`` and an invalid time. With
+``W = 2`` both ``A`` and ``F`` are multiples of ``x_1 - x_0``, so every valid ``tau`` has the
+same value ``256 * b_1 / a_1``. The records are still formed by the rules above at every ``W``.
+
+There are four sets (``OF_COEF``) of eight ``a`` and eight ``b`` coefficients, and each physics
+channel selects one by its 2-bit ``OF_SET`` field. ``OF_COEF``, ``OF_SET`` and ``OF_TIME_MIN``
+are *direct* OF registers: a write takes effect at the edge that ends its access, with no
+commit, and they are triplicated and scrubbed like the active copies of staged registers.
+
+Busy and refused writes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``STATUS[9]`` (OF busy) is 1 in cycle ``c`` when the ``ENABLE`` active for the crossing whose
+period holds ``c`` is 1, or an event with OF is outstanding in cycle ``c``. The active value
+changes with a commit at the edge that ends the capture cycle of ``B``, the start of ``P(B)``,
+and before lock at the edge that ends the cycle of an unlocked commit (see Staging and commit).
+An event with OF counts from the edge that ends its decision cycle to the edge that ends the
+cycle in which the link takes its last word, as for ``OUTSTANDING``.
+
+A write to a direct OF register whose access ends in cycle ``c`` is refused when ``STATUS[9]``
+is 1 in cycle ``c - 1``: it raises ``apb_pslverr`` and changes nothing. Reads are never refused.
+So no event is computed with a mix of settings: the coefficients, indices and ``OF_TIME_MIN``
+stay still from before the first accept with OF to after the last frame with OF. To change them,
+commit ``ENABLE = 0``, wait until ``STATUS[9]`` reads 0, write, and commit ``ENABLE = 1``.
+
+Frame sections
+~~~~~~~~~~~~~~
+
+The frame of an event with OF has ``H0[8]`` set and, when it is records-only, ``H0[9]`` set
+(see Frame format). After the payload comes the *OF section*, one record word per shipped
+channel in ascending channel order, so ``n`` words. A records-only frame has no payload, and its
+OF section follows the flag section. The word count in ``T0`` and the CRC-32 cover every word.
+The OF section starts on a word boundary after the padded payload, like every other section,
+and its records need no padding. With ``n = 0`` the frame has neither payload nor OF section,
+and ``H0[8]`` (and ``H0[9]``) still show the setting.
+
+Worked example, continuing the example of Frame format with OF on, set 0 holding
+``a_0 = -1.0`` (0xF000), ``a_1 = 1.0`` (0x1000), ``b_0 = -0.5`` (0xF800), ``b_1 = 0.5``
+(0x0800), and ``OF_TIME_MIN`` at its reset value 400: channel 1 gives ``S_A = 819200``, ``E =
+800`` (200 counts), ``S_F = 409600`` and ``tau = 128`` (0.5 crossing); channel 7 gives ``S_A =
+-63418368``, ``E = -61932``, and a time that is invalid, since it is saturated.
+
+::
+
+    H0  0xDC122102      H1  0x00000005      H2  0x06400003
+    bitmap 0x00000082 0x00000000 0x00000000 0x00000000
+    flags  0x20000000
+    payload 0x0FA04B0F 0xFFC38400
+    OF     0x00C80200 0xC3850003
+    T0  0x000E0000      T1  0x22056AEE
+
+The same event records-only:
+
+::
+
+    H0  0xDC122302      H1  0x00000005      H2  0x06400003
+    bitmap 0x00000082 0x00000000 0x00000000 0x00000000
+    flags  0x20000000
+    OF     0x00C80200 0xC3850003
+    T0  0x000C0000      T1  0xC09EDF9B
+
+Rate
+~~~~
+
+The records are formed from the items as the link framer takes them, up to two a cycle, and
+wait in a record buffer of ``NUM_CHANNELS`` entries, so the payload never waits for a record
+and the link still sets the rate of a frame with OF. The OF section of a frame can start only
+when its first record is formed, so its words can come with gaps. A records-only frame reads
+the items of its shipped channels from the derandomizer as fast as the framer takes them, with
+no link word for them. The derandomizer, truncation included, works the same with and without
+OF: the items of a records-only event are stored, counted as occupied and read as for any
+event.
+
+Meetings with an event with OF
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A refused write: see Busy and refused writes. It counts in no counter.
+- A commit of ``OF_CTRL`` while events are outstanding: each event keeps the bits copied at its
+  accept, so events accepted before ``B`` and from ``B`` on are framed with the old and the new
+  setting respectively, in accept order.
+- A ``RUN_MODE`` change: events already accepted are built and framed with OF as they were
+  accepted. Leaving RUN does not clear ``OF_CTRL``.
+- Truncation: records are formed for the shipped channels only, so the OF section has one
+  record per channel of the bitmap.
+- Realignment in the period of an accepted crossing: the event has records for exactly the
+  channels that it ships (see Accepting an L1A and Phase lock); a lane that is not covered ships
+  no channel and has no record.
+- A lane gated, masked or unmasked across accepts: every record uses its own channel's samples
+  and set index, so a record does not depend on the events before it.
+- A scrub of a coefficient, index or ``OF_TIME_MIN``: the voted value is used, the rewrite
+  counts in ``TMR_CORRECTED``, and a single upset in one copy changes no record.
+- Reset: a frame in progress is abandoned as any frame. ``OF_CTRL``, ``OF_TIME_MIN``,
+  ``OF_COEF`` and ``OF_SET`` take their reset values, and ``STATUS[9]`` is 0 after reset.
+
 Configuration
 -------------
 
@@ -1204,8 +1394,8 @@ Meeting requests
 
 - APB write and commit on one register: the write waits until the commit completes, so it goes
   into the next commit.
-- Commit copy or ``RUN_MODE`` write and a scrub of the same triplicated register in the same
-  cycle: the load wins, all three copies take the new value, and ``TMR_CORRECTED`` does not
+- Commit copy, ``RUN_MODE`` write or direct OF write and a scrub of the same triplicated
+  register in the same cycle: the load wins, all three copies take the new value, and ``TMR_CORRECTED`` does not
   count. APB writes of staged registers go to the staged copy, which is not triplicated, so
   they never meet a scrub.
 - Builder write and prefetch read on one derandomizer memory: the builder write goes first, and
@@ -1227,8 +1417,8 @@ Meeting requests
 Triplication and scrubbing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every active copy of a staged register, per-channel tables included, and ``RUN_MODE`` are held
-three times and read through bitwise majority voters. A scrubber visits every triplicated group
+Every active copy of a staged register, per-channel tables included, ``RUN_MODE`` and the direct
+OF registers are held three times and read through bitwise majority voters. A scrubber visits every triplicated group
 at least once every 256 cycles and rewrites a group whose copies disagree with the voted value.
 Each rewrite counts in ``TMR_CORRECTED`` and sets the sticky ``TMR_CORRECTED`` bit.
 
@@ -1248,7 +1438,9 @@ of a global register (below 0x1000) returns the value that the register holds in
 - an address that maps no register (including the per-channel registers of channels that the
   build does not have, and ``CH_NEIGHBORS_1`` when ``NUM_NEIGHBORS = 4``);
 - a write to a read-only register;
-- a write of 3 to ``RUN_MODE``.
+- a write of 3 to ``RUN_MODE``;
+- a write to a direct OF register (``OF_TIME_MIN``, ``OF_COEF``, ``OF_SET_k``) while the optimal
+  filter is busy (see Optimal filter, Busy and refused writes).
 
 A read of a write-only register returns zero without error, and bits that no field defines
 read as zero.
@@ -1281,8 +1473,9 @@ Register map
 ~~~~~~~~~~~~
 
 Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the stage column
-*imm* takes effect when written, and *staged* applies from crossing ``B`` of the next commit
-(see Staging and commit).
+*imm* takes effect when written, *staged* applies from crossing ``B`` of the next commit
+(see Staging and commit), and *direct* takes effect when written unless refused (see Optimal
+filter, Busy and refused writes).
 
 .. list-table::
    :header-rows: 1
@@ -1318,7 +1511,7 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
      - RO
      -
      - ``[0]`` locked, ``[1]`` commit pending, ``[2]`` back end active, ``[3]`` alarm,
-       ``[8:4]`` outstanding events (all 0)
+       ``[8:4]`` outstanding events, ``[9]`` OF busy (see Optimal filter) (all 0)
    * - 0x0014
      - ``STICKY``
      - W1C
@@ -1413,6 +1606,29 @@ Access: RO read-only, RW read-write, W1C write 1 to clear, WO write-only. In the
      - RW
      - staged
      - ``[11:0]`` contribution threshold in counts (4)
+   * - 0x00C8
+     - ``OF_CTRL``
+     - RW
+     - staged
+     - ``[0]`` ENABLE (0), ``[1]`` RECORDS_ONLY (0); see Optimal filter
+   * - 0x00CC
+     - ``OF_TIME_MIN``
+     - RW
+     - direct
+     - ``[16:0]`` smallest energy ``E`` with a valid time, in quarter counts (400)
+   * - 0x0500 to 0x05FC
+     - ``OF_COEF``
+     - RW
+     - direct
+     - set ``s``: ``a_i`` at ``0x0500 + 0x40 s + 4 i``, ``b_i`` at ``0x0520 + 0x40 s + 4 i``,
+       ``[15:0]`` S3.12 (0)
+   * - 0x0600 to 0x061C
+     - ``OF_SET_0`` to ``OF_SET_7``
+     - RW
+     - direct
+     - ``OF_SET_k`` bits ``[2j+1:2j]``: set index of physics channel ``16k + j`` (0); only
+       ``ceil(NUM_CHANNELS / 16)`` words exist, and the bits of channels the build does not have
+       read 0 and ignore writes
    * - 0x0100
      - ``ACCEPTED``
      - RO

@@ -112,6 +112,22 @@ package dky_pkg;
   localparam logic [TP_CRC_W-1:0] TP_CRC_INIT = 8'hFF;
   localparam int TP_LANE_LATENCY = 10;  // phase s of P(t) to the lane's contribution of slot s
 
+  // OPTIMAL FILTER
+  localparam int OF_SETS = 4;
+  localparam int OF_SET_W = 2;
+  localparam int OF_TAPS = 8;
+  localparam int OF_COEF_W = 16;  // S3.12
+  localparam int OF_SUM_W = 33;  // exact sum of eight products of a sample and a coefficient
+  localparam int OF_ENERGY_W = 18;  // quarter counts
+  localparam int OF_ENERGY_SHIFT = 10;  // sum units (2^-12 count) to the energy field
+  localparam int OF_TIME_W = 12;  // 1/256 crossing
+  localparam int OF_TIME_SCALE_W = 8;  // tau = 2^8 * S_F / S_A
+  localparam int OF_TIME_MIN_W = 17;
+  localparam int OF_TIME_MIN_RESET = 400;
+  localparam int OF_RECORD_W = 32;
+  localparam int OF_SET_PER_WORD = 16;
+  localparam int OF_SET_WORDS_MAX = MAX_CHANNELS / OF_SET_PER_WORD;
+
   // CONFIGURATION BUS
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
@@ -233,6 +249,8 @@ package dky_pkg;
     logic [CAL_GATE_W-1:0]  cal_gate_len;
     logic [DECIM_W-1:0]     ped_decim;  // copy for the skip decision at capture
     logic                   tp_enable;  // copy for the TP-active bit at capture
+    logic                   of_enable;  // OF_CTRL, copied into the accept queue
+    logic                   of_records_only;
   } trig_cfg_t;
 
   // TRIGGER-PRIMITIVE SETTINGS AND LANE CONTRIBUTION
@@ -278,6 +296,8 @@ package dky_pkg;
     logic [OFFSET_W-1:0]   offset_mag;
     logic                  keep_all;
     logic                  dropped_before;
+    logic                  of_enable;
+    logic                  of_records_only;
     logic [MAX_LANES-1:0]  lane_covered;
     logic [MAX_LANES-1:0]  lane_writing;
   } accept_entry_t;
@@ -306,6 +326,8 @@ package dky_pkg;
     logic                          partial;
     logic                          ecc_uncorrectable;
     logic                          ecc_corrected;
+    logic                          of_enable;
+    logic                          of_records_only;
     logic [7:0]                    shipped_count;
     logic [MAX_CHANNELS-1:0]       shipped;
     logic [MAX_CHANNELS-1:0]       chan_saturated;
@@ -318,6 +340,27 @@ package dky_pkg;
     logic                uncorrectable;
     logic                corrected;
   } dr_item_t;
+
+  // OPTIMAL-FILTER TABLES AND ITEM PATH
+  typedef logic [OF_TAPS-1:0][OF_COEF_W-1:0] of_taps_t;
+
+  typedef struct packed {
+    of_taps_t a;
+    of_taps_t b;
+  } of_coef_set_t;
+
+  typedef of_coef_set_t [OF_SETS-1:0] of_coef_table_t;
+  typedef logic [MAX_CHANNELS-1:0][OF_SET_W-1:0] of_set_table_t;
+
+  // One item as the link framer takes it; of two items in a cycle, item 0 comes first
+  typedef struct packed {
+    logic                valid;
+    logic [CHAN_W-2:0]   channel;    // physics channel
+    logic [WINDOW_W-1:0] index;      // position in the window, 0 is the earliest crossing
+    logic                last;       // the channel's last item, index W - 1
+    logic                saturated;  // the channel's saturated flag
+    logic [SAMPLE_W-1:0] sample;
+  } of_item_t;
 
   // CONFIGURATION BUS
   typedef enum logic [CFG_FIELD_W-1:0] {

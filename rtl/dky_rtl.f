@@ -37,6 +37,7 @@ rtl/dky_derandomizer.sv
 rtl/dky_link_packer.sv
 rtl/dky_link_walker.sv
 rtl/dky_link_framer.sv
+rtl/dky_optimal_filter.sv
 rtl/dky_apb_regs.sv
 rtl/dky_commit_ctrl.sv
 rtl/dky_sat_counter.sv
