@@ -26,6 +26,7 @@ module dky_trigger_timing
   input  logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
   input  logic [NUM_LANES-1:0]             lb_tt_writing,
   input  logic                             lf_tt_frame_done,
+  input  logic                             lf_tt_frame_of,
   input  logic                             eb_tt_accept_pop,
   output xing_info_t                       tt_all_xing,
   output logic                             tt_ic_skip_natural,
@@ -36,6 +37,7 @@ module dky_trigger_timing
   output logic                             tt_eb_accept_valid,
   output trig_events_t                     tt_cfg_events,
   output logic [OUTSTANDING_W-1:0]         tt_cfg_outstanding,
+  output logic                             tt_cfg_of_outstanding,
   output logic [EVENT_ID_W-1:0]            tt_cfg_event_count,
   output logic                             cal_inject
 );
@@ -432,6 +434,26 @@ module dky_trigger_timing
 
   assign tt_cfg_outstanding = outstanding_q;
 
+  // OUTSTANDING EVENTS WITH OF
+  logic [OUTSTANDING_W-1:0] of_outstanding_q;
+  logic                     of_accept;
+  logic                     of_frame_done;
+
+  assign of_accept = accept_now && cfg_tt_trig.of_enable;
+  assign of_frame_done = lf_tt_frame_done && lf_tt_frame_of;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      of_outstanding_q <= '0;
+    end else if (of_accept && !of_frame_done) begin
+      of_outstanding_q <= of_outstanding_q + 1'b1;
+    end else if (of_frame_done && !of_accept) begin
+      of_outstanding_q <= of_outstanding_q - 1'b1;
+    end
+  end
+
+  assign tt_cfg_of_outstanding = (of_outstanding_q != '0);
+
   // MONITOR EVENTS
   trig_events_t events_q;
 
@@ -462,6 +484,8 @@ module dky_trigger_timing
   logic [OFFSET_W-1:0]              entry1_offset_q;
   logic                             entry1_keep_all_q;
   logic                             entry1_dropped_q;
+  logic                             entry1_of_enable_q;
+  logic                             entry1_of_records_only_q;
   logic [BCID_W-1:0]                entry1_orbit_len_q;
   logic [NUM_LANES-1:0][FILL_W-1:0] entry1_fill_q;
   logic [NUM_LANES-1:0]             entry1_writing_q;
@@ -485,6 +509,8 @@ module dky_trigger_timing
       entry1_offset_q <= '0;
       entry1_keep_all_q <= 1'b0;
       entry1_dropped_q <= 1'b0;
+      entry1_of_enable_q <= 1'b0;
+      entry1_of_records_only_q <= 1'b0;
       entry1_orbit_len_q <= '0;
       entry1_fill_q <= '0;
       entry1_writing_q <= '0;
@@ -498,6 +524,8 @@ module dky_trigger_timing
       entry1_offset_q <= offset_clamped;
       entry1_keep_all_q <= cfg_tt_trig.keep_all;
       entry1_dropped_q <= dropped_q;
+      entry1_of_enable_q <= cfg_tt_trig.of_enable;
+      entry1_of_records_only_q <= cfg_tt_trig.of_records_only;
       entry1_orbit_len_q <= cfg_tt_trig.orbit_len;
       entry1_fill_q <= eval_fill_q;
       entry1_writing_q <= eval_writing_q;
@@ -515,6 +543,8 @@ module dky_trigger_timing
   logic [OFFSET_W-1:0]              entry2_offset_q;
   logic                             entry2_keep_all_q;
   logic                             entry2_dropped_q;
+  logic                             entry2_of_enable_q;
+  logic                             entry2_of_records_only_q;
   logic [BCID_W-1:0]                entry2_orbit_len_q;
   logic [NUM_LANES-1:0]             entry2_writing_q;
   logic [NUM_LANES-1:0]             entry2_covered_q;
@@ -549,6 +579,8 @@ module dky_trigger_timing
       entry2_offset_q <= '0;
       entry2_keep_all_q <= 1'b0;
       entry2_dropped_q <= 1'b0;
+      entry2_of_enable_q <= 1'b0;
+      entry2_of_records_only_q <= 1'b0;
       entry2_orbit_len_q <= '0;
       entry2_writing_q <= '0;
       entry2_covered_q <= '0;
@@ -562,6 +594,8 @@ module dky_trigger_timing
       entry2_offset_q <= entry1_offset_q;
       entry2_keep_all_q <= entry1_keep_all_q;
       entry2_dropped_q <= entry1_dropped_q;
+      entry2_of_enable_q <= entry1_of_enable_q;
+      entry2_of_records_only_q <= entry1_of_records_only_q;
       entry2_orbit_len_q <= entry1_orbit_len_q;
       entry2_writing_q <= entry1_writing_q;
       entry2_covered_q <= lane_covered;
@@ -590,6 +624,8 @@ module dky_trigger_timing
     entry_push.offset_mag = entry2_offset_q;
     entry_push.keep_all = entry2_keep_all_q;
     entry_push.dropped_before = entry2_dropped_q;
+    entry_push.of_enable = entry2_of_enable_q;
+    entry_push.of_records_only = entry2_of_records_only_q;
     entry_push.lane_covered[NUM_LANES-1:0] = entry2_covered_q;
     entry_push.lane_writing[NUM_LANES-1:0] = entry2_writing_q;
   end

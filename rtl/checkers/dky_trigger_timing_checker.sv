@@ -11,6 +11,7 @@ module dky_trigger_timing_checker
   input logic                 pl_tt_capture,
   input logic                 pl_tt_start,
   input logic                 lf_tt_frame_done,
+  input logic                 lf_tt_frame_of,
   input logic                 eb_tt_accept_pop,
   input xing_info_t           tt_all_xing,
   input accept_entry_t        tt_eb_accept,
@@ -19,6 +20,8 @@ module dky_trigger_timing_checker
   input trig_events_t         tt_cfg_events,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [OUTSTANDING_W-1:0] tt_cfg_outstanding,
+  input logic                 tt_cfg_of_outstanding,
+  input logic [OUTSTANDING_W-1:0] of_outstanding_q,
   input logic                 cal_inject,
   input logic [EVENT_ID_W-1:0] eval_id_q,
   input logic [BCID_W-1:0]    eval_bcid_q,
@@ -180,6 +183,8 @@ module dky_trigger_timing_checker
     logic [WINDOW_W-1:0]   window_m1;
     logic [OFFSET_W-1:0]   offset_mag;
     logic                  keep_all;
+    logic                  of_enable;
+    logic                  of_records_only;
   } decision_t;
 
   decision_t        decision;
@@ -204,6 +209,8 @@ module dky_trigger_timing_checker
     decision.window_m1 = cfg_tt_trig.window_m1;
     decision.offset_mag = offset_clamped;
     decision.keep_all = cfg_tt_trig.keep_all;
+    decision.of_enable = cfg_tt_trig.of_enable;
+    decision.of_records_only = cfg_tt_trig.of_records_only;
   end
 
   always_comb begin
@@ -214,6 +221,8 @@ module dky_trigger_timing_checker
     popped.window_m1 = tt_eb_accept.window_m1;
     popped.offset_mag = tt_eb_accept.offset_mag;
     popped.keep_all = tt_eb_accept.keep_all;
+    popped.of_enable = tt_eb_accept.of_enable;
+    popped.of_records_only = tt_eb_accept.of_records_only;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,6 +276,35 @@ module dky_trigger_timing_checker
   outstanding_until_done: assert property (
     @(posedge clk) disable iff (!rst_n)
     tt_cfg_outstanding == OUTSTANDING_W'(SEQ_W'(accepted_q - done_q))
+  );
+
+  // OUTSTANDING EVENTS WITH OF
+  // The finished frame is the oldest outstanding accept, so its OF bit is that accept's
+  logic [OUTSTANDING_W-1:0] of_accepted_count;
+
+  always_comb begin
+    of_accepted_count = '0;
+    for (int age = 0; age < MAX_OUTSTANDING; age++) begin
+      if (age < int'(SEQ_W'(accepted_q - done_q))) begin
+        of_accepted_count = of_accepted_count
+                          + OUTSTANDING_W'(decision_q[SEQ_W'(done_q + SEQ_W'(age))].of_enable);
+      end
+    end
+  end
+
+  frame_of_of_its_accept: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done |-> (lf_tt_frame_of == decision_q[done_q].of_enable)
+  );
+
+  of_outstanding_until_done: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    of_outstanding_q == of_accepted_count
+  );
+
+  of_outstanding_flag: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tt_cfg_of_outstanding == (of_outstanding_q != '0)
   );
 
   // QUEUE CLOCK GATE
