@@ -491,6 +491,8 @@ module dky_event_builder
     desc_out.partial           = desc_partial_q;
     desc_out.ecc_uncorrectable = desc_uncorrectable_q;
     desc_out.ecc_corrected     = desc_corrected_q;
+    desc_out.of_enable         = desc_info_q.entry.of_enable;
+    desc_out.of_records_only   = desc_info_q.entry.of_records_only;
     desc_out.shipped_count     = desc_shipped_total_q;
     desc_out.shipped           = desc_shipped_q;
     desc_out.chan_saturated    = desc_saturated_q;

@@ -170,7 +170,9 @@ module dky_event_builder_checker
                         (eb_dr_desc.orbit == desc_entry.orbit) &&
                         (eb_dr_desc.window_m1 == desc_entry.window_m1) &&
                         (eb_dr_desc.keep_all == desc_entry.keep_all) &&
-                        (eb_dr_desc.dropped_before == desc_entry.dropped_before)
+                        (eb_dr_desc.dropped_before == desc_entry.dropped_before) &&
+                        (eb_dr_desc.of_enable == desc_entry.of_enable) &&
+                        (eb_dr_desc.of_records_only == desc_entry.of_records_only)
   );
 
   desc_offset_within_window: assert property (
