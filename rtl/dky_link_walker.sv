@@ -5,7 +5,8 @@ module dky_link_walker
   parameter int NUM_CHANNELS = 128,
   localparam int NUM_LANES = num_lanes(NUM_CHANNELS),
   localparam int LANE_INDEX_W = $clog2(NUM_LANES),
-  localparam int TREE_LEAVES = 2 ** $clog2(NUM_CHANNELS)
+  localparam int TREE_LEAVES = 2 ** $clog2(NUM_CHANNELS),
+  localparam int CHANNEL_W = CHAN_W - 1
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -14,9 +15,11 @@ module dky_link_walker
   input  logic [1:0]              lf_walk_pop,
   output logic                    walk_lf_head_valid,
   output logic [LANE_INDEX_W-1:0] walk_lf_head_lane,
+  output logic [CHANNEL_W-1:0]    walk_lf_head_channel,
   output logic                    walk_lf_head_last,
   output logic                    walk_lf_next_valid,
   output logic [LANE_INDEX_W-1:0] walk_lf_next_lane,
+  output logic [CHANNEL_W-1:0]    walk_lf_next_channel,
   output logic                    walk_lf_next_last
 );
 
@@ -29,6 +32,7 @@ module dky_link_walker
 
   typedef struct packed {
     logic [LANE_INDEX_W-1:0] lane;
+    logic [CHANNEL_W-1:0]    channel;
     logic                    last;
   } walk_entry_t;
 
@@ -120,6 +124,8 @@ module dky_link_walker
   walk_entry_t walk_second;
   logic [LANE_INDEX_W-1:0] first_lane;
   logic [LANE_INDEX_W-1:0] second_lane;
+  logic [CHANNEL_W-1:0]    first_channel;
+  logic [CHANNEL_W-1:0]    second_channel;
   logic [TREE_LEAVES-1:0]  walk_taken;
   logic [WALK_GROUPS-1:0]  walk_group_any;
 
@@ -131,18 +137,32 @@ module dky_link_walker
     walk_node = '0;
     first_lane = '0;
     second_lane = '0;
+    first_channel = '0;
+    second_channel = '0;
     for (int group = 0; group < WALK_GROUPS; group++) begin
       if (group_first[group]) begin
         walk_node = walk_node | group_node[group];
         first_lane = first_lane | CHANNEL_LANE[group*WALK_GROUP+int'(group_node[group].first)];
         second_lane = second_lane | CHANNEL_LANE[group*WALK_GROUP+int'(group_node[group].second)];
+        first_channel = first_channel | CHANNEL_W'(group * WALK_GROUP);
+        second_channel = second_channel | CHANNEL_W'(group * WALK_GROUP);
       end
     end
+    first_channel[WALK_LOCAL_W-1:0] = walk_node.first;
+    second_channel[WALK_LOCAL_W-1:0] = walk_node.second;
   end
 
   assign walk_push_second = walk_push && (walk_node.count >= 2'd2);
-  assign walk_first = '{lane: first_lane, last: !group_later && (walk_node.count == 2'd1)};
-  assign walk_second = '{lane: second_lane, last: !group_later && (walk_node.count == 2'd2)};
+  assign walk_first = '{
+    lane: first_lane,
+    channel: first_channel,
+    last: !group_later && (walk_node.count == 2'd1)
+  };
+  assign walk_second = '{
+    lane: second_lane,
+    channel: second_channel,
+    last: !group_later && (walk_node.count == 2'd2)
+  };
 
   for (genvar group = 0; group < WALK_GROUPS; group++) begin : g_walk_take
     logic                  take;
@@ -216,9 +236,11 @@ module dky_link_walker
 
   assign walk_lf_head_valid = (queue_count_q != '0);
   assign walk_lf_head_lane = queue_head.lane;
+  assign walk_lf_head_channel = queue_head.channel;
   assign walk_lf_head_last = queue_head.last;
   assign walk_lf_next_valid = (queue_count_q >= QUEUE_COUNT_W'(2)) && !queue_head.last;
   assign walk_lf_next_lane = queue_next.lane;
+  assign walk_lf_next_channel = queue_next.channel;
   assign walk_lf_next_last = queue_next.last;
 
 endmodule
