@@ -18,7 +18,14 @@ module dky_link_framer
   output logic                          link_valid,
   output logic                          link_last,
   input  logic                          link_ready,
-  output logic                          lf_tt_frame_done
+  output logic                          lf_tt_frame_done,
+  output logic                          lf_tt_frame_of,     // the finished frame's event had OF
+  output logic                          lf_of_active,
+  output logic                          lf_of_frame_start,
+  output of_item_t [1:0]                lf_of_item,
+  input  logic [OF_RECORD_W-1:0]        of_lf_record,
+  input  logic                          of_lf_record_valid,
+  output logic                          lf_of_record_pop
 );
 
   localparam int BITMAP_WORDS = bitmap_words(NUM_CHANNELS);
@@ -34,6 +41,8 @@ module dky_link_framer
   localparam int CHUNK_LENGTH_W = 6;
   localparam int WORD_COUNT_W = 16;
   localparam int STATUS_W = 6;
+  localparam int CHANNEL_W = CHAN_W - 1;
+  localparam int LEAF_W = $clog2(TREE_LEAVES);
 
   typedef enum logic [2:0] {
     FRAME_IDLE    = 3'd0,
@@ -41,7 +50,8 @@ module dky_link_framer
     FRAME_BITMAP  = 3'd2,
     FRAME_FLAGS   = 3'd3,
     FRAME_PAYLOAD = 3'd4,
-    FRAME_TRAILER = 3'd5
+    FRAME_TRAILER = 3'd5,
+    FRAME_RECORDS = 3'd6
   } frame_state_e;
 
   typedef struct packed {
@@ -56,6 +66,8 @@ module dky_link_framer
     logic                   partial;
     logic                   ecc_uncorrectable;
     logic                   ecc_corrected;
+    logic                   of_enable;
+    logic                   of_records_only;  // with of_enable only
     logic [7:0]             shipped_count;
     logic [TREE_LEAVES-1:0] shipped;
     logic [TREE_LEAVES-1:0] chan_saturated;
@@ -112,6 +124,8 @@ module dky_link_framer
         partial: dr_lf_desc.partial,
         ecc_uncorrectable: dr_lf_desc.ecc_uncorrectable,
         ecc_corrected: dr_lf_desc.ecc_corrected,
+        of_enable: dr_lf_desc.of_enable,
+        of_records_only: dr_lf_desc.of_enable && dr_lf_desc.of_records_only,
         shipped_count: dr_lf_desc.shipped_count,
         shipped: next_shipped_mask,
         chan_saturated: TREE_LEAVES'(dr_lf_desc.chan_saturated[NUM_CHANNELS-1:0]),
@@ -145,7 +159,9 @@ module dky_link_framer
         window_length,
         window_offset,
         frame_desc_q.keep_all,
-        4'h0,
+        2'b00,
+        frame_desc_q.of_records_only,
+        frame_desc_q.of_enable,
         frame_desc_q.shipped_count
       };
       SECTION_W'(1): header_word = {(LINK_W - EVENT_ID_W)'(0), frame_desc_q.event_id};
@@ -159,9 +175,11 @@ module dky_link_framer
   // CHANNEL WALKER
   logic                    walk_lf_head_valid;
   logic [LANE_INDEX_W-1:0] walk_lf_head_lane;
+  logic [CHANNEL_W-1:0]    walk_lf_head_channel;
   logic                    walk_lf_head_last;
   logic                    walk_lf_next_valid;
   logic [LANE_INDEX_W-1:0] walk_lf_next_lane;
+  logic [CHANNEL_W-1:0]    walk_lf_next_channel;
   logic                    walk_lf_next_last;
   logic [1:0]              lf_walk_pop;
 
@@ -174,11 +192,13 @@ module dky_link_framer
     .lf_walk_mask       (next_shipped_mask),
     .lf_walk_pop        (lf_walk_pop),
     .walk_lf_head_valid (walk_lf_head_valid),
-    .walk_lf_head_lane  (walk_lf_head_lane),
-    .walk_lf_head_last  (walk_lf_head_last),
-    .walk_lf_next_valid (walk_lf_next_valid),
-    .walk_lf_next_lane  (walk_lf_next_lane),
-    .walk_lf_next_last  (walk_lf_next_last)
+    .walk_lf_head_lane    (walk_lf_head_lane),
+    .walk_lf_head_channel (walk_lf_head_channel),
+    .walk_lf_head_last    (walk_lf_head_last),
+    .walk_lf_next_valid   (walk_lf_next_valid),
+    .walk_lf_next_lane    (walk_lf_next_lane),
+    .walk_lf_next_channel (walk_lf_next_channel),
+    .walk_lf_next_last    (walk_lf_next_last)
   );
 
   // PACKER INPUT
@@ -326,9 +346,11 @@ module dky_link_framer
     end
   end
 
+  // A records-only frame takes its items for the records alone, so the packer's room
+  // does not hold them back
   assign take_first = (frame_state_q == FRAME_PAYLOAD)
                     && walk_lf_head_valid
-                    && packer_room
+                    && (packer_room || frame_desc_q.of_records_only)
                     && item_head_first.valid;
   assign take_second = take_first && item_second.valid;
 
@@ -349,6 +371,60 @@ module dky_link_framer
       end
     end
   end
+
+  // ITEMS TO THE OPTIMAL FILTER
+  logic [WINDOW_COUNT_W-1:0] head_index;
+
+  assign head_index = window_length - head_remaining_q;
+
+  always_comb begin
+    lf_of_item = '0;
+    lf_of_item[0].valid = take_first && frame_desc_q.of_enable;
+    lf_of_item[0].channel = walk_lf_head_channel;
+    lf_of_item[0].index = head_index[WINDOW_W-1:0];
+    lf_of_item[0].last = head_split;
+    lf_of_item[0].saturated = saturated_mask[walk_lf_head_channel[LEAF_W-1:0]];
+    lf_of_item[0].sample = item_head_first.data;
+    lf_of_item[1].valid = take_second && frame_desc_q.of_enable;
+    if (head_split) begin
+      lf_of_item[1].channel = walk_lf_next_channel;
+      lf_of_item[1].index = '0;
+      lf_of_item[1].last = (window_length == WINDOW_COUNT_W'(1));
+      lf_of_item[1].saturated = saturated_mask[walk_lf_next_channel[LEAF_W-1:0]];
+    end else begin
+      lf_of_item[1].channel = walk_lf_head_channel;
+      lf_of_item[1].index = WINDOW_W'(head_index + 1'b1);
+      lf_of_item[1].last = (head_remaining_q == WINDOW_COUNT_W'(2));
+      lf_of_item[1].saturated = saturated_mask[walk_lf_head_channel[LEAF_W-1:0]];
+    end
+    lf_of_item[1].sample = item_second.data;
+  end
+
+  // OF SECTION
+  // One record a shipped channel, popped as the packer has room
+  logic [7:0] records_left_q;
+  logic       record_take;
+  logic       records_done;
+
+  assign record_take = (frame_state_q == FRAME_RECORDS) && of_lf_record_valid && packer_room;
+  assign records_done = record_take && (records_left_q == 8'd1);
+  assign lf_of_record_pop = record_take;
+
+  always_ff @(posedge frame_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_left_q <= '0;
+    end else if (frame_load) begin
+      records_left_q <= dr_lf_desc.shipped_count;
+    end else if (record_take) begin
+      records_left_q <= records_left_q - 1'b1;
+    end
+  end
+
+  assign lf_of_frame_start = frame_load && dr_lf_desc.of_enable;
+  assign lf_of_active = lf_of_frame_start
+                     || (frame_desc_q.of_enable
+                         && (frame_state_q != FRAME_IDLE)
+                         && (frame_state_q != FRAME_TRAILER));
 
   // SEQUENCER
   always_comb begin
@@ -382,13 +458,18 @@ module dky_link_framer
         chunk_pad = (section_word_q == SECTION_W'(FLAG_GROUPS - 1));
       end
       FRAME_PAYLOAD: begin
-        chunk_push = take_first;
+        chunk_push = take_first && !frame_desc_q.of_records_only;
         chunk_data = take_second
                    ? {item_head_first.data, item_second.data, (LINK_W - 2 * SAMPLE_W)'(0)}
                    : {item_head_first.data, (LINK_W - SAMPLE_W)'(0)};
         chunk_length = take_second ? CHUNK_LENGTH_W'(2 * SAMPLE_W) : CHUNK_LENGTH_W'(SAMPLE_W);
         chunk_pad = payload_done;
         lf_walk_pop = {1'b0, head_finished} + {1'b0, next_finished};
+      end
+      FRAME_RECORDS: begin
+        chunk_push = record_take;
+        chunk_data = of_lf_record;
+        chunk_length = CHUNK_LENGTH_W'(LINK_W);
       end
       FRAME_TRAILER: begin
         chunk_push = packer_empty;
@@ -458,6 +539,11 @@ module dky_link_framer
         end
         FRAME_PAYLOAD: begin
           if (payload_done) begin
+            frame_state_q <= frame_desc_q.of_enable ? FRAME_RECORDS : FRAME_TRAILER;
+          end
+        end
+        FRAME_RECORDS: begin
+          if (records_done) begin
             frame_state_q <= FRAME_TRAILER;
           end
         end
@@ -542,6 +628,21 @@ module dky_link_framer
 
   assign link_take = link_valid && link_ready;
   assign lf_tt_frame_done = link_take && link_last;
+
+  // The next descriptor can be loaded before the CRC word leaves, so the OF bit is kept
+  // from the trailer push. The next trailer needs an empty packer, which comes only
+  // after this CRC word has been taken.
+  logic tail_of_q;
+
+  always_ff @(posedge frame_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_of_q <= 1'b0;
+    end else if (chunk_push && chunk_trailer) begin
+      tail_of_q <= frame_desc_q.of_enable;
+    end
+  end
+
+  assign lf_tt_frame_of = tail_of_q;
 
   assign frame_idle = (frame_state_q == FRAME_IDLE);
   assign frame_clock_enable = dr_lf_desc_valid || !frame_idle || packer_busy;

@@ -37,7 +37,20 @@ module dky_link_framer_checker
   input logic                          packer_trailer_held,
   input logic                          packer_crc_pending,
   input logic                          packer_main_last,
-  input logic                          packer_skid_last
+  input logic                          packer_skid_last,
+  input logic                          lf_tt_frame_of,
+  input logic                          lf_of_active,
+  input logic                          lf_of_frame_start,
+  input of_item_t [1:0]                lf_of_item,
+  input logic                          of_lf_record_valid,
+  input logic                          lf_of_record_pop,
+  input logic                          take_first,
+  input logic                          take_second,
+  input logic                          frame_in_records,
+  input logic                          frame_of,
+  input logic                          frame_records_only,
+  input logic [7:0]                    frame_shipped_count,
+  input logic [WINDOW_W-1:0]           frame_window_m1
 );
 
   localparam int MAX_FRAMES = 4;
@@ -46,6 +59,8 @@ module dky_link_framer_checker
   // Eight samples a channel at two a cycle, the header, bitmap and flag words, and the tail
   localparam int PROGRESS_BOUND = 4 * NUM_CHANNELS + bitmap_words(NUM_CHANNELS) + FLAG_GROUPS
                                  + 32;
+  // and one record word a channel when a frame with OF is in flight
+  localparam int PROGRESS_BOUND_OF = PROGRESS_BOUND + NUM_CHANNELS;
 
   // LINK HANDSHAKE
   outputs_zero_in_reset: assert property (
@@ -96,6 +111,11 @@ module dky_link_framer_checker
   load_pops_descriptor: assert property (
     @(posedge clk) disable iff (!rst_n)
     frame_load == lf_dr_desc_pop
+  );
+
+  shipped_count_of_mask: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_load |-> int'(dr_lf_desc.shipped_count) == $countones(dr_lf_desc.shipped)
   );
 
   desc_known: assert property (
@@ -209,6 +229,8 @@ module dky_link_framer_checker
   // the frame whose H1 carries the ID of pop number n
   int                    pending_q;
   logic [EVENT_ID_W-1:0] pending_id_q [MAX_FRAMES];
+  logic [MAX_FRAMES-1:0] pending_of_q;
+  logic                  pending_of_any;
   logic [EVENT_ID_W-1:0] frame_id_q;  // H1 of the frame on the link
   logic [EVENT_ID_W-1:0] copy_id_q;  // ID of the frame in the sequencer
   int                    pending_held;
@@ -230,8 +252,10 @@ module dky_link_framer_checker
     for (int entry = 0; entry < MAX_FRAMES; entry++) begin
       if (frame_load && (entry == pending_kept)) begin
         pending_id_q[entry] <= dr_lf_desc.event_id;
+        pending_of_q[entry] <= dr_lf_desc.of_enable;
       end else if (lf_tt_frame_done && (entry < MAX_FRAMES - 1)) begin
         pending_id_q[entry] <= pending_id_q[entry+1];
+        pending_of_q[entry] <= pending_of_q[entry+1];
       end
     end
     if (link_take && (word_index_q == 1)) begin
@@ -262,14 +286,152 @@ module dky_link_framer_checker
     lf_tt_frame_done |-> word_index_q >= 2 && frame_id_q == pending_id_q[0]
   );
 
+  done_with_of_of_its_frame: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_tt_frame_done |-> lf_tt_frame_of == pending_of_q[0]
+  );
+
+  always_comb begin
+    pending_of_any = 1'b0;
+    for (int entry = 0; entry < MAX_FRAMES; entry++) begin
+      pending_of_any = pending_of_any || ((entry < pending_q) && pending_of_q[entry]);
+    end
+  end
+
+  // ITEMS TO THE OPTIMAL FILTER
+  // Items go out only for a frame with OF, exactly as the framer takes them, in channel
+  // order with each channel's W items in window order
+  logic                  item_seen_q;
+  of_item_t              item_last_q;  // the last item given in the frame
+  of_item_t              item_after_first;
+  int                    item_count_q;
+  int                    record_count_q;
+  logic [WINDOW_W-1:0]   window_last;
+
+  assign window_last = frame_window_m1;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // position fields only
+  function automatic logic item_follows(input of_item_t earlier, input logic earlier_seen,
+                                        input of_item_t later, input logic [WINDOW_W-1:0] last);
+    logic in_order;
+    if (!earlier_seen) begin
+      in_order = (later.index == '0);
+    end else if (earlier.last) begin
+      in_order = (later.index == '0) && (later.channel > earlier.channel);
+    end else begin
+      in_order = (later.index == earlier.index + 1'b1) && (later.channel == earlier.channel);
+    end
+    return in_order && (later.last == (later.index == last));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign item_after_first = lf_of_item[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_seen_q <= 1'b0;
+      item_last_q <= '0;
+      item_count_q <= 0;
+      record_count_q <= 0;
+    end else if (frame_load) begin
+      item_seen_q <= 1'b0;
+      item_count_q <= 0;
+      record_count_q <= 0;
+    end else begin
+      if (lf_of_item[0].valid) begin
+        item_seen_q <= 1'b1;
+        item_last_q <= lf_of_item[1].valid ? lf_of_item[1] : lf_of_item[0];
+      end
+      item_count_q <= item_count_q + int'(lf_of_item[0].valid) + int'(lf_of_item[1].valid);
+      record_count_q <= record_count_q + int'(lf_of_record_pop);
+    end
+  end
+
+  items_only_for_of: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (lf_of_item[0].valid || lf_of_item[1].valid) |-> frame_of && frame_in_payload && lf_of_active
+  );
+
+  items_as_taken: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_of |-> (lf_of_item[0].valid == take_first) && (lf_of_item[1].valid == take_second)
+  );
+
+  first_item_in_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_item[0].valid |-> item_follows(item_last_q, item_seen_q, lf_of_item[0], window_last)
+  );
+
+  second_item_in_order: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_item[1].valid |-> item_follows(item_after_first, 1'b1, lf_of_item[1], window_last)
+  );
+
+  items_known_to_unit: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_item[0].valid |-> !$isunknown(lf_of_item[0])
+        && (!lf_of_item[1].valid || !$isunknown(lf_of_item[1]))
+  );
+
+  start_with_of_load: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_frame_start == (frame_load && dr_lf_desc.of_enable)
+  );
+
+  start_while_active: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_frame_start |-> lf_of_active
+  );
+
+  active_only_for_of: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_active && !lf_of_frame_start |-> frame_of && !frame_idle
+  );
+
+  // OF SECTION
+  records_only_no_payload_chunk: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_in_payload && frame_records_only |-> !chunk_push
+  );
+
+  records_only_with_of: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !frame_idle && frame_records_only |-> frame_of
+  );
+
+  pop_only_valid_record: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lf_of_record_pop |-> of_lf_record_valid && frame_in_records && frame_of && lf_of_active
+        && chunk_push
+  );
+
+  section_after_every_item: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_in_records |-> item_count_q == int'(frame_shipped_count) * (int'(frame_window_m1) + 1)
+  );
+
+  section_of_n_records: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    chunk_push && chunk_trailer |->
+        record_count_q == (frame_of ? int'(frame_shipped_count) : 0)
+        && item_count_q == (frame_of ? int'(frame_shipped_count) * (int'(frame_window_m1) + 1)
+                                     : 0)
+  );
+
+  records_keep_clock: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_in_records |-> frame_clock_enable
+  );
+
   // PROGRESS
   // A frame done comes within PROGRESS_BOUND cycles in which a popped frame is not
   // done, link_ready is high and the payload has the items it reads
   logic items_short;
   int   stall_q;
 
-  assign items_short = frame_in_payload && walk_lf_head_valid
-      && (!head_item_valid || (!second_item_valid && !(head_split && !walk_lf_next_valid)));
+  assign items_short = (frame_in_payload && walk_lf_head_valid
+      && (!head_item_valid || (!second_item_valid && !(head_split && !walk_lf_next_valid))))
+      || (frame_in_records && !of_lf_record_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +445,7 @@ module dky_link_framer_checker
 
   done_within_bound: assert property (
     @(posedge clk) disable iff (!rst_n)
-    stall_q < PROGRESS_BOUND
+    stall_q < (pending_of_any ? PROGRESS_BOUND_OF : PROGRESS_BOUND)
   );
 
   // COVER POINTS
@@ -316,6 +478,14 @@ module dky_link_framer_checker
       bins hit = {1'b1};
     }
     reset_in_frame: coverpoint cover_frame_kept iff (!rst_n && cover_awake) {bins hit = {1'b1};}
+    records_only_frame: coverpoint chunk_push && chunk_trailer && frame_records_only
+        && (frame_shipped_count != '0) iff (rst_n) {
+      bins hit = {1'b1};
+    }
+    of_frame_without_channels: coverpoint chunk_push && chunk_trailer && frame_of
+        && (frame_shipped_count == '0) iff (rst_n) {
+      bins hit = {1'b1};
+    }
   endgroup
 
   link_cover_cg link_cover = new();
@@ -329,6 +499,11 @@ bind dky_link_framer dky_link_framer_checker #(
   .*,
   .frame_in_payload    (frame_state_q == FRAME_PAYLOAD),
   .frame_event_id      (frame_desc_q.event_id),
+  .frame_in_records    (frame_state_q == FRAME_RECORDS),
+  .frame_of            (frame_desc_q.of_enable),
+  .frame_records_only  (frame_desc_q.of_records_only),
+  .frame_shipped_count (frame_desc_q.shipped_count),
+  .frame_window_m1     (frame_desc_q.window_m1),
   .head_item_valid     (item_head_first.valid),
   .second_item_valid   (item_second.valid),
   .packer_trailer_held (u_packer.trailer_in_acc_q),
