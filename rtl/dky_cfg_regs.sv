@@ -22,6 +22,9 @@ module dky_cfg_regs
   /* verilator lint_on UNUSEDSIGNAL */
   input  trig_events_t                 tt_cfg_events,
   input  logic [OUTSTANDING_W-1:0]     tt_cfg_outstanding,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                         tt_cfg_of_outstanding,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [EVENT_ID_W-1:0]        tt_cfg_event_count,
   input  builder_events_t              eb_cfg_events,
   input  logic [DR_COUNT_W-1:0]        dr_cfg_high_water,
@@ -40,7 +43,10 @@ module dky_cfg_regs
   output logic                         alarm,
   output st_cfg_t                      cfg_st_cfg,
   output st_shape_table_t              cfg_st_shapes,
-  input  st_events_t                   st_cfg_events
+  input  st_events_t                   st_cfg_events,
+  output of_coef_table_t               cfg_of_coef,
+  output of_set_table_t                cfg_of_set,
+  output logic [OF_TIME_MIN_W-1:0]     cfg_of_time_min
 );
 
   localparam int WORD_W = APB_DATA_W;
@@ -532,6 +538,11 @@ module dky_cfg_regs
     .mon_cfg_st_count       (monitor_st_count),
     .mon_cfg_st_mismatch    (monitor_st_mismatch)
   );
+
+  // OPTIMAL-FILTER REGISTERS
+  assign cfg_of_coef = '0;
+  assign cfg_of_set = '0;
+  assign cfg_of_time_min = OF_TIME_MIN_W'(OF_TIME_MIN_RESET);
 
   assign alarm = |monitor_sticky[ALARM_HIGH:ALARM_LOW];
   assign cfg_lf_selftest_alarm = monitor_sticky[STICKY_SELFTEST];

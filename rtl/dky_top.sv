@@ -103,6 +103,12 @@ module dky_top
   logic [NUM_LANES-1:0]                    lane_cfg_tmr_corrected;
   logic                                    cfg_lf_selftest_alarm;
   logic                                    cfg_dr_high_water_clear;
+  // verilator lint_off UNUSEDSIGNAL
+  of_coef_table_t                          cfg_of_coef;
+  of_set_table_t                           cfg_of_set;
+  logic [OF_TIME_MIN_W-1:0]                cfg_of_time_min;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                    tt_cfg_of_outstanding;
 
   // TIMING SIGNALS
   xing_info_t                              tt_all_xing;
@@ -210,6 +216,7 @@ module dky_top
     .tt_cfg_xing             (tt_all_xing),
     .tt_cfg_events           (tt_cfg_events),
     .tt_cfg_outstanding      (tt_cfg_outstanding),
+    .tt_cfg_of_outstanding   (tt_cfg_of_outstanding),
     .tt_cfg_event_count      (tt_cfg_event_count),
     .eb_cfg_events           (eb_cfg_events),
     .dr_cfg_high_water       (dr_cfg_high_water),
@@ -228,8 +235,14 @@ module dky_top
     .alarm                   (alarm),
     .cfg_st_cfg              (cfg_st_cfg),
     .cfg_st_shapes           (cfg_st_shapes),
-    .st_cfg_events           (st_cfg_events)
+    .st_cfg_events           (st_cfg_events),
+    .cfg_of_coef             (cfg_of_coef),
+    .cfg_of_set              (cfg_of_set),
+    .cfg_of_time_min         (cfg_of_time_min)
   );
+
+  // Driven by the trigger timing, which counts the outstanding events with OF
+  assign tt_cfg_of_outstanding = 1'b0;
 
   // TRIGGER AND TIMING
   dky_trigger_timing #(
