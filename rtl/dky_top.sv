@@ -103,11 +103,9 @@ module dky_top
   logic [NUM_LANES-1:0]                    lane_cfg_tmr_corrected;
   logic                                    cfg_lf_selftest_alarm;
   logic                                    cfg_dr_high_water_clear;
-  // verilator lint_off UNUSEDSIGNAL
   of_coef_table_t                          cfg_of_coef;
   of_set_table_t                           cfg_of_set;
   logic [OF_TIME_MIN_W-1:0]                cfg_of_time_min;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                    tt_cfg_of_outstanding;
 
   // TIMING SIGNALS
@@ -158,6 +156,15 @@ module dky_top
   logic [4:0]                              dr_cfg_corrected;
   logic [4:0]                              dr_cfg_uncorrectable;
   logic                                    lf_tt_frame_done;
+  logic                                    lf_tt_frame_of;
+
+  // OPTIMAL-FILTER SIGNALS
+  logic                                    lf_of_active;
+  logic                                    lf_of_frame_start;
+  of_item_t [1:0]                          lf_of_item;
+  logic [OF_RECORD_W-1:0]                  of_lf_record;
+  logic                                    of_lf_record_valid;
+  logic                                    lf_of_record_pop;
 
   // SELF-TEST SIGNALS
   // Every lane has the tap, only the last NUM_SHADOW lanes carry a shadow slot
@@ -241,43 +248,42 @@ module dky_top
     .cfg_of_time_min         (cfg_of_time_min)
   );
 
-  // Driven by the trigger timing, which counts the outstanding events with OF
-  assign tt_cfg_of_outstanding = 1'b0;
-
   // TRIGGER AND TIMING
   dky_trigger_timing #(
     .NUM_CHANNELS  (NUM_CHANNELS),
     .LATENCY_DEPTH (LATENCY_DEPTH)
   ) u_trigger_timing (
-    .clk                  (clk),
-    .rst_n                (rst_n_core),
-    .test_mode            (test_mode),
-    .pl_tt_phase          (pl_all_phase),
-    .pl_tt_capture        (pl_all_capture),
-    .pl_tt_start          (pl_all_start),
-    .pl_tt_strobe_ok      (pl_all_strobe_ok),
-    .pl_tt_fcmd_bcr       (pl_all_fcmd_bcr),
-    .pl_tt_fcmd_ecr       (pl_tt_fcmd_ecr),
-    .pl_tt_fcmd_resync    (pl_all_fcmd_resync),
-    .pl_tt_fcmd_cal       (pl_tt_fcmd_cal),
-    .pl_tt_fcmd_l1a       (pl_tt_fcmd_l1a),
-    .cfg_tt_mode          (cfg_all_mode),
-    .cfg_tt_trig          (cfg_tt_trig),
-    .lb_tt_fill           (lb_tt_fill),
-    .lb_tt_writing        (lb_tt_writing),
-    .lf_tt_frame_done     (lf_tt_frame_done),
-    .eb_tt_accept_pop     (eb_tt_accept_pop),
-    .tt_all_xing          (tt_all_xing),
-    .tt_ic_skip_natural   (tt_ic_skip_natural),
-    .tt_ic_skip_preset    (tt_ic_skip_preset),
-    .tt_lane_ped_cal_gate (tt_lane_ped_cal_gate),
-    .tt_lane_ped_bcid     (tt_lane_ped_bcid),
-    .tt_eb_accept         (tt_eb_accept),
-    .tt_eb_accept_valid   (tt_eb_accept_valid),
-    .tt_cfg_events        (tt_cfg_events),
-    .tt_cfg_outstanding   (tt_cfg_outstanding),
-    .tt_cfg_event_count   (tt_cfg_event_count),
-    .cal_inject           (cal_inject)
+    .clk                   (clk),
+    .rst_n                 (rst_n_core),
+    .test_mode             (test_mode),
+    .pl_tt_phase           (pl_all_phase),
+    .pl_tt_capture         (pl_all_capture),
+    .pl_tt_start           (pl_all_start),
+    .pl_tt_strobe_ok       (pl_all_strobe_ok),
+    .pl_tt_fcmd_bcr        (pl_all_fcmd_bcr),
+    .pl_tt_fcmd_ecr        (pl_tt_fcmd_ecr),
+    .pl_tt_fcmd_resync     (pl_all_fcmd_resync),
+    .pl_tt_fcmd_cal        (pl_tt_fcmd_cal),
+    .pl_tt_fcmd_l1a        (pl_tt_fcmd_l1a),
+    .cfg_tt_mode           (cfg_all_mode),
+    .cfg_tt_trig           (cfg_tt_trig),
+    .lb_tt_fill            (lb_tt_fill),
+    .lb_tt_writing         (lb_tt_writing),
+    .lf_tt_frame_done      (lf_tt_frame_done),
+    .lf_tt_frame_of        (lf_tt_frame_of),
+    .eb_tt_accept_pop      (eb_tt_accept_pop),
+    .tt_all_xing           (tt_all_xing),
+    .tt_ic_skip_natural    (tt_ic_skip_natural),
+    .tt_ic_skip_preset     (tt_ic_skip_preset),
+    .tt_lane_ped_cal_gate  (tt_lane_ped_cal_gate),
+    .tt_lane_ped_bcid      (tt_lane_ped_bcid),
+    .tt_eb_accept          (tt_eb_accept),
+    .tt_eb_accept_valid    (tt_eb_accept_valid),
+    .tt_cfg_events         (tt_cfg_events),
+    .tt_cfg_outstanding    (tt_cfg_outstanding),
+    .tt_cfg_of_outstanding (tt_cfg_of_outstanding),
+    .tt_cfg_event_count    (tt_cfg_event_count),
+    .cal_inject            (cal_inject)
   );
 
   // INPUT CAPTURE
@@ -480,7 +486,32 @@ module dky_top
     .link_valid            (link_valid),
     .link_last             (link_last),
     .link_ready            (link_ready),
-    .lf_tt_frame_done      (lf_tt_frame_done)
+    .lf_tt_frame_done      (lf_tt_frame_done),
+    .lf_tt_frame_of        (lf_tt_frame_of),
+    .lf_of_active          (lf_of_active),
+    .lf_of_frame_start     (lf_of_frame_start),
+    .lf_of_item            (lf_of_item),
+    .of_lf_record          (of_lf_record),
+    .of_lf_record_valid    (of_lf_record_valid),
+    .lf_of_record_pop      (lf_of_record_pop)
+  );
+
+  // OPTIMAL FILTER
+  dky_optimal_filter #(
+    .NUM_CHANNELS (NUM_CHANNELS)
+  ) u_optimal_filter (
+    .clk                (clk),
+    .rst_n              (rst_n_core),
+    .test_mode          (test_mode),
+    .lf_of_active       (lf_of_active),
+    .lf_of_frame_start  (lf_of_frame_start),
+    .lf_of_item         (lf_of_item),
+    .of_lf_record       (of_lf_record),
+    .of_lf_record_valid (of_lf_record_valid),
+    .lf_of_record_pop   (lf_of_record_pop),
+    .cfg_of_coef        (cfg_of_coef),
+    .cfg_of_set         (cfg_of_set),
+    .cfg_of_time_min    (cfg_of_time_min)
   );
 
   // TRIGGER PRIMITIVES
