@@ -12,6 +12,8 @@ module dky_link_framer_formal
   input dr_item_t [NUM_LANES-1:0][1:0] dr_lf_item,
   input logic                          cfg_lf_selftest_alarm,
   input logic                          link_ready,
+  input logic [OF_RECORD_W-1:0]        of_lf_record,
+  input logic                          of_lf_record_valid,
   input logic                          track_pick
 );
 
@@ -24,6 +26,11 @@ module dky_link_framer_formal
   logic                      link_valid;
   logic                      link_last;
   logic                      lf_tt_frame_done;
+  logic                      lf_tt_frame_of;
+  logic                      lf_of_active;
+  logic                      lf_of_frame_start;
+  of_item_t [1:0]            lf_of_item;
+  logic                      lf_of_record_pop;
 
   dky_link_framer #(
     .NUM_CHANNELS (NUM_CHANNELS)
@@ -41,7 +48,14 @@ module dky_link_framer_formal
     .link_valid            (link_valid),
     .link_last             (link_last),
     .link_ready            (link_ready),
-    .lf_tt_frame_done      (lf_tt_frame_done)
+    .lf_tt_frame_done      (lf_tt_frame_done),
+    .lf_tt_frame_of        (lf_tt_frame_of),
+    .lf_of_active          (lf_of_active),
+    .lf_of_frame_start     (lf_of_frame_start),
+    .lf_of_item            (lf_of_item),
+    .of_lf_record          (of_lf_record),
+    .of_lf_record_valid    (of_lf_record_valid),
+    .lf_of_record_pop      (lf_of_record_pop)
   );
 
   // ENVIRONMENT
@@ -103,6 +117,7 @@ module dky_link_framer_formal
   logic                  tracking_q;
   logic                  tracked_busy_q;  // still in the sequencer
   logic [EVENT_ID_W-1:0] tracked_id_q;
+  logic                  tracked_of_q;
   logic [PENDING_W-1:0]  earlier_q;  // earlier frames not yet done
   logic                  track_start;
   logic                  tracked_done;
@@ -115,11 +130,13 @@ module dky_link_framer_formal
       tracking_q <= 1'b0;
       tracked_busy_q <= 1'b0;
       tracked_id_q <= '0;
+      tracked_of_q <= 1'b0;
       earlier_q <= '0;
     end else if (track_start) begin
       tracking_q <= 1'b1;
       tracked_busy_q <= 1'b1;
       tracked_id_q <= dr_lf_desc.event_id;
+      tracked_of_q <= dr_lf_desc.of_enable;
       earlier_q <= pending_q - PENDING_W'(lf_tt_frame_done);
     end else begin
       if (tracked_done) begin
@@ -144,6 +161,12 @@ module dky_link_framer_formal
             && (!tracked_done || !tracked_busy_q))
   );
 
+  // The OF bit at the done is that of the tracked descriptor, although the sequencer may
+  // hold the next one by then
+  tracked_done_with_its_of: assert property (
+    @(posedge clk) !rst_n || !tracked_done || lf_tt_frame_of == tracked_of_q
+  );
+
   // FRAME CLOCK GATE
   // The gate is held open here. In a cycle with its enable low no flop behind
   // it loads: the data flops have their enables low, and the control flops
@@ -166,6 +189,8 @@ module dky_link_framer_formal
     u_lf.flag_ready_q,
     u_lf.link_first_q,
     u_lf.selftest_at_h0_q,
+    u_lf.records_left_q,
+    u_lf.tail_of_q,
     u_lf.u_walker.remaining_q,
     u_lf.u_walker.group_any_q,
     u_lf.u_walker.queue_read_q,

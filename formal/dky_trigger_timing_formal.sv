@@ -23,6 +23,7 @@ module dky_trigger_timing_formal
   input logic [NUM_LANES-1:0][FILL_W-1:0] lb_tt_fill,
   input logic [NUM_LANES-1:0]             lb_tt_writing,
   input logic                             lf_tt_frame_done,
+  input logic                             lf_tt_frame_of,
   input logic                             eb_tt_accept_pop,
   input logic                             track_accept
 );
@@ -40,6 +41,7 @@ module dky_trigger_timing_formal
   logic                       tt_eb_accept_valid;
   trig_events_t               tt_cfg_events;
   logic [OUTSTANDING_W-1:0]   tt_cfg_outstanding;
+  logic                       tt_cfg_of_outstanding;
   logic [EVENT_ID_W-1:0]      tt_cfg_event_count;
   logic                       cal_inject;
 
@@ -48,33 +50,35 @@ module dky_trigger_timing_formal
     .LATENCY_DEPTH (LATENCY_DEPTH),
     .ACCEPT_DEPTH  (ACCEPT_DEPTH)
   ) u_tt (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .test_mode            (1'b0),
-    .pl_tt_phase          (pl_tt_phase),
-    .pl_tt_capture        (pl_tt_capture),
-    .pl_tt_start          (pl_tt_start),
-    .pl_tt_strobe_ok      (pl_tt_strobe_ok),
-    .pl_tt_fcmd_bcr       (pl_tt_fcmd_bcr),
-    .pl_tt_fcmd_ecr       (pl_tt_fcmd_ecr),
-    .pl_tt_fcmd_resync    (pl_tt_fcmd_resync),
-    .pl_tt_fcmd_cal       (pl_tt_fcmd_cal),
-    .pl_tt_fcmd_l1a       (pl_tt_fcmd_l1a),
-    .cfg_tt_mode          (cfg_tt_mode),
-    .cfg_tt_trig          (cfg_tt_trig),
-    .lb_tt_fill           (lb_tt_fill),
-    .lb_tt_writing        (lb_tt_writing),
-    .lf_tt_frame_done     (lf_tt_frame_done),
-    .eb_tt_accept_pop     (eb_tt_accept_pop),
-    .tt_all_xing          (tt_all_xing),
-    .tt_lane_ped_cal_gate (tt_lane_ped_cal_gate),
-    .tt_lane_ped_bcid     (tt_lane_ped_bcid),
-    .tt_eb_accept         (tt_eb_accept),
-    .tt_eb_accept_valid   (tt_eb_accept_valid),
-    .tt_cfg_events        (tt_cfg_events),
-    .tt_cfg_outstanding   (tt_cfg_outstanding),
-    .tt_cfg_event_count   (tt_cfg_event_count),
-    .cal_inject           (cal_inject)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .test_mode             (1'b0),
+    .pl_tt_phase           (pl_tt_phase),
+    .pl_tt_capture         (pl_tt_capture),
+    .pl_tt_start           (pl_tt_start),
+    .pl_tt_strobe_ok       (pl_tt_strobe_ok),
+    .pl_tt_fcmd_bcr        (pl_tt_fcmd_bcr),
+    .pl_tt_fcmd_ecr        (pl_tt_fcmd_ecr),
+    .pl_tt_fcmd_resync     (pl_tt_fcmd_resync),
+    .pl_tt_fcmd_cal        (pl_tt_fcmd_cal),
+    .pl_tt_fcmd_l1a        (pl_tt_fcmd_l1a),
+    .cfg_tt_mode           (cfg_tt_mode),
+    .cfg_tt_trig           (cfg_tt_trig),
+    .lb_tt_fill            (lb_tt_fill),
+    .lb_tt_writing         (lb_tt_writing),
+    .lf_tt_frame_done      (lf_tt_frame_done),
+    .lf_tt_frame_of        (lf_tt_frame_of),
+    .eb_tt_accept_pop      (eb_tt_accept_pop),
+    .tt_all_xing           (tt_all_xing),
+    .tt_lane_ped_cal_gate  (tt_lane_ped_cal_gate),
+    .tt_lane_ped_bcid      (tt_lane_ped_bcid),
+    .tt_eb_accept          (tt_eb_accept),
+    .tt_eb_accept_valid    (tt_eb_accept_valid),
+    .tt_cfg_events         (tt_cfg_events),
+    .tt_cfg_outstanding    (tt_cfg_outstanding),
+    .tt_cfg_of_outstanding (tt_cfg_of_outstanding),
+    .tt_cfg_event_count    (tt_cfg_event_count),
+    .cal_inject            (cal_inject)
   );
 
   // The accept decision, its ID and the queue handshake are internal
