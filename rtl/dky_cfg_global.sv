@@ -45,6 +45,7 @@ module dky_cfg_global
   localparam int STAGED_EDGE_RIGHT_1 = 15;
   localparam int STAGED_TP_CTRL = 16;
   localparam int STAGED_TP_THRESHOLD = 17;
+  localparam int STAGED_OF_CTRL = 18;
 
   typedef logic [NUM_STAGED-1:0][WORD_W-1:0] staged_words_t;
 
@@ -68,6 +69,7 @@ module dky_cfg_global
     mask[STAGED_EDGE_RIGHT_1] = 32'hFFFF_FFFF;
     mask[STAGED_TP_CTRL] = 32'h0000_0071;
     mask[STAGED_TP_THRESHOLD] = 32'h0000_0FFF;
+    mask[STAGED_OF_CTRL] = 32'h0000_0003;
     return mask;
   endfunction
 
@@ -129,6 +131,8 @@ module dky_cfg_global
     trig.cal_gate_len = words[STAGED_CAL][11:8];
     trig.ped_decim = words[STAGED_PEDESTAL][6:4];
     trig.tp_enable = words[STAGED_TP_CTRL][0];
+    trig.of_enable = words[STAGED_OF_CTRL][0];
+    trig.of_records_only = words[STAGED_OF_CTRL][1];
     return trig;
   endfunction
 

@@ -77,8 +77,8 @@ module dky_cfg_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_MISMATCH_LAST = 16'h00AC;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_STAGED_FIRST = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_STAGED_LAST = 16'h007C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TP_STAGED_FIRST = 16'h00C0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TP_STAGED_LAST = 16'h00C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TP_OF_STAGED_FIRST = 16'h00C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TP_OF_STAGED_LAST = 16'h00C8;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_CTRL = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_PED_HIGH = 16'h0088;
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_COUNT = 16'h008C;
@@ -170,7 +170,7 @@ module dky_cfg_regs
     assign request_byte_mask[8*byte_index+:8] = {8{request.wstrb[byte_index]}};
   end
 
-  // 0x40 to 0x7C are words 0 to 15, TP_CTRL and TP_THRESHOLD words 16 and 17
+  // 0x40 to 0x7C are words 0 to 15, TP_CTRL, TP_THRESHOLD and OF_CTRL words 16 to 18
   assign dec_staged_index = {request.addr[7], request.addr[5:2]};
   assign dec_shape_index = request.addr[ST_SHAPE_INDEX_W+1:2];
 
@@ -268,7 +268,7 @@ module dky_cfg_regs
           dec_read_value = WORD_W'(monitor_st_mismatch[request.addr[3:2]]);
         end else if (request.addr inside {[ADDR_GLOBAL_STAGED_FIRST:ADDR_GLOBAL_STAGED_LAST]}) begin
           dec_staged = 1'b1;
-        end else if (request.addr inside {[ADDR_TP_STAGED_FIRST : ADDR_TP_STAGED_LAST]}) begin
+        end else if (request.addr inside {[ADDR_TP_OF_STAGED_FIRST : ADDR_TP_OF_STAGED_LAST]}) begin
           dec_staged = 1'b1;
         end else if (request.addr inside {[ADDR_ST_CTRL : ADDR_ST_PED_HIGH]}) begin
           dec_st_word = 1'b1;

@@ -451,7 +451,7 @@ package dky_pkg;
   } st_events_t;
 
   // STAGED REGISTER TABLES
-  localparam int GLOBAL_STAGED = 18;  // ORBIT_LEN to EDGE_RIGHT_1, TP_CTRL, TP_THRESHOLD
+  localparam int GLOBAL_STAGED = 19;  // ORBIT_LEN to EDGE_RIGHT_1, TP_CTRL, TP_THRESHOLD, OF_CTRL
   localparam int GLOBAL_INDEX_W = 5;
   localparam int ST_WORDS = 7;  // ST_CTRL, ST_PED_LOW, ST_PED_HIGH, ST_EXPECT_0 to 3
   localparam int ST_WORD_INDEX_W = 3;

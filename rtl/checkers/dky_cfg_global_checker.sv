@@ -23,6 +23,7 @@ module dky_cfg_global_checker
 
   localparam int STAGED_TP_CTRL = 16;
   localparam int STAGED_TP_THRESHOLD = 17;
+  localparam int STAGED_OF_CTRL = 18;
 
   logic [2:0] copy_enable;
 
@@ -78,6 +79,19 @@ module dky_cfg_global_checker
       && cfg_tp_cfg.shift == $past(staged_q[STAGED_TP_CTRL][6:4])
   );
 
+  // OPTIMAL-FILTER SETTING
+  of_ctrl_at_stage_0: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !cfg_glb_commit_stage[0] |=> ($stable(cfg_tt_trig.of_enable)
+        && $stable(cfg_tt_trig.of_records_only))
+  );
+
+  of_ctrl_active_after_commit: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    cfg_glb_commit_done |=>
+      cfg_tt_trig.of_enable == $past(staged_q[STAGED_OF_CTRL][0])
+      && cfg_tt_trig.of_records_only == $past(staged_q[STAGED_OF_CTRL][1])
+  );
 
   // The capture-time copy of DECIM and the pedestal copy agree once a commit ends
   decim_copies_agree: assert property (
