@@ -37,3 +37,4 @@ rtl/checkers/dky_derandomizer_checker.sv
 rtl/checkers/dky_link_framer_checker.sv
 rtl/checkers/dky_link_walker_checker.sv
 rtl/checkers/dky_link_packer_checker.sv
+rtl/checkers/dky_optimal_filter_checker.sv
