@@ -16,7 +16,8 @@ PNR_UNITS ?= dky_phase_lock dky_apb_regs dky_commit_ctrl dky_cfg_staged dky_link
   dky_link_packer dky_self_test dky_monitor dky_cfg_global dky_link_framer dky_trigger_timing \
   dky_neighbor_keep dky_cfg_selftest dky_input_capture dky_cfg_regs dky_event_builder_lane \
   dky_event_builder dky_latency_buffer dky_derandomizer dky_pz_filter dky_pedestal_tracker \
-  dky_hit_finder dky_lane_history dky_channel_bank dky_lane dky_trigger_primitive
+  dky_hit_finder dky_lane_history dky_channel_bank dky_lane dky_trigger_primitive \
+  dky_optimal_filter
 
 # A unit's parameters for a reduced size, if any, are -G lines of syn/units/UNIT.f. A unit laid
 # out apart from its submodules names them in syn/units/UNIT.boxes: they stay black boxes in
