@@ -191,10 +191,12 @@ module dky_optimal_filter_checker
       |-> written_channel_q[read_count] == closed_order_q[read_count]
   );
 
-  // A frame ends when the next starts or the framer lets the event go
+  // A frame ends when the next starts or the framer lets the event go, which may be in
+  // the cycle of its last pop
   frame_ends_with_every_record: assert property (
     @(posedge clk) disable iff (!rst_n)
-    frame_open_q && (lf_of_frame_start || !lf_of_active) |-> pop_count_q == closed_count_q
+    frame_open_q && (lf_of_frame_start || !lf_of_active)
+      |-> pop_count_q + COUNT_W'(lf_of_record_pop && !lf_of_frame_start) == closed_count_q
   );
 
   // COVER POINTS

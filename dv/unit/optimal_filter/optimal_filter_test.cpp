@@ -205,6 +205,8 @@ class Bench {
         ++records_checked;
       }
       top_->lf_of_record_pop = pop;
+      // The framer may let the event go in the cycle of its last pop
+      if (pop && popped == channels.size() && idle_after && rng_() % 2) top_->lf_of_active = 0;
       step();
       top_->lf_of_record_pop = 0;
       top_->lf_of_item = 0;
