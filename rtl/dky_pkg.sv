@@ -456,5 +456,6 @@ package dky_pkg;
   localparam int ST_WORDS = 7;  // ST_CTRL, ST_PED_LOW, ST_PED_HIGH, ST_EXPECT_0 to 3
   localparam int ST_WORD_INDEX_W = 3;
   localparam int ST_SHAPE_INDEX_W = 6;
+  localparam int OF_WORD_INDEX_W = 6;  // OF_COEF word, and OF_SET_k in its low bits
 
 endpackage

@@ -45,5 +45,6 @@ rtl/dky_monitor.sv
 rtl/dky_cfg_staged.sv
 rtl/dky_cfg_global.sv
 rtl/dky_cfg_selftest.sv
+rtl/dky_cfg_optimal_filter.sv
 rtl/dky_cfg_regs.sv
 rtl/dky_top.sv

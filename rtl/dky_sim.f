@@ -25,6 +25,7 @@ rtl/checkers/dky_apb_regs_checker.sv
 rtl/checkers/dky_cfg_regs_checker.sv
 rtl/checkers/dky_cfg_global_checker.sv
 rtl/checkers/dky_cfg_selftest_checker.sv
+rtl/checkers/dky_cfg_optimal_filter_checker.sv
 rtl/checkers/dky_monitor_checker.sv
 rtl/checkers/dky_input_capture_checker.sv
 rtl/checkers/dky_lane_checker.sv
