@@ -22,9 +22,7 @@ module dky_cfg_regs
   /* verilator lint_on UNUSEDSIGNAL */
   input  trig_events_t                 tt_cfg_events,
   input  logic [OUTSTANDING_W-1:0]     tt_cfg_outstanding,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                         tt_cfg_of_outstanding,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [EVENT_ID_W-1:0]        tt_cfg_event_count,
   input  builder_events_t              eb_cfg_events,
   input  logic [DR_COUNT_W-1:0]        dr_cfg_high_water,
@@ -57,6 +55,7 @@ module dky_cfg_regs
   localparam int ALARM_LOW = 2;
   localparam int ALARM_HIGH = 4;
   localparam int CHAN_INDEX_COUNT = 256;
+  localparam int OF_SET_WORDS = (NUM_CHANNELS + OF_SET_PER_WORD - 1) / OF_SET_PER_WORD;
 
   // ADDRESS MAP
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
@@ -86,6 +85,11 @@ module dky_cfg_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_ST_EXPECT_LAST = 16'h009C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHAPE_FIRST = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHAPE_LAST = 16'h04FC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OF_TIME_MIN = 16'h00CC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OF_COEF_FIRST = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OF_COEF_LAST = 16'h05FC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OF_SET_FIRST = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OF_SET_LAST = ADDR_OF_SET_FIRST + APB_ADDR_W'(4 * (OF_SET_WORDS - 1));
   localparam logic [3:0] PAGE_CHANNEL = 4'h1;
   localparam logic [3:0] PAGE_SHADOW = 4'h2;
   localparam logic [3:0] PAGE_LANE_VALUE = 4'h3;
@@ -140,6 +144,12 @@ module dky_cfg_regs
   logic [ST_WORD_INDEX_W-1:0] dec_st_word_index;
   logic                 dec_shape;
   logic [ST_SHAPE_INDEX_W-1:0] dec_shape_index;
+  logic                 dec_of_coef;
+  logic                 dec_of_set;
+  logic                 dec_of_time_min;
+  logic                 dec_of_direct;
+  logic [OF_WORD_INDEX_W-1:0] dec_of_index;
+  logic                 dec_of_refused;
   logic                 dec_channel;
   logic                 dec_channel_ok;
   logic                 dec_channel_waits;
@@ -155,6 +165,10 @@ module dky_cfg_regs
   logic [NUM_SHADOW-1:0][ST_COUNT_W-1:0]        monitor_st_mismatch;
   logic [WORD_W-1:0]                            selftest_word_value;
   logic [WORD_W-1:0]                            selftest_shape_value;
+  logic [WORD_W-1:0]                            of_coef_value;
+  logic [WORD_W-1:0]                            of_set_value;
+  logic [WORD_W-1:0]                            of_time_min_value;
+  logic                                         of_busy;
   logic                                         commit_pending;
 
   assign request = apb_cfg_req;
@@ -173,6 +187,7 @@ module dky_cfg_regs
   // 0x40 to 0x7C are words 0 to 15, TP_CTRL, TP_THRESHOLD and OF_CTRL words 16 to 18
   assign dec_staged_index = {request.addr[7], request.addr[5:2]};
   assign dec_shape_index = request.addr[ST_SHAPE_INDEX_W+1:2];
+  assign dec_of_index = request.addr[OF_WORD_INDEX_W+1:2];
 
   // ST_CTRL to ST_PED_HIGH are words 0 to 2, ST_EXPECT_0 to 3 are words 3 to 6
   assign dec_st_word_index = request.addr[4]
@@ -192,6 +207,9 @@ module dky_cfg_regs
     dec_staged = 1'b0;
     dec_st_word = 1'b0;
     dec_shape = 1'b0;
+    dec_of_coef = 1'b0;
+    dec_of_set = 1'b0;
+    dec_of_time_min = 1'b0;
     unique case (request.addr)
       ADDR_ID: begin
         dec_read_ok = 1'b1;
@@ -217,6 +235,7 @@ module dky_cfg_regs
       ADDR_STATUS: begin
         dec_read_ok = 1'b1;
         dec_read_value = WORD_W'({
+          of_busy,
           tt_cfg_outstanding,
           alarm,
           tt_cfg_xing.back_end_active,
@@ -259,6 +278,12 @@ module dky_cfg_regs
         dec_read_ok = 1'b1;
         dec_read_value = monitor_st_count;
       end
+      ADDR_OF_TIME_MIN: begin
+        dec_read_ok = 1'b1;
+        dec_write_ok = 1'b1;
+        dec_of_time_min = 1'b1;
+        dec_read_value = of_time_min_value;
+      end
       default: begin
         if (request.addr inside {[ADDR_COUNTER_FIRST : ADDR_COUNTER_LAST]}) begin
           dec_read_ok = 1'b1;
@@ -279,6 +304,16 @@ module dky_cfg_regs
         end else if (request.addr inside {[ADDR_SHAPE_FIRST : ADDR_SHAPE_LAST]}) begin
           dec_shape = 1'b1;
           dec_read_value = selftest_shape_value;
+        end else if (request.addr inside {[ADDR_OF_COEF_FIRST : ADDR_OF_COEF_LAST]}) begin
+          dec_of_coef = 1'b1;
+          dec_read_ok = 1'b1;
+          dec_write_ok = 1'b1;
+          dec_read_value = of_coef_value;
+        end else if (request.addr inside {[ADDR_OF_SET_FIRST : ADDR_OF_SET_LAST]}) begin
+          dec_of_set = 1'b1;
+          dec_read_ok = 1'b1;
+          dec_write_ok = 1'b1;
+          dec_read_value = of_set_value;
         end else begin
           dec_global = 1'b0;
         end
@@ -295,6 +330,11 @@ module dky_cfg_regs
   end
 
   assign dec_run_mode_refused = dec_run_mode && request.wstrb[0] && (request.wdata[1:0] == 2'd3);
+
+  // Direct OF writes are refused while an event may use the tables
+  assign of_busy = cfg_tt_trig.of_enable || tt_cfg_of_outstanding;
+  assign dec_of_direct = dec_of_coef || dec_of_set || dec_of_time_min;
+  assign dec_of_refused = dec_of_direct && of_busy;
 
   // CHANNEL DECODE
   always_comb begin
@@ -348,7 +388,7 @@ module dky_cfg_regs
   assign accept_bus = accept && dec_channel && dec_channel_ok && dec_route.present;
   assign accept_local = accept && !accept_bus;
   assign local_error = request.write
-      ? (!dec_global || !dec_write_ok || dec_run_mode_refused)
+      ? (!dec_global || !dec_write_ok || dec_run_mode_refused || dec_of_refused)
       : (!dec_global || !dec_read_ok);
 
   // WRITE EFFECTS
@@ -424,6 +464,30 @@ module dky_cfg_regs
     .stc_cfg_tmr_corrected (selftest_corrected),
     .cfg_st_cfg            (cfg_st_cfg),
     .cfg_st_shapes         (cfg_st_shapes)
+  );
+
+  // OPTIMAL-FILTER REGISTERS
+  logic of_corrected;
+
+  dky_cfg_optimal_filter #(
+    .NUM_CHANNELS (NUM_CHANNELS)
+  ) u_optimal_filter (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .test_mode              (test_mode),
+    .cfg_ofc_coef_write     (write_local && dec_of_coef),
+    .cfg_ofc_set_write      (write_local && dec_of_set),
+    .cfg_ofc_time_min_write (write_local && dec_of_time_min),
+    .cfg_ofc_index          (dec_of_index),
+    .cfg_ofc_wdata          (request.wdata),
+    .cfg_ofc_byte_mask      (request_byte_mask),
+    .ofc_cfg_coef_value     (of_coef_value),
+    .ofc_cfg_set_value      (of_set_value),
+    .ofc_cfg_time_min_value (of_time_min_value),
+    .ofc_cfg_tmr_corrected  (of_corrected),
+    .cfg_of_coef            (cfg_of_coef),
+    .cfg_of_set             (cfg_of_set),
+    .cfg_of_time_min        (cfg_of_time_min)
   );
 
   // COMMIT
@@ -527,7 +591,7 @@ module dky_cfg_regs
     .dr_mon_corrected       (dr_cfg_corrected),
     .dr_mon_uncorrectable   (dr_cfg_uncorrectable),
     .lane_mon_tmr_corrected (lane_cfg_tmr_corrected),
-    .cfg_mon_tmr_corrected  ({selftest_corrected, global_corrected}),
+    .cfg_mon_tmr_corrected  ({of_corrected, selftest_corrected, global_corrected}),
     .pl_mon_phase_error     (pl_cfg_phase_error),
     .pl_mon_realign         (pl_cfg_realign),
     .st_mon_events          (st_cfg_events),
@@ -538,11 +602,6 @@ module dky_cfg_regs
     .mon_cfg_st_count       (monitor_st_count),
     .mon_cfg_st_mismatch    (monitor_st_mismatch)
   );
-
-  // OPTIMAL-FILTER REGISTERS
-  assign cfg_of_coef = '0;
-  assign cfg_of_set = '0;
-  assign cfg_of_time_min = OF_TIME_MIN_W'(OF_TIME_MIN_RESET);
 
   assign alarm = |monitor_sticky[ALARM_HIGH:ALARM_LOW];
   assign cfg_lf_selftest_alarm = monitor_sticky[STICKY_SELFTEST];

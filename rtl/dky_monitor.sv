@@ -16,7 +16,7 @@ module dky_monitor
   input  logic [4:0]                   dr_mon_corrected,
   input  logic [4:0]                   dr_mon_uncorrectable,
   input  logic [NUM_LANES-1:0]         lane_mon_tmr_corrected,
-  input  logic [1:0]                   cfg_mon_tmr_corrected,
+  input  logic [2:0]                   cfg_mon_tmr_corrected,
   input  logic                         pl_mon_phase_error,
   input  logic                         pl_mon_realign,
   input  st_events_t                   st_mon_events,
@@ -62,7 +62,8 @@ module dky_monitor
   logic [STEP_W-1:0]                   tmr_corrections;
 
   always_comb begin
-    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected[0]) + STEP_W'(cfg_mon_tmr_corrected[1]);
+    tmr_corrections = STEP_W'(cfg_mon_tmr_corrected[0]) + STEP_W'(cfg_mon_tmr_corrected[1])
+        + STEP_W'(cfg_mon_tmr_corrected[2]);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       tmr_corrections = tmr_corrections + STEP_W'(lane_mon_tmr_corrected[lane]);
     end

@@ -42,7 +42,18 @@ module dky_cfg_regs_checker
   input logic                         dec_global,
   input logic                         dec_channel,
   input logic                         dec_channel_ok,
-  input logic                         dec_run_mode_refused
+  input logic                         dec_run_mode_refused,
+  input logic                         write_local,
+  input logic                         of_busy,
+  input logic                         dec_of_coef,
+  input logic                         dec_of_set,
+  input logic                         dec_of_time_min,
+  input logic                         dec_of_direct,
+  input logic                         dec_of_refused,
+  input logic                         of_corrected,
+  input of_coef_table_t               cfg_of_coef,
+  input of_set_table_t                cfg_of_set,
+  input logic [OF_TIME_MIN_W-1:0]     cfg_of_time_min
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -194,6 +205,40 @@ module dky_cfg_regs_checker
         ##CFGBUS_LATENCY lane_cfg_rsp[$past(cfg_lane_req.lane, CFGBUS_LATENCY)].valid
   );
 
+  // OPTIMAL-FILTER REGISTERS
+  // A write taken in cycle a lands at the edge that ends a + 1, so a refusal or a busy
+  // cycle a is seen in the values of a + 2 against a + 1
+  logic of_write_refused;
+
+  assign of_write_refused = accept && apb_cfg_req.write && dec_of_refused;
+
+  of_refused_raises_error: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    of_write_refused |=> (cfg_apb_rsp.ready && cfg_apb_rsp.slverr)
+  );
+
+  of_refused_changes_nothing: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    of_write_refused |-> ##2 ($stable(cfg_of_coef) && $stable(cfg_of_set)
+        && $stable(cfg_of_time_min))
+  );
+
+  of_write_only_when_idle: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (write_local && dec_of_direct) |-> !of_busy
+  );
+
+  of_tables_still_while_busy: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    of_busy |-> ##2 ($stable(cfg_of_coef) && $stable(cfg_of_set) && $stable(cfg_of_time_min))
+  );
+
+  of_busy_in_status: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (accept && !apb_cfg_req.write && apb_cfg_req.addr == APB_ADDR_W'('h10)) |=>
+        cfg_apb_rsp.rdata[9] == $past(of_busy)
+  );
+
   // COVER POINTS
   logic cover_coef_write;
 
@@ -262,6 +307,22 @@ module dky_cfg_regs_checker
   logic cover_commit_kept;
 
   initial cover_awake = 1'b0;
+
+  // Kind of a refused direct OF write
+  logic [1:0] cover_of_refused_kind;
+  logic       cover_records_only_q;
+
+  assign cover_of_refused_kind = dec_of_coef ? 2'd1
+      : dec_of_set ? 2'd2
+      : dec_of_time_min ? 2'd3 : 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_records_only_q <= 1'b0;
+    end else begin
+      cover_records_only_q <= cfg_tt_trig.of_records_only;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -343,6 +404,16 @@ module dky_cfg_regs_checker
       bins cycle_before = {2'd1};
       bins same_cycle = {2'd2};
       bins cycle_after = {2'd3};
+    }
+    of_write_refused: coverpoint cover_of_refused_kind iff (rst_n && of_write_refused) {
+      bins coefficient = {2'd1};
+      bins of_set = {2'd2};
+      bins time_min = {2'd3};
+    }
+    tmr_correction_optimal_filter: coverpoint of_corrected iff (rst_n) {bins hit = {1'b1};}
+    commit_sets_records_only: coverpoint cfg_tt_trig.of_records_only && !cover_records_only_q
+        iff (rst_n) {
+      bins hit = {1'b1};
     }
     reset_with_commit_pending: coverpoint cover_commit_kept iff (!rst_n && cover_awake) {
       bins hit = {1'b1};
