@@ -29,6 +29,8 @@
 #define DKY_EDGE_RIGHT_1            0x007Cu
 #define DKY_TP_CTRL                 0x00C0u
 #define DKY_TP_THRESHOLD            0x00C4u
+#define DKY_OF_CTRL                 0x00C8u
+#define DKY_OF_TIME_MIN             0x00CCu
 
 /* SELF-TEST */
 #define DKY_ST_CTRL                 0x0080u
@@ -38,6 +40,15 @@
 #define DKY_ST_EXPECT(j)            (0x0090u + 4u * (uint32_t)(j))
 #define DKY_ST_MISMATCH(j)          (0x00A0u + 4u * (uint32_t)(j))
 #define DKY_ST_SHAPE(s, i)          (0x0400u + 4u * (16u * (uint32_t)(s) + (uint32_t)(i)))
+
+/* OPTIMAL FILTER, set s is 0..3, coefficient i is 0..7, OF_SET_k exists for k < DKY_OF_SET_WORDS */
+#define DKY_OF_SETS                 4u
+#define DKY_OF_TAPS                 8u
+#define DKY_OF_COEF_A(s, i)         (0x0500u + 0x40u * (uint32_t)(s) + 4u * (uint32_t)(i))
+#define DKY_OF_COEF_B(s, i)         (0x0520u + 0x40u * (uint32_t)(s) + 4u * (uint32_t)(i))
+#define DKY_OF_SET(k)               (0x0600u + 4u * (uint32_t)(k))
+#define DKY_OF_SET_WORDS(n)         (((uint32_t)(n) + 15u) / 16u)
+#define DKY_OF_SET_OF_CHANNEL(ch)   DKY_OF_SET((uint32_t)(ch) / 16u)
 
 /* COUNTERS AND READBACK */
 #define DKY_ACCEPTED                0x0100u
@@ -105,6 +116,7 @@
 #define DKY_STATUS_ALARM                    0x00000008u
 #define DKY_STATUS_OUTSTANDING_SHIFT        4
 #define DKY_STATUS_OUTSTANDING_MASK         0x000001F0u
+#define DKY_STATUS_OF_BUSY                  0x00000200u
 
 #define DKY_STICKY_STROBE_PHASE             0x00000001u
 #define DKY_STICKY_REALIGN                  0x00000002u
@@ -194,6 +206,25 @@
 #define DKY_TP_THRESHOLD_SHIFT              0
 #define DKY_TP_THRESHOLD_MASK               0x00000FFFu
 #define DKY_TP_THRESHOLD_RESET              4u
+
+#define DKY_OF_CTRL_ENABLE_SHIFT            0
+#define DKY_OF_CTRL_ENABLE_MASK             0x00000001u
+#define DKY_OF_CTRL_RECORDS_ONLY_SHIFT      1
+#define DKY_OF_CTRL_RECORDS_ONLY_MASK       0x00000002u
+#define DKY_OF_CTRL_RESET                   0u
+
+#define DKY_OF_TIME_MIN_SHIFT               0
+#define DKY_OF_TIME_MIN_MASK                0x0001FFFFu
+#define DKY_OF_TIME_MIN_RESET               400u
+
+/* OF_COEF holds S3.12, so 0x1000 is 1.0 */
+#define DKY_OF_COEF_MASK                    0x0000FFFFu
+#define DKY_OF_COEF_ONE                     0x00001000u
+#define DKY_OF_COEF_RESET                   0u
+
+#define DKY_OF_SET_SHIFT(ch)                (2 * ((ch) % 16))
+#define DKY_OF_SET_MASK(ch)                 (0x3u << DKY_OF_SET_SHIFT(ch))
+#define DKY_OF_SET_RESET                    0u
 
 #define DKY_ST_CTRL_ENABLE_SHIFT            0
 #define DKY_ST_CTRL_ENABLE_MASK             0x00000001u
