@@ -580,6 +580,18 @@ module dky_cfg_regs
   assign cfg_apb_rsp = response_q;
 
   // MONITOR
+  // Scrub reports take a register on their way to the counter, because the RUN_MODE load that
+  // cancels a report comes straight from the request decode
+  logic [2:0] cfg_corrected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_corrected_q <= '0;
+    end else begin
+      cfg_corrected_q <= {of_corrected, selftest_corrected, global_corrected};
+    end
+  end
+
   dky_monitor #(
     .NUM_LANES(NUM_LANES)
   ) u_monitor (
@@ -591,7 +603,7 @@ module dky_cfg_regs
     .dr_mon_corrected       (dr_cfg_corrected),
     .dr_mon_uncorrectable   (dr_cfg_uncorrectable),
     .lane_mon_tmr_corrected (lane_cfg_tmr_corrected),
-    .cfg_mon_tmr_corrected  ({of_corrected, selftest_corrected, global_corrected}),
+    .cfg_mon_tmr_corrected  (cfg_corrected_q),
     .pl_mon_phase_error     (pl_cfg_phase_error),
     .pl_mon_realign         (pl_cfg_realign),
     .st_mon_events          (st_cfg_events),
