@@ -188,6 +188,18 @@ module dky_cfg_regs
   assign dec_staged_index = {request.addr[7], request.addr[5:2]};
   assign dec_shape_index = request.addr[ST_SHAPE_INDEX_W+1:2];
   assign dec_of_index = request.addr[OF_WORD_INDEX_W+1:2];
+  assign dec_of_coef = request.addr inside {[ADDR_OF_COEF_FIRST : ADDR_OF_COEF_LAST]};
+  assign dec_of_set = request.addr inside {[ADDR_OF_SET_FIRST : ADDR_OF_SET_LAST]};
+  assign dec_of_time_min = request.addr == ADDR_OF_TIME_MIN;
+
+  // The OF tables join the read data with one OR, off the chain of address ranges
+  logic [WORD_W-1:0] of_read_value;
+  logic [WORD_W-1:0] read_value;
+
+  assign of_read_value = ({WORD_W{dec_of_coef}} & of_coef_value)
+      | ({WORD_W{dec_of_set}} & of_set_value)
+      | ({WORD_W{dec_of_time_min}} & of_time_min_value);
+  assign read_value = dec_read_value | of_read_value;
 
   // ST_CTRL to ST_PED_HIGH are words 0 to 2, ST_EXPECT_0 to 3 are words 3 to 6
   assign dec_st_word_index = request.addr[4]
@@ -207,9 +219,6 @@ module dky_cfg_regs
     dec_staged = 1'b0;
     dec_st_word = 1'b0;
     dec_shape = 1'b0;
-    dec_of_coef = 1'b0;
-    dec_of_set = 1'b0;
-    dec_of_time_min = 1'b0;
     unique case (request.addr)
       ADDR_ID: begin
         dec_read_ok = 1'b1;
@@ -281,8 +290,6 @@ module dky_cfg_regs
       ADDR_OF_TIME_MIN: begin
         dec_read_ok = 1'b1;
         dec_write_ok = 1'b1;
-        dec_of_time_min = 1'b1;
-        dec_read_value = of_time_min_value;
       end
       default: begin
         if (request.addr inside {[ADDR_COUNTER_FIRST : ADDR_COUNTER_LAST]}) begin
@@ -304,16 +311,9 @@ module dky_cfg_regs
         end else if (request.addr inside {[ADDR_SHAPE_FIRST : ADDR_SHAPE_LAST]}) begin
           dec_shape = 1'b1;
           dec_read_value = selftest_shape_value;
-        end else if (request.addr inside {[ADDR_OF_COEF_FIRST : ADDR_OF_COEF_LAST]}) begin
-          dec_of_coef = 1'b1;
+        end else if (dec_of_coef || dec_of_set) begin
           dec_read_ok = 1'b1;
           dec_write_ok = 1'b1;
-          dec_read_value = of_coef_value;
-        end else if (request.addr inside {[ADDR_OF_SET_FIRST : ADDR_OF_SET_LAST]}) begin
-          dec_of_set = 1'b1;
-          dec_read_ok = 1'b1;
-          dec_write_ok = 1'b1;
-          dec_read_value = of_set_value;
         end else begin
           dec_global = 1'b0;
         end
@@ -567,7 +567,7 @@ module dky_cfg_regs
     end else if (accept_local) begin
       response_q.ready <= 1'b1;
       response_q.slverr <= local_error;
-      response_q.rdata <= (request.write || local_error) ? '0 : dec_read_value;
+      response_q.rdata <= (request.write || local_error) ? '0 : read_value;
     end else if (bus_answer) begin
       response_q.ready <= 1'b1;
       response_q.slverr <= 1'b0;
