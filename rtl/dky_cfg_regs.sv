@@ -400,7 +400,10 @@ module dky_cfg_regs
   logic [STICKY_W-1:0]   sticky_clear_q;
 
   assign write_local = accept_local && request.write && !local_error;
-  assign mode_write = write_local && dec_run_mode && request.wstrb[0];
+  // A RUN_MODE load cancels a scrub report of its group in the same cycle, so its enable is
+  // decoded straight from the request, ahead of the counter
+  assign mode_write = request.valid && request.write && !bus_busy_q && !response_q.ready
+      && (request.addr == ADDR_RUN_MODE) && request.wstrb[0] && (request.wdata[1:0] != 2'd3);
   assign mode_write_value = run_mode_e'(request.wdata[1:0]);
   assign commit_request = write_local && dec_commit && request.wstrb[0] && request.wdata[0];
 
@@ -580,18 +583,6 @@ module dky_cfg_regs
   assign cfg_apb_rsp = response_q;
 
   // MONITOR
-  // Scrub reports take a register on their way to the counter, because the RUN_MODE load that
-  // cancels a report comes straight from the request decode
-  logic [2:0] cfg_corrected_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_corrected_q <= '0;
-    end else begin
-      cfg_corrected_q <= {of_corrected, selftest_corrected, global_corrected};
-    end
-  end
-
   dky_monitor #(
     .NUM_LANES(NUM_LANES)
   ) u_monitor (
@@ -603,7 +594,7 @@ module dky_cfg_regs
     .dr_mon_corrected       (dr_cfg_corrected),
     .dr_mon_uncorrectable   (dr_cfg_uncorrectable),
     .lane_mon_tmr_corrected (lane_cfg_tmr_corrected),
-    .cfg_mon_tmr_corrected  (cfg_corrected_q),
+    .cfg_mon_tmr_corrected  ({of_corrected, selftest_corrected, global_corrected}),
     .pl_mon_phase_error     (pl_cfg_phase_error),
     .pl_mon_realign         (pl_cfg_realign),
     .st_mon_events          (st_cfg_events),
