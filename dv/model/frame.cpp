@@ -69,8 +69,10 @@ size_t words_for(size_t bits) { return (bits + 31) / 32; }
 std::vector<uint32_t> encode_frame(const Params& params, const Event& event) {
   std::vector<uint32_t> words;
   const uint32_t count = uint32_t(event.shipped.size());
-  words.push_back(0xDCu << 24 | 1u << 20 | uint32_t(event.window) << 16 |
-                  uint32_t(event.offset) << 13 | uint32_t(event.keep_all) << 12 | (count & 0xFF));
+  const bool records_only = event.of_enable && event.records_only;
+  words.push_back(0xDCu << 24 | 1u << 20 | uint32_t(event.window) << 16 | uint32_t(event.offset) << 13 |
+                  uint32_t(event.keep_all) << 12 | uint32_t(records_only) << 9 | uint32_t(event.of_enable) << 8 |
+                  (count & 0xFF));
   words.push_back(event.id & 0xFFFFFF);
   words.push_back((event.bcid & 0xFFF) << 20 | (event.orbit & 0xFFFFF));
 
@@ -80,9 +82,13 @@ std::vector<uint32_t> encode_frame(const Params& params, const Event& event) {
 
   BitWriter flags(words);
   for (const auto& ch : event.shipped) flags.put(uint32_t(ch.saturated) << 1 | uint32_t(ch.pileup), 2);
-  BitWriter payload(words);
-  for (const auto& ch : event.shipped)
-    for (uint16_t sample : ch.samples) payload.put(sample & 0x3FFF, 14);
+  if (!records_only) {
+    BitWriter payload(words);
+    for (const auto& ch : event.shipped)
+      for (uint16_t sample : ch.samples) payload.put(sample & 0x3FFF, 14);
+  }
+  if (event.of_enable)
+    for (const auto& ch : event.shipped) words.push_back(ch.record);
 
   const uint32_t status = uint32_t(event.truncated) | uint32_t(event.partial) << 1 |
                           uint32_t(event.dropped_before) << 2 | uint32_t(event.ecc_uncorrectable) << 3 |
@@ -101,8 +107,14 @@ bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Even
     return false;
   }
   const uint32_t h0 = words[0];
-  if (h0 >> 24 != 0xDC || (h0 >> 20 & 0xF) != 1 || (h0 >> 8 & 0xF) != 0 || (words[1] >> 24) != 0) {
+  if (h0 >> 24 != 0xDC || (h0 >> 20 & 0xF) != 1 || (h0 >> 10 & 3) != 0 || (words[1] >> 24) != 0) {
     error = "bad marker, version or zero field in the header";
+    return false;
+  }
+  event.of_enable = h0 >> 8 & 1;
+  event.records_only = h0 >> 9 & 1;
+  if (event.records_only && !event.of_enable) {
+    error = "records-only bit without the OF bit";
     return false;
   }
   event.window = int(h0 >> 16 & 0xF);
@@ -127,8 +139,10 @@ bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Even
   }
 
   const size_t flag_words = words_for(2 * count);
-  const size_t payload_words = words_for(14 * count * size_t(event.window));
-  const size_t total = 3 + bitmap_words + flag_words + payload_words + 2;
+  const size_t payload_bits = event.records_only ? 0 : 14 * count * size_t(event.window);
+  const size_t payload_words = words_for(payload_bits);
+  const size_t record_words = event.of_enable ? count : 0;
+  const size_t total = 3 + bitmap_words + flag_words + payload_words + record_words + 2;
   if (words.size() != total) {
     error = "frame length " + std::to_string(words.size()) + " where the header implies " + std::to_string(total);
     return false;
@@ -145,14 +159,17 @@ bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Even
 
   BitReader flags(words, 3 + bitmap_words);
   BitReader payload(words, 3 + bitmap_words + flag_words);
+  const size_t first_record = 3 + bitmap_words + flag_words + payload_words;
   event.shipped.clear();
-  for (int channel : channels) {
+  for (size_t k = 0; k < channels.size(); k++) {
     ShippedChannel ch;
-    ch.channel = channel;
+    ch.channel = channels[k];
     const uint32_t pair = flags.get(2);
     ch.saturated = pair >> 1;
     ch.pileup = pair & 1;
-    for (int i = 0; i < event.window; i++) ch.samples.push_back(uint16_t(payload.get(14)));
+    if (!event.records_only)
+      for (int i = 0; i < event.window; i++) ch.samples.push_back(uint16_t(payload.get(14)));
+    if (event.of_enable) ch.record = words[first_record + k];
     event.shipped.push_back(ch);
   }
 
@@ -163,7 +180,7 @@ bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Even
     return (words[first + words_for(bits) - 1] & ((1u << spare) - 1)) == 0;
   };
   if (!padded_zero(3 + bitmap_words, 2 * count) ||
-      !padded_zero(3 + bitmap_words + flag_words, 14 * count * size_t(event.window))) {
+      !padded_zero(3 + bitmap_words + flag_words, payload_bits)) {
     error = "padding bits not zero";
     return false;
   }
@@ -175,6 +192,35 @@ bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Even
   event.selftest = t0 >> 4 & 1;
   event.ecc_corrected = t0 >> 5 & 1;
   return true;
+}
+
+// OPTIMAL-FILTER RECORDS
+OfRecord of_record(const std::vector<uint16_t>& samples, const int16_t* a, const int16_t* b, bool saturated,
+                   int time_min) {
+  OfRecord record;
+  for (size_t i = 0; i < samples.size() && i < 8; i++) {
+    record.sum_a += int64_t(a[i]) * int64_t(samples[i]);
+    record.sum_f += int64_t(b[i]) * int64_t(samples[i]);
+  }
+
+  // Floor division by 1024 is an arithmetic shift
+  const int64_t energy = (record.sum_a + 512) >> 10;
+  record.energy = int(std::clamp<int64_t>(energy, -131072, 131071));
+  record.saturated = saturated;
+  record.time_invalid = saturated || record.energy < time_min || record.energy < 1;
+  if (!record.time_invalid) {
+    const __int128 magnitude = record.sum_f < 0 ? -__int128(record.sum_f) : __int128(record.sum_f);
+    const __int128 q = (512 * magnitude + record.sum_a) / (2 * __int128(record.sum_a));
+    record.tau = record.sum_f >= 0 ? int(std::min<__int128>(q, 2047)) : int(-std::min<__int128>(q, 2048));
+  }
+  record.word = (uint32_t(record.energy) & 0x3FFFF) << 14 | (uint32_t(record.tau) & 0xFFF) << 2 |
+                uint32_t(record.time_invalid) << 1 | uint32_t(saturated);
+  return record;
+}
+
+OfRecord of_record(const OfTable& table, const ShippedChannel& channel) {
+  const int set = table.set_of(channel.channel);
+  return of_record(channel.samples, table.a[set], table.b[set], channel.saturated, table.time_min);
 }
 
 // FILTER AND PEDESTAL

@@ -71,11 +71,57 @@ uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
     case reg::STATUS: {
       const bool alarm = selftest.status_at(cycle).sticky || memory_alarm(cycle);
       return uint32_t(n >= 0) | uint32_t(pending) << 1 | uint32_t(n >= 0 && back_end[size_t(n)]) << 2 |
-             uint32_t(alarm) << 3 | outstanding << 4;
+             uint32_t(alarm) << 3 | outstanding << 4 | uint32_t(of_busy(cycle)) << 9;
     }
     default: break;
   }
+  if (reg_info(params_, address).direct) return of_table_read(params_, of_table_at(cycle), address);
   return 0;
+}
+
+// OPTIMAL FILTER
+bool Model::of_busy(uint64_t cycle) const {
+  auto later = std::lower_bound(crossings.begin(), crossings.end(), cycle,
+                                [](const CrossingInput& in, uint64_t at) { return in.capture_cycle < at; });
+  const int64_t n = int64_t(later - crossings.begin()) - 1;
+  bool enable = false;
+  if (n >= 0 && !config_of_.empty()) {
+    enable = active_[size_t(config_of_[std::min(size_t(n), config_of_.size() - 1)])].second.of_enable;
+  } else {
+    for (const auto& [from, value] : of_unlocked_)
+      if (from <= cycle) enable = value;
+  }
+  if (enable) return true;
+  for (size_t i = 0; i < events.size() && i < accept_cycle_.size(); i++)
+    if (events[i].of_enable && accept_cycle_[i] + 2 < cycle && (i >= frame_done.size() || frame_done[i] >= cycle))
+      return true;
+  return false;
+}
+
+OfTable Model::of_table_at(uint64_t cycle) const {
+  for (size_t i = of_tables_.size(); i-- > 0;)
+    if (of_tables_[i].first <= cycle) return of_tables_[i].second;
+  OfTable table;
+  table.set.assign(size_t(params_.channels), 0);
+  return table;
+}
+
+// Direct writes in order, each refused when the filter is busy in the cycle before its last
+void Model::of_pass() {
+  OfTable table;
+  table.set.assign(size_t(params_.channels), 0);
+  of_tables_.assign(1, {0, table});
+  of_refused.assign(writes.size(), 0);
+  for (size_t i = 0; i < writes.size(); i++) {
+    const ApbWrite& write = writes[i];
+    if (!reg_info(params_, write.address).direct) continue;
+    if (write.cycle >= 1 && of_busy(write.cycle - 1)) {
+      of_refused[i] = 1;
+      continue;
+    }
+    of_table_write(params_, table, write.address, write.data, write.strobe);
+    of_tables_.push_back({write.cycle + 1, table});
+  }
 }
 
 // A sticky bit of a memory error holds until a STICKY write that clears it ends its access
@@ -94,6 +140,7 @@ bool Model::memory_alarm(uint64_t cycle) const {
 void Model::run() {
   run_record = {crossings.size(), writes.size()};
   timing_pass();
+  of_pass();
   selftest.schedule(*this);
   lane_pass();
   selftest.judge(*this);
@@ -123,6 +170,7 @@ void Model::timing_pass() {
   event_count.assign(count, 0);
   back_end.assign(count, 0);
   accept_cycle_.clear();
+  of_unlocked_.clear();
   accepted = rejected_mode = rejected_full = rejected_spacing = 0;
 
   int run_mode = MODE_OFF;
@@ -168,6 +216,7 @@ void Model::timing_pass() {
         if (write.cycle <= first_strobe) {
           active_.back().second = decode_config(params_, staged);
           commits.push_back({write.cycle, -1});
+          of_unlocked_.push_back({write.cycle + 1, active_.back().second.of_enable});
         } else {
           commit_pending = true;
           commit_cycle = write.cycle;
@@ -306,6 +355,8 @@ void Model::timing_pass() {
         event.window = config.w_minus_1 + 1;
         event.offset = std::min(config.offset, event.window - 1);
         event.keep_all = config.keep_all;
+        event.of_enable = config.of_enable;
+        event.records_only = config.of_enable && config.of_records_only;
         event.dropped_before = dropped;
         dropped = false;
         have_last_accept = true;
@@ -854,7 +905,8 @@ std::pair<int, int> Model::high_water_bounds(uint64_t c, uint64_t x, const std::
 void Model::build_events() {
   const int lanes = params_.lanes();
   const int64_t count = int64_t(crossings.size());
-  for (Event& event : events) {
+  for (size_t e = 0; e < events.size(); e++) {
+    Event& event = events[e];
     event.shipped.clear();
     event.partial = false;
     for (int l = 0; l < lanes; l++) {
@@ -879,6 +931,13 @@ void Model::build_events() {
     }
     std::sort(event.shipped.begin(), event.shipped.end(),
               [](const ShippedChannel& a, const ShippedChannel& b) { return a.channel < b.channel; });
+
+    // Records with the direct registers of the decision cycle, which no write changes until
+    // the frame has left
+    if (event.of_enable) {
+      const OfTable table = of_table_at(accept_cycle_[e] + 2);
+      for (ShippedChannel& ch : event.shipped) ch.record = of_record(table, ch).word;
+    }
   }
 }
 

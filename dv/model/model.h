@@ -37,6 +37,7 @@ struct RegInfo {
   bool staged = false;
   uint32_t mask = 0;   // defined bits
   uint32_t reset = 0;  // reset value of the defined bits
+  bool direct = false; // direct OF register, refused while the optimal filter is busy
   int channel = -1;    // channel index of a per-channel register
   uint32_t offset = 0; // offset inside the channel block
 };
@@ -54,6 +55,7 @@ constexpr uint32_t EDGE_LEFT_0 = 0x0070, EDGE_RIGHT_0 = 0x0078;
 constexpr uint32_t ST_CTRL = 0x0080, ST_PED_LOW = 0x0084, ST_PED_HIGH = 0x0088, ST_COUNT = 0x008C;
 constexpr uint32_t ST_EXPECT_0 = 0x0090, ST_MISMATCH_0 = 0x00A0, ST_SHAPE = 0x0400;
 constexpr uint32_t TP_CTRL = 0x00C0, TP_THRESHOLD = 0x00C4;
+constexpr uint32_t OF_CTRL = 0x00C8, OF_TIME_MIN = 0x00CC, OF_COEF = 0x0500, OF_SET = 0x0600;
 constexpr uint32_t ACCEPTED = 0x0100, REJECTED_MODE = 0x0104, REJECTED_FULL = 0x0108;
 constexpr uint32_t REJECTED_SPACING = 0x010C, TRUNCATED_EVENTS = 0x0110;
 constexpr uint32_t DR_HIGH_WATER = 0x0134, BCID = 0x0138, ORBIT = 0x013C;
@@ -64,6 +66,9 @@ constexpr uint32_t CH_COEF_G = 0x10, CH_NEIGHBORS_0 = 0x14, CH_NEIGHBORS_1 = 0x1
 constexpr uint32_t CH_PEDESTAL = 0x0, CH_NOISE = 0x4, CH_HIT_COUNT = 0x8, CH_STATUS = 0xC;
 inline uint32_t channel(int index, uint32_t offset) { return CH_BASE + CH_STRIDE * index + offset; }
 inline uint32_t lane_value(int index, uint32_t offset) { return LANE_BASE + LANE_STRIDE * index + offset; }
+inline uint32_t of_coef_a(int set, int tap) { return OF_COEF + 0x40 * uint32_t(set) + 4 * uint32_t(tap); }
+inline uint32_t of_coef_b(int set, int tap) { return OF_COEF + 0x20 + 0x40 * uint32_t(set) + 4 * uint32_t(tap); }
+inline uint32_t of_set(int word) { return OF_SET + 4 * uint32_t(word); }  // channels 16 word to 16 word + 15
 }  // namespace reg
 
 // CONFIGURATION
@@ -93,6 +98,7 @@ struct Config {
   int64_t st_ped_low = 0, st_ped_high = 0xFFFFFF;
   bool tp_enable = false;
   int tp_shift = 0, tp_threshold = 4;
+  bool of_enable = false, of_records_only = false;
   std::vector<ChannelConfig> channel;  // by channel index: physics then shadow 0..3
 
   ChannelConfig& of_index(const Params& params, int index);
@@ -133,7 +139,8 @@ struct ApbWrite {
 struct ShippedChannel {
   int channel;
   bool saturated, pileup;
-  std::vector<uint16_t> samples;
+  std::vector<uint16_t> samples;  // empty when decoded from a records-only frame
+  uint32_t record = 0;            // OF record word of an event with OF
 };
 
 struct Event {
@@ -143,6 +150,7 @@ struct Event {
   int window = 5, offset = 2;
   bool keep_all = false, dropped_before = false, partial = false, truncated = false;
   bool ecc_uncorrectable = false, selftest = false, ecc_corrected = false;
+  bool of_enable = false, records_only = false;  // as active for the trigger crossing
   std::vector<ShippedChannel> shipped;
   std::vector<bool> lane_writing, lane_covered;
 };
@@ -151,6 +159,30 @@ std::vector<uint32_t> encode_frame(const Params& params, const Event& event);
 bool decode_frame(const Params& params, const std::vector<uint32_t>& words, Event& event,
                   std::string& error);
 uint32_t crc32(const std::vector<uint32_t>& words, size_t count);
+
+// OPTIMAL FILTER
+// Direct OF registers as held in one cycle: coefficients as raw S3.12 values, the set index of
+// every physics channel and OF_TIME_MIN
+struct OfTable {
+  int16_t a[4][8] = {}, b[4][8] = {};
+  std::vector<uint8_t> set;  // by physics channel, empty reads as set 0
+  int time_min = 400;
+  int set_of(int channel) const { return size_t(channel) < set.size() ? set[size_t(channel)] : 0; }
+};
+
+struct OfRecord {
+  int64_t sum_a = 0, sum_f = 0;  // S_A and S_F
+  int energy = 0, tau = 0;       // E and tau, as signed values
+  bool time_invalid = true, saturated = false;
+  uint32_t word = 0;
+};
+
+// Record of one channel from its window samples in time order, a set's W used taps and its flag
+OfRecord of_record(const std::vector<uint16_t>& samples, const int16_t* a, const int16_t* b, bool saturated,
+                   int time_min);
+OfRecord of_record(const OfTable& table, const ShippedChannel& channel);
+uint32_t of_table_read(const Params& params, const OfTable& table, uint32_t address);  // direct register value
+void of_table_write(const Params& params, OfTable& table, uint32_t address, uint32_t data, uint32_t strobe);
 
 // TRIGGER PRIMITIVES
 constexpr uint32_t TP_MARKER = 0xB5;
@@ -283,6 +315,17 @@ class Model {
   Config config_at(int64_t crossing) const;
   int64_t outstanding_at(uint64_t cycle) const;
 
+  // OPTIMAL FILTER
+  // STATUS[9] in a cycle: the ENABLE active for the crossing whose period holds it (before lock,
+  // the value of the last unlocked commit before it), or an event with OF outstanding, from the
+  // cycle after its decision cycle through the cycle in which the link takes its last word. A
+  // write to a direct OF register that ends in cycle c is refused when the filter is busy in
+  // c - 1. of_refused holds, for every recorded write, whether it is refused.
+  bool of_busy(uint64_t cycle) const;
+  std::vector<uint8_t> of_refused;  // [write]
+  OfTable of_table_at(uint64_t cycle) const;  // direct OF registers as held in a cycle
+  bool refused(size_t write) const { return write < of_refused.size() && of_refused[write]; }
+
   std::vector<int64_t> commit_crossings() const;  // crossing B of every commit while locked
 
   // Commits in write order. An unlocked commit has no crossing B and completes in its own cycle.
@@ -314,6 +357,9 @@ class Model {
   bool commit_waiting_ = false;  // a commit whose crossing B had not come by the last crossing
   uint64_t commit_waiting_cycle_ = 0;
   std::vector<uint64_t> accept_cycle_;
+  std::vector<std::pair<uint64_t, bool>> of_unlocked_;  // first cycle and ENABLE of each unlocked commit
+  std::vector<std::pair<uint64_t, OfTable>> of_tables_;  // first cycle of each direct-register state
+  void of_pass();
 };
 
 }  // namespace dky

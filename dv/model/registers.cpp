@@ -1,4 +1,6 @@
 // Register map decode and configuration snapshots of the reference model.
+#include <algorithm>
+
 #include "model.h"
 
 namespace dky {
@@ -26,6 +28,12 @@ static RegInfo make(RegAccess access, bool staged, uint32_t mask, uint32_t reset
   return info;
 }
 
+static RegInfo make_direct(uint32_t mask, uint32_t reset) {
+  RegInfo info = make(REG_RW, false, mask, reset);
+  info.direct = true;
+  return info;
+}
+
 static bool channel_exists(const Params& params, int index) {
   return (index >= 0 && index < params.channels) || (index >= 128 && index < 132);
 }
@@ -41,7 +49,7 @@ RegInfo reg_info(const Params& params, uint32_t address) {
     case reg::BUILD: return make(REG_RO, false, 0x03FFFFFF, build);
     case reg::RUN_MODE: return make(REG_RW, false, 0x3, 0);
     case reg::COMMIT: return make(REG_RW, false, 0x1, 0);
-    case reg::STATUS: return make(REG_RO, false, 0x1FF, 0);
+    case reg::STATUS: return make(REG_RO, false, 0x3FF, 0);
     case reg::STICKY: return make(REG_W1C, false, 0x1FF, 0);
     case reg::COUNTER_CLEAR: return make(REG_WO, false, 0, 0);
     case reg::ORBIT_LEN: return make(REG_RW, true, 0xFFF, 3564);
@@ -65,6 +73,8 @@ RegInfo reg_info(const Params& params, uint32_t address) {
     case 0xA0: case 0xA4: case 0xA8: case 0xAC: return make(REG_RO, false, 0xFFFF, 0);
     case reg::TP_CTRL: return make(REG_RW, true, 0x71, 0);
     case reg::TP_THRESHOLD: return make(REG_RW, true, 0xFFF, 4);
+    case reg::OF_CTRL: return make(REG_RW, true, 0x3, 0);
+    case reg::OF_TIME_MIN: return make_direct(0x1FFFF, 400);
     case reg::DR_HIGH_WATER: return make(REG_RO, false, 0x1FF, 0);
     case reg::BCID: return make(REG_RO, false, 0xFFF, 0);
     case reg::ORBIT: return make(REG_RO, false, 0xFFFFF, 0);
@@ -75,6 +85,16 @@ RegInfo reg_info(const Params& params, uint32_t address) {
   if (address >= 0x100 && address <= 0x130) return make(REG_RO, false, 0xFFFFFFFF, 0);
   if (address >= reg::ST_SHAPE && address < reg::ST_SHAPE + 0x100)
     return make(REG_RW, true, 0x3FFF, 0);
+
+  // Direct OF registers. Only the OF_SET words of the build's channels exist, and the bits of
+  // channels past the last one read 0.
+  if (address >= reg::OF_COEF && address < reg::OF_COEF + 0x100) return make_direct(0xFFFF, 0);
+  if (address >= reg::OF_SET && address < reg::OF_SET + 0x20) {
+    const int word = int(address - reg::OF_SET) / 4;
+    if (word >= (params.channels + 15) / 16) return RegInfo();
+    const int present = std::min(16, params.channels - 16 * word);
+    return make_direct(present == 16 ? 0xFFFFFFFFu : (1u << (2 * present)) - 1, 0);
+  }
 
   // Per-channel configuration
   if (address >= reg::CH_BASE && address < reg::CH_BASE + reg::CH_STRIDE * 132) {
@@ -117,6 +137,47 @@ RegInfo reg_info(const Params& params, uint32_t address) {
     return info;
   }
   return RegInfo();
+}
+
+// DIRECT OF REGISTERS
+uint32_t of_table_read(const Params& params, const OfTable& table, uint32_t address) {
+  address &= 0xFFFC;
+  if (address == reg::OF_TIME_MIN) return uint32_t(table.time_min);
+  if (address >= reg::OF_COEF && address < reg::OF_COEF + 0x100) {
+    const uint32_t offset = address - reg::OF_COEF;
+    const int set = int(offset / 0x40), tap = int(offset % 0x20 / 4);
+    return uint16_t(offset % 0x40 < 0x20 ? table.a[set][tap] : table.b[set][tap]);
+  }
+  if (address >= reg::OF_SET && address < reg::OF_SET + 0x20) {
+    const int word = int(address - reg::OF_SET) / 4;
+    uint32_t value = 0;
+    for (int j = 0; j < 16; j++)
+      if (16 * word + j < params.channels) value |= uint32_t(table.set_of(16 * word + j) & 3) << (2 * j);
+    return value;
+  }
+  return 0;
+}
+
+// Applies an accepted write, byte lanes with their strobe low keeping their value
+void of_table_write(const Params& params, OfTable& table, uint32_t address, uint32_t data, uint32_t strobe) {
+  address &= 0xFFFC;
+  const RegInfo info = reg_info(params, address);
+  if (!info.direct) return;
+  uint32_t lanes = 0;
+  for (int b = 0; b < 4; b++)
+    if (strobe >> b & 1) lanes |= 0xFFu << (8 * b);
+  const uint32_t value = ((of_table_read(params, table, address) & ~lanes) | (data & lanes)) & info.mask;
+  if (address == reg::OF_TIME_MIN) {
+    table.time_min = int(value);
+  } else if (address < reg::OF_SET) {
+    const uint32_t offset = address - reg::OF_COEF;
+    const int set = int(offset / 0x40), tap = int(offset % 0x20 / 4);
+    (offset % 0x40 < 0x20 ? table.a[set][tap] : table.b[set][tap]) = int16_t(uint16_t(value));
+  } else {
+    const int word = int(address - reg::OF_SET) / 4;
+    if (table.set.size() < size_t(params.channels)) table.set.resize(size_t(params.channels), 0);
+    for (int j = 0; j < 16 && 16 * word + j < params.channels; j++) table.set[size_t(16 * word + j)] = uint8_t(value >> (2 * j) & 3);
+  }
 }
 
 // CONFIGURATION DECODE
@@ -177,6 +238,8 @@ Config decode_config(const Params& params, const std::map<uint32_t, uint32_t>& r
   config.tp_enable = value(reg::TP_CTRL) & 1;
   config.tp_shift = int(value(reg::TP_CTRL) >> 4 & 7);
   config.tp_threshold = int(value(reg::TP_THRESHOLD));
+  config.of_enable = value(reg::OF_CTRL) & 1;
+  config.of_records_only = value(reg::OF_CTRL) >> 1 & 1;
 
   config.channel.resize(size_t(params.channels + 4));
   for (int k = 0; k < params.channels + 4; k++) {
