@@ -695,3 +695,73 @@ void Bench::commit() {
 }
 
 }  // namespace dky
+
+// OPTIMAL FILTER
+namespace dky {
+
+static void of_direct_write(Bench& bench, uint32_t address, uint32_t data) {
+  const ApbResult result = bench.write(address, data);
+  if (result.error) {
+    char text[96];
+    std::snprintf(text, sizeof text, "direct OF write of 0x%08X to 0x%04X refused", data, address);
+    bench.error(text);
+  }
+}
+
+void Bench::of_write_coefficients(int set, const int16_t a[8], const int16_t b[8]) {
+  for (int i = 0; i < 8; i++) {
+    of_direct_write(*this, reg::of_coef_a(set, i), uint16_t(a[i]));
+    of_direct_write(*this, reg::of_coef_b(set, i), uint16_t(b[i]));
+    of_table.a[set][i] = a[i];
+    of_table.b[set][i] = b[i];
+  }
+}
+
+void Bench::of_write_set_indices(const std::vector<uint8_t>& set_of_channel) {
+  of_table.set.assign(size_t(params.channels), 0);
+  for (int c = 0; c < params.channels && size_t(c) < set_of_channel.size(); c++)
+    of_table.set[size_t(c)] = set_of_channel[size_t(c)] & 3;
+  for (int word = 0; word < (params.channels + 15) / 16; word++) {
+    uint32_t value = 0;
+    for (int j = 0; j < 16 && 16 * word + j < params.channels; j++)
+      value |= uint32_t(of_table.set[size_t(16 * word + j)]) << (2 * j);
+    of_direct_write(*this, reg::of_set(word), value);
+  }
+}
+
+void Bench::of_write_time_min(uint32_t value) {
+  of_direct_write(*this, reg::OF_TIME_MIN, value);
+  of_table.time_min = int(value & 0x1FFFF);
+}
+
+void Bench::of_write_table(const OfTable& table) {
+  for (int s = 0; s < 4; s++) of_write_coefficients(s, table.a[s], table.b[s]);
+  of_write_set_indices(table.set);
+  of_write_time_min(uint32_t(table.time_min));
+}
+
+void Bench::of_control(bool enable, bool records_only) {
+  write(reg::OF_CTRL, uint32_t(enable) | uint32_t(records_only) << 1);
+  commit();
+}
+
+bool Bench::of_busy() { return read(reg::STATUS).data >> 9 & 1; }
+
+void Bench::of_wait_idle(uint64_t limit) {
+  const uint64_t end = cycle + limit;
+  while (of_busy()) {
+    if (cycle > end) throw Failure("STATUS[9] still 1 past the wait limit");
+    steps(10);
+  }
+}
+
+void Bench::of_program(const OfTable& table, bool enable, bool records_only) {
+  if (of_busy()) {
+    of_control(false, false);
+    of_wait_idle();
+  }
+  of_write_table(table);
+  of_control(enable, records_only);
+}
+
+}  // namespace dky

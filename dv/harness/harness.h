@@ -185,6 +185,22 @@ class Bench {
   bool bcid_set_since_commit = false;  // a BCR or RESYNC sent since the COMMIT write
   void commit();  // write COMMIT and wait until it reads back zero
 
+  // Optimal filter. The direct OF registers (coefficients, set indices, OF_TIME_MIN) take a
+  // write only while STATUS[9] reads 0, and each helper below that writes them reports a
+  // refused write (PSLVERR) as a test error. of_program() is the whole sequence: when the
+  // filter is busy it commits ENABLE = 0 and waits for STATUS[9] to read 0, then writes the
+  // table, writes OF_CTRL and commits. The model predicts every record from the recorded writes,
+  // so a test needs no other call to check the OF sections.
+  void of_write_coefficients(int set, const int16_t a[8], const int16_t b[8]);
+  void of_write_set_indices(const std::vector<uint8_t>& set_of_channel);  // every word the build has
+  void of_write_time_min(uint32_t value);
+  void of_write_table(const OfTable& table);  // the three above, every set
+  void of_control(bool enable, bool records_only);  // OF_CTRL and a commit
+  bool of_busy();                                   // STATUS[9] read over APB
+  void of_wait_idle(uint64_t limit = 100000);       // fails when STATUS[9] stays 1 past the limit
+  void of_program(const OfTable& table, bool enable, bool records_only);
+  OfTable of_table;  // last table written through these helpers
+
   // Link sink
   ReadyPattern ready_pattern = READY_ALWAYS;
   double ready_probability = 0.6;

@@ -24,8 +24,10 @@ static std::string hex(uint32_t value) {
 
 // FRAME COMPARISON
 namespace {
-bool same_channel(const ShippedChannel& a, const ShippedChannel& b) {
-  return a.channel == b.channel && a.saturated == b.saturated && a.pileup == b.pileup && a.samples == b.samples;
+// A records-only frame carries no samples, and a frame without OF no record
+bool same_channel(const ShippedChannel& seen, const ShippedChannel& want, const Event& event) {
+  return seen.channel == want.channel && seen.saturated == want.saturated && seen.pileup == want.pileup &&
+         (event.records_only || seen.samples == want.samples) && (!event.of_enable || seen.record == want.record);
 }
 
 // Per lane, the shipped channels must be the first ones of the predicted lane list
@@ -41,7 +43,7 @@ std::string compare_channels(const Params& params, const Event& predicted, const
       return "lane " + std::to_string(l) + " shipped " + std::to_string(got.size()) + " channels, expected " +
              std::to_string(want.size());
     for (size_t i = 0; i < got.size(); i++) {
-      if (!same_channel(*got[i], *want[i]))
+      if (!same_channel(*got[i], *want[i], predicted))
         return "channel " + std::to_string(got[i]->channel) + " of lane " + std::to_string(l) +
                " differs from the prediction (expected channel " + std::to_string(want[i]->channel) + ")";
     }
@@ -107,6 +109,11 @@ ScoreboardResult check_against_model(Bench& bench) {
     }
     if (seen.window != want.window || seen.offset != want.offset || seen.keep_all != want.keep_all) {
       bench.error(name + ": window, offset or keep-all differs");
+      continue;
+    }
+    if (seen.of_enable != want.of_enable || seen.records_only != want.records_only) {
+      bench.error(name + ": H0[9:8] " + std::to_string(frame.words[0] >> 8 & 3) + ", expected " +
+                  std::to_string(int(want.records_only) << 1 | int(want.of_enable)));
       continue;
     }
     if (seen.dropped_before != want.dropped_before || seen.ecc_uncorrectable || seen.ecc_corrected ||
