@@ -399,6 +399,216 @@ void return_at_realignment(Bench& bench) {
   check_equal(bench, model.returned[n + 1][size_t(params.slot_of_index(128))], 0, "realigned return: shadow slot");
 }
 
+
+// OPTIMAL-FILTER WORKED EXAMPLES
+// The frame example with set 0 of a = (-1.0, 1.0), b = (-0.5, 0.5) and OF_TIME_MIN at 400
+void of_frame_examples(Bench& bench) {
+  dky::Params params;
+  dky::OfTable table;
+  table.a[0][0] = int16_t(0xF000);
+  table.a[0][1] = 0x1000;
+  table.b[0][0] = int16_t(0xF800);
+  table.b[0][1] = 0x0800;
+  dky::Event event;
+  event.id = 5;
+  event.bcid = 100;
+  event.orbit = 3;
+  event.window = 2;
+  event.offset = 1;
+  event.of_enable = true;
+  event.shipped = {{1, false, false, {1000, 1200}}, {7, true, false, {16383, 900}}};
+
+  const dky::OfRecord first = dky::of_record(table, event.shipped[0]);
+  check_equal(bench, first.sum_a, 819200, "OF example channel 1 S_A");
+  check_equal(bench, first.energy, 800, "OF example channel 1 E");
+  check_equal(bench, first.sum_f, 409600, "OF example channel 1 S_F");
+  check_equal(bench, first.tau, 128, "OF example channel 1 tau");
+  check_equal(bench, first.time_invalid, 0, "OF example channel 1 time valid");
+  const dky::OfRecord second = dky::of_record(table, event.shipped[1]);
+  check_equal(bench, second.sum_a, -63418368, "OF example channel 7 S_A");
+  check_equal(bench, second.energy, -61932, "OF example channel 7 E");
+  check_equal(bench, second.time_invalid, 1, "OF example channel 7 time invalid");
+  check_equal(bench, second.tau, 0, "OF example channel 7 tau");
+  event.shipped[0].record = first.word;
+  event.shipped[1].record = second.word;
+
+  const std::vector<uint32_t> with_records = {0xDC122102, 0x00000005, 0x06400003, 0x00000082, 0x00000000,
+                                              0x00000000, 0x00000000, 0x20000000, 0x0FA04B0F, 0xFFC38400,
+                                              0x00C80200, 0xC3850003, 0x000E0000, 0x22056AEE};
+  const std::vector<uint32_t> records_only = {0xDC122302, 0x00000005, 0x06400003, 0x00000082, 0x00000000,
+                                              0x00000000, 0x00000000, 0x20000000, 0x00C80200, 0xC3850003,
+                                              0x000C0000, 0xC09EDF9B};
+  if (dky::encode_frame(params, event) != with_records)
+    bench.error("OF worked example does not match the specification");
+  event.records_only = true;
+  if (dky::encode_frame(params, event) != records_only)
+    bench.error("records-only worked example does not match the specification");
+
+  // Decoded back, with the records and without the samples of a records-only frame
+  for (const auto* words : {&with_records, &records_only}) {
+    dky::Event decoded;
+    std::string problem;
+    const bool only = words == &records_only;
+    if (!dky::decode_frame(params, *words, decoded, problem)) {
+      bench.error("OF worked example does not decode: " + problem);
+      continue;
+    }
+    if (!decoded.of_enable || decoded.records_only != only || decoded.shipped.size() != 2 ||
+        decoded.shipped[0].record != 0x00C80200 || decoded.shipped[1].record != 0xC3850003 ||
+        decoded.shipped[1].samples.size() != (only ? 0u : 2u))
+      bench.error("OF worked example decodes to other records or sections");
+  }
+
+  // Records-only without the OF bit is no frame
+  auto broken = records_only;
+  broken[0] &= ~0x100u;
+  broken.back() = dky::crc32(broken, broken.size() - 1);
+  dky::Event decoded;
+  std::string problem;
+  if (dky::decode_frame(params, broken, decoded, problem)) bench.error("H0[9] without H0[8] decoded");
+
+  // No channel: both bits still set, no payload and no OF section
+  dky::Event empty;
+  empty.of_enable = empty.records_only = true;
+  const auto words = dky::encode_frame(params, empty);
+  check_equal(bench, int64_t(words.size()), 9, "words of an empty records-only frame");
+  check_equal(bench, words[0] >> 8 & 3, 3, "H0[9:8] of an empty records-only frame");
+  if (!dky::decode_frame(params, words, decoded, problem)) bench.error("empty OF frame does not decode: " + problem);
+}
+
+// RECORD ARITHMETIC
+// Rounding, clamps and the time rule at their edges
+void of_record_cases(Bench& bench) {
+  auto record = [](std::vector<uint16_t> x, std::vector<int> a, std::vector<int> b, bool saturated, int time_min) {
+    int16_t ta[8] = {}, tb[8] = {};
+    for (size_t i = 0; i < a.size(); i++) ta[i] = int16_t(a[i]);
+    for (size_t i = 0; i < b.size(); i++) tb[i] = int16_t(b[i]);
+    return dky::of_record(x, ta, tb, saturated, time_min);
+  };
+
+  // E rounds half up: S_A of -512 gives 0, -513 gives -1, 511 gives 0, 512 gives 1
+  check_equal(bench, record({512}, {-1}, {}, false, 0).energy, 0, "E of S_A -512");
+  check_equal(bench, record({513}, {-1}, {}, false, 0).energy, -1, "E of S_A -513");
+  check_equal(bench, record({511}, {1}, {}, false, 0).energy, 0, "E of S_A 511");
+  check_equal(bench, record({511}, {1}, {}, false, 0).time_invalid, 1, "time of E 0 with OF_TIME_MIN 0");
+  const dky::OfRecord one = record({512}, {1}, {0}, false, 0);
+  check_equal(bench, one.energy, 1, "E of S_A 512");
+  check_equal(bench, one.time_invalid, 0, "time of E 1 with OF_TIME_MIN 0");
+  check_equal(bench, one.word, 1u << 14, "record of E 1, tau 0");
+
+  // Energy saturates at the field, and tau is taken from the full sums
+  const std::vector<uint16_t> full(8, 16383);
+  const dky::OfRecord high = record(full, std::vector<int>(8, 0x7FFF), std::vector<int>(8, 0x7FFF), false, 0);
+  check_equal(bench, high.sum_a, int64_t(8) * 0x7FFF * 16383, "S_A of the largest sum");
+  check_equal(bench, high.energy, 131071, "E clamped high");
+  check_equal(bench, high.tau, 256, "tau of S_F = S_A");
+  const dky::OfRecord low = record(full, std::vector<int>(8, -0x8000), {}, false, 0);
+  check_equal(bench, low.energy, -131072, "E clamped low");
+  check_equal(bench, low.word, 0x80000002u, "record of E -131072, invalid time");
+
+  // tau rounds half away from zero and clamps at 2047 and -2048
+  check_equal(bench, record({1000}, {4096}, {16}, false, 0).tau, 1, "tau of one");
+  check_equal(bench, record({1000}, {8192}, {16}, false, 0).tau, 1, "tau of 0.5 rounds away");
+  check_equal(bench, record({1000}, {8192}, {-16}, false, 0).tau, -1, "tau of -0.5 rounds away");
+  check_equal(bench, record({1000}, {8192}, {-15}, false, 0).tau, 0, "tau of -0.47");
+  check_equal(bench, record({1000}, {4096}, {0x7FFF}, false, 0).tau, 2047, "tau clamped high");
+  check_equal(bench, record({1000}, {4096}, {-0x8000}, false, 0).tau, -2048, "tau clamped low");
+  check_equal(bench, record({1000}, {4096}, {-0x8000}, false, 0).word >> 2 & 0xFFF, 0x800, "tau -2048 field");
+  check_equal(bench, record({1000}, {4096}, {-4096}, false, 0).tau, -256, "tau of -1 crossing");
+
+  // The time rule: E at OF_TIME_MIN is valid, one below is not, a saturated channel never is
+  check_equal(bench, record({400}, {4096}, {1024}, false, 1600).time_invalid, 0, "E at OF_TIME_MIN");
+  check_equal(bench, record({400}, {4096}, {1024}, false, 1601).time_invalid, 1, "E below OF_TIME_MIN");
+  const dky::OfRecord saturated = record({400}, {4096}, {1024}, true, 0);
+  check_equal(bench, saturated.word, 1600u << 14 | 3u, "record of a saturated channel");
+
+  // Taps past W are not used
+  check_equal(bench, record({100, 200}, {4096, 4096, 4096}, {}, false, 0).sum_a, 4096 * 300, "taps past W");
+}
+
+// DIRECT REGISTERS, BUSY AND REFUSED WRITES ON A SCRIPTED RECORDING
+// Two OF events at crossings 30 and 45 with frames done at cycles 600 and 700, and ENABLE
+// committed off for crossing B = 50, whose capture cycle is 650
+void of_scripted_busy(Bench& bench) {
+  namespace reg = dky::reg;
+  dky::Params params;
+  dky::Model model(params);
+  model.writes.push_back({1, reg::of_coef_a(0, 0), 0x1000, 0xF});
+  model.writes.push_back({1, reg::ORBIT_LEN, 50, 0xF});
+  model.writes.push_back({1, reg::LATENCY, 20, 0xF});
+  model.writes.push_back({1, reg::WINDOW, 0x124, 0xF});
+  model.writes.push_back({2, reg::of_set(0), 0x4, 0xF});
+  model.writes.push_back({3, reg::OF_TIME_MIN, 0xFFFFFF10, 0x1});
+  model.writes.push_back({3, reg::OF_CTRL, 1, 0xF});
+  model.writes.push_back({4, reg::COMMIT, 1, 0xF});
+  model.writes.push_back({5, reg::of_coef_a(0, 1), 0x1000, 0xF});  // busy from cycle 5 on, so taken
+  model.writes.push_back({6, reg::of_coef_a(0, 2), 0x1000, 0xF});  // refused
+  model.writes.push_back({7, reg::RUN_MODE, dky::MODE_RUN, 0xF});
+  model.writes.push_back({450, reg::OF_CTRL, 0, 0xF});
+  model.writes.push_back({451, reg::COMMIT, 1, 0xF});
+  model.writes.push_back({651, reg::of_coef_a(0, 3), 0x1000, 0xF});  // refused, ENABLE of crossing 49
+  model.writes.push_back({660, reg::of_coef_a(0, 3), 0x1000, 0xF});  // refused, second event outstanding
+  model.writes.push_back({701, reg::of_coef_a(0, 3), 0x1000, 0xF});  // refused, its last word in 700
+  model.writes.push_back({702, reg::of_coef_a(0, 4), 0x1000, 0xF});  // taken
+  for (int n = 0; n < 80; n++) {
+    dky::CrossingInput input;
+    input.capture_cycle = 100 + 11 * uint64_t(n);
+    input.samples.assign(size_t(params.channels), 400);
+    input.l1a = n == 30 || n == 45;
+    model.crossings.push_back(input);
+  }
+  model.frame_done = {600, 700};
+  model.run();
+
+  const bool refused[] = {false, false, false, false, false, false, false, false, false, true,
+                          false, false, false, true, true, true, false};
+  for (size_t i = 0; i < model.writes.size(); i++)
+    check_equal(bench, model.refused(i), refused[i], "refusal of scripted write " + std::to_string(i));
+  const struct {
+    uint64_t cycle;
+    bool busy;
+  } busy[] = {{4, false}, {5, true}, {100, true}, {650, true}, {651, true}, {700, true}, {701, false}};
+  for (const auto& [cycle, value] : busy) {
+    check_equal(bench, model.of_busy(cycle), value, "OF busy in cycle " + std::to_string(cycle));
+    check_equal(bench, model.register_in(reg::STATUS, cycle) >> 9 & 1, value,
+                "STATUS[9] in cycle " + std::to_string(cycle));
+  }
+  check_equal(bench, model.register_in(reg::OF_TIME_MIN, 10), 0x110, "OF_TIME_MIN after a byte write");
+  check_equal(bench, model.register_in(reg::of_coef_a(0, 1), 10), 0x1000, "coefficient taken before busy");
+  check_equal(bench, model.register_in(reg::of_coef_a(0, 2), 10), 0, "coefficient of a refused write");
+  check_equal(bench, model.register_in(reg::of_coef_a(0, 4), 703), 0x1000, "coefficient written when idle");
+  check_equal(bench, model.register_in(reg::of_set(0), 10), 0x4, "OF_SET_0");
+
+  // Keep-all ships every channel: channel 0 with a = (1, 1), channel 1 with the empty set 1
+  check_equal(bench, int64_t(model.events.size()), 2, "scripted OF events");
+  for (const dky::Event& event : model.events) {
+    if (!event.of_enable || event.records_only || event.shipped.size() != size_t(params.channels)) {
+      bench.error("scripted OF event not framed with OF over every channel");
+      continue;
+    }
+    check_equal(bench, event.shipped[0].record, 3200u << 14, "record of channel 0");
+    check_equal(bench, event.shipped[1].record, 2, "record of channel 1");
+    const auto words = dky::encode_frame(params, event);
+    check_equal(bench, int64_t(words.size()), 3 + 4 + 8 + 280 + 128 + 2, "words of a frame with OF");
+  }
+}
+
+// OF_SET WORDS OF THE REDUCED BUILDS
+void of_set_words(Bench& bench) {
+  dky::Params reduced;
+  reduced.channels = 32;
+  dky::Params partial;
+  partial.channels = 100;
+  check_equal(bench, dky::reg_info(reduced, dky::reg::of_set(1)).mask, 0xFFFFFFFF, "second OF_SET word at 32 channels");
+  check_equal(bench, dky::reg_info(reduced, dky::reg::of_set(2)).access, dky::REG_NONE, "third OF_SET word at 32 channels");
+  check_equal(bench, dky::reg_info(partial, dky::reg::of_set(6)).mask, 0xFF, "seventh OF_SET word at 100 channels");
+  check_equal(bench, dky::reg_info(partial, dky::reg::of_set(7)).access, dky::REG_NONE, "eighth OF_SET word at 100 channels");
+  dky::OfTable table;
+  dky::of_table_write(partial, table, dky::reg::of_set(6), 0xFFFFFFFF, 0xF);
+  check_equal(bench, dky::of_table_read(partial, table, dky::reg::of_set(6)), 0xFF, "absent channels read 0");
+  check_equal(bench, table.set_of(99), 3, "set index of channel 99");
+}
+
 }  // namespace
 
 // MODEL SELF-TEST
@@ -412,4 +622,8 @@ DKY_TEST(model_selftest) {
   decimated_run(bench);
   return_to_run(bench);
   return_at_realignment(bench);
+  of_frame_examples(bench);
+  of_record_cases(bench);
+  of_scripted_busy(bench);
+  of_set_words(bench);
 }
