@@ -631,7 +631,7 @@ int Bench::wait_bound(uint32_t address, bool write) const {
   if (write && staged && commit_written && strobing_ &&
       cycle - commit_cycle < uint64_t(11 * (2 * orbit_length + 10) + 8 + 22))
     return commit_bound();
-  if (address < 0x200) return 2;
+  if (address < 0x200 || (address >= reg::OF_COEF && address < reg::OF_SET + 0x20)) return 2;
   return 6;
 }
 
