@@ -153,7 +153,7 @@ std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
 
 // BENCH
 Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
-    : params(build), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
+    : params(build), seed(seed), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
   top = new Vdky_top(context, "top");
   stop_on_error = context->commandArgsPlusMatch("stop_on_error")[0] != '\0';
   top->clk = 0;

@@ -115,6 +115,7 @@ class Bench {
   ~Bench();
 
   Params params;
+  uint64_t seed;  // of the run, for generators kept apart from random
   Random random;
   TowerMap map;
   AdcBank adc;

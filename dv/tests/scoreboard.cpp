@@ -262,7 +262,7 @@ void check_readback(Bench& bench) {
   const bool rejected = model.rejected_mode + model.rejected_full + model.rejected_spacing > 0;
   const uint32_t sticky = uint32_t(model.bcr_misaligned > 0) << 6 | uint32_t(truncated > 0) << 7 | uint32_t(rejected) << 8;
   const std::pair<uint32_t, uint32_t> expected[] = {
-      {reg::STATUS, 1},
+      {reg::STATUS, 1u | uint32_t(last.of_enable) << 9},
       {reg::STICKY, sticky},
       {reg::TRUNCATED_EVENTS, uint32_t(truncated)},
       {review::LB_CORRECTED, 0},

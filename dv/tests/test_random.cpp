@@ -237,6 +237,74 @@ void random_commit(Bench& bench, RunState& state) {
   state.commits++;
 }
 
+// OPTIMAL FILTER
+// Drawn from a generator of its own, seeded from the run's seed, so that a seed without OF keeps
+// the stimulus that it had before the filter existed
+struct OfState {
+  bool on = false, enabled = false, records_only = false;
+  int changes = 0;
+};
+
+int16_t random_coefficient(dky::Random& random) {
+  const double pick = random.uniform();
+  if (pick < 0.1) return int16_t(-0x8000);
+  if (pick < 0.2) return 0x7FFF;
+  if (pick < 0.5) return int16_t(random.range(-0x8000, 0x7FFF));
+  return int16_t(random.range(-0x1800, 0x1800));
+}
+
+// Baseline-free over the W taps in use: the last of them is minus the sum of the others, drawn
+// again until that fits in 16 bits. At W = 1 that leaves the tap 0.
+void draw_taps(dky::Random& random, int16_t* taps, int window, bool baseline_free) {
+  for (;;) {
+    int64_t sum = 0;
+    for (int i = 0; i < 8; i++) {
+      taps[i] = random_coefficient(random);
+      if (i < window - 1) sum += taps[i];
+    }
+    if (!baseline_free) return;
+    if (-sum >= -0x8000 && -sum <= 0x7FFF) {
+      taps[window - 1] = int16_t(-sum);
+      return;
+    }
+  }
+}
+
+dky::OfTable draw_of_table(dky::Random& random, const dky::Params& params, int window) {
+  dky::OfTable table;
+  for (int s = 0; s < 4; s++) {
+    const bool baseline_free = random.chance(0.6);
+    draw_taps(random, table.a[s], window, baseline_free);
+    draw_taps(random, table.b[s], window, baseline_free);
+  }
+  table.set.assign(size_t(params.channels), 0);
+  const int common = random.range(0, 3);
+  for (auto& set : table.set) set = uint8_t(random.chance(0.5) ? common : random.range(0, 3));
+  const double pick = random.uniform();
+  table.time_min = pick < 0.3 ? 400 : pick < 0.5 ? 0 : pick < 0.8 ? random.range(1, 4000)
+                 : pick < 0.9 ? random.range(0, 0x1FFFF) : 0x1FFFF;
+  return table;
+}
+
+// A new table with the filter idle, RECORDS_ONLY toggled by a commit with events in flight, or
+// the filter switched off
+void of_change(Bench& bench, dky::Random& random, OfState& of, int window) {
+  const int kind = of.enabled ? random.range(0, 2) : 0;
+  std::printf("random_config: OF change %d at crossing %lld\n", kind, (long long)bench.captured());
+  if (kind == 0) {
+    of.records_only = random.chance(0.3);
+    bench.of_program(draw_of_table(random, bench.params, window), true, of.records_only);
+    of.enabled = true;
+  } else if (kind == 1) {
+    of.records_only = !of.records_only;
+    bench.of_control(true, of.records_only);
+  } else {
+    bench.of_control(false, of.records_only);
+    of.enabled = false;
+  }
+  of.changes++;
+}
+
 // TRAFFIC SEGMENTS
 void random_ready(Bench& bench, RunState& state) {
   const dky::ReadyPattern patterns[3] = {dky::READY_ALWAYS, dky::READY_EIGHT_OF_ELEVEN, dky::READY_RANDOM};
@@ -360,6 +428,21 @@ DKY_TEST(random_config) {
   std::printf("random_config:");
   write_trigger_primitives(bench, true);
   std::printf("\n");
+
+  // Optimal filter in about half of the seeds, written while unlocked and idle
+  dky::Random of_random(bench.seed * 0x9E3779B97F4A7C15ull + 0x4F46);
+  OfState of;
+  of.on = of_random.chance(0.5);
+  if (of.on) {
+    of.enabled = true;
+    of.records_only = of_random.chance(0.3);
+    const dky::OfTable table = draw_of_table(of_random, params, int(window & 7) + 1);
+    bench.of_write_table(table);
+    bench.write(reg::OF_CTRL, 1u | uint32_t(of.records_only) << 1);
+    std::printf("random_config: OF records only %d time min %d sets %04X %04X %04X %04X\n", int(of.records_only),
+                table.time_min, uint16_t(table.a[0][0]), uint16_t(table.a[1][0]), uint16_t(table.b[2][0]),
+                uint16_t(table.b[3][7]));
+  }
   bench.commit();
 
   // Traffic: occupancy 0 to 40%, pile-up, adjacent chips, ready pattern
@@ -387,7 +470,10 @@ DKY_TEST(random_config) {
   bench.l1a_rate = state.l1a_rate;
   const int64_t traffic = params.channels > 64 ? 150 : 600;
   const int64_t end = bench.captured() + std::clamp(state.latency, 16, params.latency_depth) + traffic;
-  while (bench.captured() < end) segment(bench, state);
+  while (bench.captured() < end) {
+    if (of.on && of_random.chance(0.06)) of_change(bench, of_random, of, int(window & 7) + 1);
+    segment(bench, state);
+  }
 
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   dky::drain_and_stop(bench, state.max_latency);
@@ -401,4 +487,9 @@ DKY_TEST(random_config) {
   bench.check_trigger_primitives();
   std::printf("random_config: %llu trigger-primitive frames checked\n", (unsigned long long)bench.tp_frames_checked());
   if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
+  if (of.on) {
+    int with_records = 0;
+    for (const dky::Event& event : bench.model.events) with_records += event.of_enable;
+    std::printf("random_config: %d OF changes, %d frames with OF\n", of.changes, with_records);
+  }
 }
