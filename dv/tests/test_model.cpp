@@ -609,6 +609,55 @@ void of_set_words(Bench& bench) {
   check_equal(bench, table.set_of(99), 3, "set index of channel 99");
 }
 
+
+// RECORDS AGAINST A SECOND FORM OF THE RULES
+// E as the floor of a long double quotient and tau by quotient and remainder, on random windows
+// with small values drawn often so that ties and the clamps are met
+void of_record_random(Bench& bench) {
+  dky::Random random(bench.random.range(1, 1 << 30));
+  int wrong = 0, valid = 0, clamped = 0;
+  for (int n = 0; n < 20000; n++) {
+    const int window = random.range(1, 8);
+    const bool small = random.chance(0.5);
+    std::vector<uint16_t> x;
+    int16_t a[8], b[8];
+    for (int i = 0; i < 8; i++) {
+      a[i] = int16_t(small ? random.range(-64, 64) : random.chance(0.1) ? (random.chance(0.5) ? -0x8000 : 0x7FFF)
+                                                                         : random.range(-0x8000, 0x7FFF));
+      b[i] = int16_t(small ? random.range(-64, 64) : random.range(-0x8000, 0x7FFF));
+      if (i < window) x.push_back(uint16_t(small ? random.range(0, 40) : random.chance(0.1) ? 16383 : random.range(0, 16383)));
+    }
+    const bool saturated = random.chance(0.1);
+    const int time_min = random.chance(0.5) ? random.range(0, 8) : random.range(0, 0x1FFFF);
+    const dky::OfRecord got = dky::of_record(x, a, b, saturated, time_min);
+
+    int64_t sum_a = 0, sum_f = 0;
+    for (int i = 0; i < window; i++) {
+      sum_a += int64_t(a[i]) * x[size_t(i)];
+      sum_f += int64_t(b[i]) * x[size_t(i)];
+    }
+    const long double quarter = std::floor((static_cast<long double>(sum_a) + 512.0L) / 1024.0L);
+    const int64_t energy = std::clamp<int64_t>(int64_t(quarter), -131072, 131071);
+    const bool invalid = saturated || energy < time_min || energy < 1;
+    int64_t tau = 0;
+    if (!invalid) {
+      const int64_t magnitude = 256 * (sum_f < 0 ? -sum_f : sum_f);
+      int64_t q = magnitude / sum_a;
+      if (2 * (magnitude % sum_a) >= sum_a) q++;
+      tau = sum_f < 0 ? -std::min<int64_t>(q, 2048) : std::min<int64_t>(q, 2047);
+      valid++;
+      clamped += q >= 2047;
+    }
+    const uint32_t word = (uint32_t(energy) & 0x3FFFF) << 14 | (uint32_t(tau) & 0xFFF) << 2 | uint32_t(invalid) << 1 |
+                          uint32_t(saturated);
+    if (got.word != word && ++wrong <= 3)
+      bench.error("OF record " + std::to_string(n) + ": S_A " + std::to_string(sum_a) + " S_F " + std::to_string(sum_f) +
+                  " gives " + std::to_string(got.word) + ", expected " + std::to_string(word));
+  }
+  std::printf("OF records against the second form: %d of 20000 differ, %d with a valid time, %d clamped\n", wrong, valid,
+              clamped);
+}
+
 }  // namespace
 
 // MODEL SELF-TEST
@@ -626,4 +675,5 @@ DKY_TEST(model_selftest) {
   of_record_cases(bench);
   of_scripted_busy(bench);
   of_set_words(bench);
+  of_record_random(bench);
 }
