@@ -66,9 +66,9 @@ constexpr uint32_t CH_COEF_G = 0x10, CH_NEIGHBORS_0 = 0x14, CH_NEIGHBORS_1 = 0x1
 constexpr uint32_t CH_PEDESTAL = 0x0, CH_NOISE = 0x4, CH_HIT_COUNT = 0x8, CH_STATUS = 0xC;
 inline uint32_t channel(int index, uint32_t offset) { return CH_BASE + CH_STRIDE * index + offset; }
 inline uint32_t lane_value(int index, uint32_t offset) { return LANE_BASE + LANE_STRIDE * index + offset; }
-inline uint32_t of_coef_a(int set, int tap) { return OF_COEF + 0x40 * uint32_t(set) + 4 * uint32_t(tap); }
-inline uint32_t of_coef_b(int set, int tap) { return OF_COEF + 0x20 + 0x40 * uint32_t(set) + 4 * uint32_t(tap); }
-inline uint32_t of_set(int word) { return OF_SET + 4 * uint32_t(word); }  // channels 16 word to 16 word + 15
+constexpr uint32_t of_coef_a(int set, int tap) { return OF_COEF + 0x40 * uint32_t(set) + 4 * uint32_t(tap); }
+constexpr uint32_t of_coef_b(int set, int tap) { return OF_COEF + 0x20 + 0x40 * uint32_t(set) + 4 * uint32_t(tap); }
+constexpr uint32_t of_set(int word) { return OF_SET + 4 * uint32_t(word); }  // channels 16 word to 16 word + 15
 }  // namespace reg
 
 // CONFIGURATION

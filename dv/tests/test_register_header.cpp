@@ -23,6 +23,19 @@ static_assert(DKY_SHADOW_BASELINE == reg::SHADOW_BASELINE, "SHADOW_BASELINE");
 static_assert(DKY_EDGE_LEFT_0 == reg::EDGE_LEFT_0 && DKY_EDGE_LEFT_1 == reg::EDGE_LEFT_0 + 4, "EDGE_LEFT");
 static_assert(DKY_EDGE_RIGHT_0 == reg::EDGE_RIGHT_0 && DKY_EDGE_RIGHT_1 == reg::EDGE_RIGHT_0 + 4, "EDGE_RIGHT");
 
+// OPTIMAL-FILTER ADDRESSES
+static_assert(DKY_OF_CTRL == reg::OF_CTRL && DKY_OF_TIME_MIN == reg::OF_TIME_MIN, "OF_CTRL, OF_TIME_MIN");
+static_assert(DKY_OF_SETS == 4 && DKY_OF_TAPS == 8, "OF sets and taps");
+static_assert(DKY_OF_COEF_A(0, 0) == reg::of_coef_a(0, 0) && DKY_OF_COEF_A(0, 0) == 0x0500, "OF_COEF a first");
+static_assert(DKY_OF_COEF_B(0, 0) == reg::of_coef_b(0, 0) && DKY_OF_COEF_B(0, 0) == 0x0520, "OF_COEF b first");
+static_assert(DKY_OF_COEF_A(2, 5) == reg::of_coef_a(2, 5) && DKY_OF_COEF_A(3, 7) == 0x05DC, "OF_COEF a");
+static_assert(DKY_OF_COEF_B(1, 6) == reg::of_coef_b(1, 6) && DKY_OF_COEF_B(3, 7) == 0x05FC, "OF_COEF b last");
+static_assert(DKY_OF_SET(0) == reg::of_set(0) && DKY_OF_SET(7) == 0x061C, "OF_SET_k");
+static_assert(DKY_OF_SET_WORDS(128) == 8 && DKY_OF_SET_WORDS(100) == 7 && DKY_OF_SET_WORDS(32) == 2, "OF_SET words");
+static_assert(DKY_OF_SET_OF_CHANNEL(99) == 0x0618 && DKY_OF_SET_OF_CHANNEL(16) == 0x0604, "OF_SET of a channel");
+static_assert(DKY_OF_SET_SHIFT(17) == 2 && DKY_OF_SET_MASK(15) == 0xC0000000u, "OF_SET field");
+static_assert(DKY_OF_COEF_ONE == 0x1000, "S3.12 one");
+
 // SELF-TEST ADDRESSES
 static_assert(DKY_ST_CTRL == reg::ST_CTRL && DKY_ST_COUNT == reg::ST_COUNT, "ST_CTRL, ST_COUNT");
 static_assert(DKY_ST_PED_LOW == reg::ST_PED_LOW && DKY_ST_PED_HIGH == reg::ST_PED_HIGH, "ST_PED");
@@ -115,6 +128,7 @@ struct HeaderRegister {
   RegAccess access;
   bool staged;
   uint32_t mask, reset;
+  bool direct = false;
 };
 
 std::string hex(uint32_t value) {
@@ -146,7 +160,7 @@ std::vector<HeaderRegister> header_registers(const dky::Params& params) {
       {DKY_COMMIT, RW, false, DKY_COMMIT_REQUEST | DKY_COMMIT_PENDING, 0},
       {DKY_STATUS, RO, false,
        DKY_STATUS_LOCKED | DKY_STATUS_COMMIT_PENDING | DKY_STATUS_BACK_END_ACTIVE | DKY_STATUS_ALARM |
-           DKY_STATUS_OUTSTANDING_MASK,
+           DKY_STATUS_OUTSTANDING_MASK | DKY_STATUS_OF_BUSY,
        0},
       {DKY_STICKY, dky::REG_W1C, false, DKY_STICKY_MASK, 0},
       {DKY_COUNTER_CLEAR, dky::REG_WO, false, 0, 0},
@@ -192,6 +206,25 @@ std::vector<HeaderRegister> header_registers(const dky::Params& params) {
   for (uint32_t address = DKY_COUNTER_FIRST; address <= DKY_COUNTER_LAST; address += 4)
     list.push_back({address, RO, false, 0xFFFFFFFFu, 0});
 
+  // Optimal filter, with the OF_SET words and channel bits of the build only
+  list.push_back({DKY_OF_CTRL, RW, true, DKY_OF_CTRL_ENABLE_MASK | DKY_OF_CTRL_RECORDS_ONLY_MASK, DKY_OF_CTRL_RESET});
+  list.push_back({DKY_OF_TIME_MIN, RW, false, DKY_OF_TIME_MIN_MASK, DKY_OF_TIME_MIN_RESET << DKY_OF_TIME_MIN_SHIFT, true});
+  for (uint32_t s = 0; s < DKY_OF_SETS; s++) {
+    for (uint32_t i = 0; i < DKY_OF_TAPS; i++) {
+      list.push_back({DKY_OF_COEF_A(s, i), RW, false, DKY_OF_COEF_MASK, DKY_OF_COEF_RESET, true});
+      list.push_back({DKY_OF_COEF_B(s, i), RW, false, DKY_OF_COEF_MASK, DKY_OF_COEF_RESET, true});
+    }
+  }
+  for (uint32_t k = 0; k < 8; k++) {
+    if (k >= DKY_OF_SET_WORDS(params.channels)) {
+      list.push_back({DKY_OF_SET(k), dky::REG_NONE, false, 0, 0});
+      continue;
+    }
+    uint32_t mask = 0;
+    for (uint32_t ch = 16 * k; ch < 16 * k + 16 && ch < uint32_t(params.channels); ch++) mask |= DKY_OF_SET_MASK(ch);
+    list.push_back({DKY_OF_SET(k), RW, false, mask, DKY_OF_SET_RESET, true});
+  }
+
   // Per-channel registers of every channel of the build
   std::vector<uint32_t> channels;
   for (uint32_t c = 0; c < uint32_t(params.channels); c++) channels.push_back(c);
@@ -228,11 +261,12 @@ DKY_TEST(register_header) {
     const dky::RegInfo info = dky::reg_info(bench.params, entry.address);
     compared++;
     if (info.access != entry.access || info.staged != entry.staged || info.mask != entry.mask ||
-        info.reset != entry.reset)
+        info.reset != entry.reset || info.direct != entry.direct)
       bench.error("register " + hex(entry.address) + ": header gives mask " + hex(entry.mask) + " reset " +
                   hex(entry.reset) + " access " + std::to_string(entry.access) + (entry.staged ? " staged" : "") +
-                  ", model gives mask " + hex(info.mask) + " reset " + hex(info.reset) + " access " +
-                  std::to_string(info.access) + (info.staged ? " staged" : ""));
+                  (entry.direct ? " direct" : "") + ", model gives mask " + hex(info.mask) + " reset " +
+                  hex(info.reset) + " access " + std::to_string(info.access) + (info.staged ? " staged" : "") +
+                  (info.direct ? " direct" : ""));
   }
   std::printf("header registers compared: %d\n", compared);
 }
