@@ -435,7 +435,7 @@ DKY_TEST(random_config) {
   of.on = of_random.chance(0.5);
   if (of.on) {
     of.enabled = true;
-    of.records_only = of_random.chance(0.3);
+    of.records_only = of_random.chance(0.4);
     const dky::OfTable table = draw_of_table(of_random, params, int(window & 7) + 1);
     bench.of_write_table(table);
     bench.write(reg::OF_CTRL, 1u | uint32_t(of.records_only) << 1);
@@ -488,8 +488,17 @@ DKY_TEST(random_config) {
   std::printf("random_config: %llu trigger-primitive frames checked\n", (unsigned long long)bench.tp_frames_checked());
   if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
   if (of.on) {
-    int with_records = 0;
-    for (const dky::Event& event : bench.model.events) with_records += event.of_enable;
-    std::printf("random_config: %d OF changes, %d frames with OF\n", of.changes, with_records);
+    int with_records = 0, records = 0, timed = 0, only = 0;
+    for (const dky::Event& event : bench.model.events) {
+      with_records += event.of_enable;
+      only += event.records_only;
+      if (!event.of_enable) continue;
+      for (const dky::ShippedChannel& ch : event.shipped) {
+        records++;
+        timed += !(ch.record >> 1 & 1);
+      }
+    }
+    std::printf("random_config: %d OF changes, %d frames with OF, %d of them records-only, %d records, %d with a time\n",
+                of.changes, with_records, only, records, timed);
   }
 }
