@@ -245,7 +245,8 @@ struct OfState {
   int changes = 0;
 };
 
-int16_t random_coefficient(dky::Random& random) {
+int16_t random_coefficient(dky::Random& random, bool positive) {
+  if (positive) return int16_t(random.range(0, 0x2000));
   const double pick = random.uniform();
   if (pick < 0.1) return int16_t(-0x8000);
   if (pick < 0.2) return 0x7FFF;
@@ -254,12 +255,13 @@ int16_t random_coefficient(dky::Random& random) {
 }
 
 // Baseline-free over the W taps in use: the last of them is minus the sum of the others, drawn
-// again until that fits in 16 bits. At W = 1 that leaves the tap 0.
-void draw_taps(dky::Random& random, int16_t* taps, int window, bool baseline_free) {
+// again until that fits in 16 bits. At W = 1 that leaves the tap 0. A set of positive taps
+// gives energies of the baseline, so most of its records have a time.
+void draw_taps(dky::Random& random, int16_t* taps, int window, bool baseline_free, bool positive) {
   for (;;) {
     int64_t sum = 0;
     for (int i = 0; i < 8; i++) {
-      taps[i] = random_coefficient(random);
+      taps[i] = random_coefficient(random, positive);
       if (i < window - 1) sum += taps[i];
     }
     if (!baseline_free) return;
@@ -273,15 +275,16 @@ void draw_taps(dky::Random& random, int16_t* taps, int window, bool baseline_fre
 dky::OfTable draw_of_table(dky::Random& random, const dky::Params& params, int window) {
   dky::OfTable table;
   for (int s = 0; s < 4; s++) {
-    const bool baseline_free = random.chance(0.6);
-    draw_taps(random, table.a[s], window, baseline_free);
-    draw_taps(random, table.b[s], window, baseline_free);
+    const bool baseline_free = random.chance(0.5);
+    const bool positive = !baseline_free && random.chance(0.5);
+    draw_taps(random, table.a[s], window, baseline_free, positive);
+    draw_taps(random, table.b[s], window, baseline_free, false);
   }
   table.set.assign(size_t(params.channels), 0);
   const int common = random.range(0, 3);
   for (auto& set : table.set) set = uint8_t(random.chance(0.5) ? common : random.range(0, 3));
   const double pick = random.uniform();
-  table.time_min = pick < 0.3 ? 400 : pick < 0.5 ? 0 : pick < 0.8 ? random.range(1, 4000)
+  table.time_min = pick < 0.2 ? 400 : pick < 0.5 ? 0 : pick < 0.8 ? random.range(1, 400)
                  : pick < 0.9 ? random.range(0, 0x1FFFF) : 0x1FFFF;
   return table;
 }
