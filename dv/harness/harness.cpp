@@ -755,6 +755,51 @@ void Bench::of_wait_idle(uint64_t limit) {
   }
 }
 
+// RANDOM OF TABLES
+static int16_t random_coefficient(Random& random, bool positive) {
+  if (positive) return int16_t(random.range(0, 0x2000));
+  const double pick = random.uniform();
+  if (pick < 0.1) return int16_t(-0x8000);
+  if (pick < 0.2) return 0x7FFF;
+  if (pick < 0.5) return int16_t(random.range(-0x8000, 0x7FFF));
+  return int16_t(random.range(-0x1800, 0x1800));
+}
+
+// Baseline-free over the W taps in use: the last of them is minus the sum of the others, drawn
+// again until that fits in 16 bits. At W = 1 that leaves the tap 0. A set of positive taps
+// gives energies of the baseline, so most of its records have a time.
+static void draw_taps(Random& random, int16_t* taps, int window, bool baseline_free, bool positive) {
+  for (;;) {
+    int64_t sum = 0;
+    for (int i = 0; i < 8; i++) {
+      taps[i] = random_coefficient(random, positive);
+      if (i < window - 1) sum += taps[i];
+    }
+    if (!baseline_free) return;
+    if (-sum >= -0x8000 && -sum <= 0x7FFF) {
+      taps[window - 1] = int16_t(-sum);
+      return;
+    }
+  }
+}
+
+OfTable random_of_table(Random& random, const Params& params, int window) {
+  OfTable table;
+  for (int s = 0; s < 4; s++) {
+    const bool baseline_free = random.chance(0.5);
+    const bool positive = !baseline_free && random.chance(0.5);
+    draw_taps(random, table.a[s], window, baseline_free, positive);
+    draw_taps(random, table.b[s], window, baseline_free, false);
+  }
+  table.set.assign(size_t(params.channels), 0);
+  const int common = random.range(0, 3);
+  for (auto& set : table.set) set = uint8_t(random.chance(0.5) ? common : random.range(0, 3));
+  const double pick = random.uniform();
+  table.time_min = pick < 0.2 ? 400 : pick < 0.5 ? 0 : pick < 0.8 ? random.range(1, 400)
+                 : pick < 0.9 ? random.range(0, 0x1FFFF) : 0x1FFFF;
+  return table;
+}
+
 void Bench::of_program(const OfTable& table, bool enable, bool records_only) {
   if (of_busy()) {
     of_control(false, false);

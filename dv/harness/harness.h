@@ -201,6 +201,7 @@ class Bench {
   void of_wait_idle(uint64_t limit = 100000);       // fails when STATUS[9] stays 1 past the limit
   void of_program(const OfTable& table, bool enable, bool records_only);
   OfTable of_table;  // last table written through these helpers
+  uint64_t of_random_seed() const { return seed * 0x9E3779B97F4A7C15ull + 0x4F46; }  // for OF draws apart from random
 
   // Link sink
   ReadyPattern ready_pattern = READY_ALWAYS;
@@ -269,6 +270,10 @@ class Bench {
   bool ready_now();
   void monitor();
 };
+
+// Four sets, each baseline-free over the first W taps, of positive taps or arbitrary (0x8000 and
+// 0x7FFF among them), random set indices and an OF_TIME_MIN from 0 to 0x1FFFF
+OfTable random_of_table(Random& random, const Params& params, int window);
 
 using Harness = Bench;
 

@@ -238,56 +238,12 @@ void random_commit(Bench& bench, RunState& state) {
 }
 
 // OPTIMAL FILTER
-// Drawn from a generator of its own, seeded from the run's seed, so that a seed without OF keeps
-// the stimulus that it had before the filter existed
+// Drawn from a generator of its own (Bench::of_random_seed), so that a seed without OF keeps the
+// stimulus that it had before the filter existed
 struct OfState {
   bool on = false, enabled = false, records_only = false;
   int changes = 0;
 };
-
-int16_t random_coefficient(dky::Random& random, bool positive) {
-  if (positive) return int16_t(random.range(0, 0x2000));
-  const double pick = random.uniform();
-  if (pick < 0.1) return int16_t(-0x8000);
-  if (pick < 0.2) return 0x7FFF;
-  if (pick < 0.5) return int16_t(random.range(-0x8000, 0x7FFF));
-  return int16_t(random.range(-0x1800, 0x1800));
-}
-
-// Baseline-free over the W taps in use: the last of them is minus the sum of the others, drawn
-// again until that fits in 16 bits. At W = 1 that leaves the tap 0. A set of positive taps
-// gives energies of the baseline, so most of its records have a time.
-void draw_taps(dky::Random& random, int16_t* taps, int window, bool baseline_free, bool positive) {
-  for (;;) {
-    int64_t sum = 0;
-    for (int i = 0; i < 8; i++) {
-      taps[i] = random_coefficient(random, positive);
-      if (i < window - 1) sum += taps[i];
-    }
-    if (!baseline_free) return;
-    if (-sum >= -0x8000 && -sum <= 0x7FFF) {
-      taps[window - 1] = int16_t(-sum);
-      return;
-    }
-  }
-}
-
-dky::OfTable draw_of_table(dky::Random& random, const dky::Params& params, int window) {
-  dky::OfTable table;
-  for (int s = 0; s < 4; s++) {
-    const bool baseline_free = random.chance(0.5);
-    const bool positive = !baseline_free && random.chance(0.5);
-    draw_taps(random, table.a[s], window, baseline_free, positive);
-    draw_taps(random, table.b[s], window, baseline_free, false);
-  }
-  table.set.assign(size_t(params.channels), 0);
-  const int common = random.range(0, 3);
-  for (auto& set : table.set) set = uint8_t(random.chance(0.5) ? common : random.range(0, 3));
-  const double pick = random.uniform();
-  table.time_min = pick < 0.2 ? 400 : pick < 0.5 ? 0 : pick < 0.8 ? random.range(1, 400)
-                 : pick < 0.9 ? random.range(0, 0x1FFFF) : 0x1FFFF;
-  return table;
-}
 
 // A new table with the filter idle, RECORDS_ONLY toggled by a commit with events in flight, or
 // the filter switched off
@@ -296,7 +252,7 @@ void of_change(Bench& bench, dky::Random& random, OfState& of, int window) {
   std::printf("random_config: OF change %d at crossing %lld\n", kind, (long long)bench.captured());
   if (kind == 0) {
     of.records_only = random.chance(0.3);
-    bench.of_program(draw_of_table(random, bench.params, window), true, of.records_only);
+    bench.of_program(dky::random_of_table(random, bench.params, window), true, of.records_only);
     of.enabled = true;
   } else if (kind == 1) {
     of.records_only = !of.records_only;
@@ -433,13 +389,13 @@ DKY_TEST(random_config) {
   std::printf("\n");
 
   // Optimal filter in about half of the seeds, written while unlocked and idle
-  dky::Random of_random(bench.seed * 0x9E3779B97F4A7C15ull + 0x4F46);
+  dky::Random of_random(bench.of_random_seed());
   OfState of;
   of.on = of_random.chance(0.5);
   if (of.on) {
     of.enabled = true;
     of.records_only = of_random.chance(0.4);
-    const dky::OfTable table = draw_of_table(of_random, params, int(window & 7) + 1);
+    const dky::OfTable table = dky::random_of_table(of_random, params, int(window & 7) + 1);
     bench.of_write_table(table);
     bench.write(reg::OF_CTRL, 1u | uint32_t(of.records_only) << 1);
     std::printf("random_config: OF records only %d time min %d sets %04X %04X %04X %04X\n", int(of.records_only),

@@ -84,6 +84,38 @@ DKY_TEST(e2e_backpressure) {
   std::printf("accepted %u, L1A sent %zu\n", bench.model.accepted, bench.l1a_crossings.size());
 }
 
+// OPTIMAL FILTER UNDER BACKPRESSURE
+// A drawn table at the default window, records only from a commit made with events in flight,
+// and every record checked against the model
+DKY_TEST(e2e_of) {
+  bench.budget = 400000;
+  RunSetup setup;
+  cluster_stimulus(bench);
+  bench.ready_pattern = dky::READY_RANDOM;
+  start(bench, setup);
+  dky::Random of_random(bench.of_random_seed());
+  bench.of_write_table(dky::random_of_table(of_random, bench.params, 5));
+  bench.of_control(true, false);
+  bench.l1a_rate = 1.0 / 20;
+  bench.run_crossings(bench.params.latency_depth + 800);
+  bench.of_control(true, true);
+  bench.run_crossings(bench.params.latency_depth + 800);
+  finish(bench, bench.params.latency_depth);
+
+  int with_records = 0, records_only = 0, records = 0, timed = 0;
+  for (const dky::Event& event : bench.model.events) {
+    with_records += event.of_enable;
+    records_only += event.records_only;
+    for (const dky::ShippedChannel& ch : event.shipped) {
+      records += event.of_enable;
+      timed += event.of_enable && !(ch.record >> 1 & 1);
+    }
+  }
+  std::printf("e2e_of: %d frames with OF, %d of them records-only, %d records, %d with a time\n", with_records,
+              records_only, records, timed);
+  if (with_records == records_only || records_only == 0) bench.error("frames with and without samples were not both sent");
+}
+
 // READOUT WINDOWS
 DKY_TEST(windows) {
   bench.budget = 600000;
