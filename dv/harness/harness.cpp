@@ -153,7 +153,7 @@ std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
 
 // BENCH
 Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
-    : params(build), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
+    : params(build), seed(seed), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
   top = new Vdky_top(context, "top");
   stop_on_error = context->commandArgsPlusMatch("stop_on_error")[0] != '\0';
   top->clk = 0;
@@ -631,7 +631,7 @@ int Bench::wait_bound(uint32_t address, bool write) const {
   if (write && staged && commit_written && strobing_ &&
       cycle - commit_cycle < uint64_t(11 * (2 * orbit_length + 10) + 8 + 22))
     return commit_bound();
-  if (address < 0x200) return 2;
+  if (address < 0x200 || (address >= reg::OF_COEF && address < reg::OF_SET + 0x20)) return 2;
   return 6;
 }
 
@@ -692,6 +692,121 @@ void Bench::commit() {
     if (cycle > limit) throw Failure("commit still pending past its bound");
     steps(10);
   }
+}
+
+}  // namespace dky
+
+// OPTIMAL FILTER
+namespace dky {
+
+static void of_direct_write(Bench& bench, uint32_t address, uint32_t data) {
+  const ApbResult result = bench.write(address, data);
+  if (result.error) {
+    char text[96];
+    std::snprintf(text, sizeof text, "direct OF write of 0x%08X to 0x%04X refused", data, address);
+    bench.error(text);
+  }
+}
+
+void Bench::of_write_coefficients(int set, const int16_t a[8], const int16_t b[8]) {
+  for (int i = 0; i < 8; i++) {
+    of_direct_write(*this, reg::of_coef_a(set, i), uint16_t(a[i]));
+    of_direct_write(*this, reg::of_coef_b(set, i), uint16_t(b[i]));
+    of_table.a[set][i] = a[i];
+    of_table.b[set][i] = b[i];
+  }
+}
+
+void Bench::of_write_set_indices(const std::vector<uint8_t>& set_of_channel) {
+  of_table.set.assign(size_t(params.channels), 0);
+  for (int c = 0; c < params.channels && size_t(c) < set_of_channel.size(); c++)
+    of_table.set[size_t(c)] = set_of_channel[size_t(c)] & 3;
+  for (int word = 0; word < (params.channels + 15) / 16; word++) {
+    uint32_t value = 0;
+    for (int j = 0; j < 16 && 16 * word + j < params.channels; j++)
+      value |= uint32_t(of_table.set[size_t(16 * word + j)]) << (2 * j);
+    of_direct_write(*this, reg::of_set(word), value);
+  }
+}
+
+void Bench::of_write_time_min(uint32_t value) {
+  of_direct_write(*this, reg::OF_TIME_MIN, value);
+  of_table.time_min = int(value & 0x1FFFF);
+}
+
+void Bench::of_write_table(const OfTable& table) {
+  for (int s = 0; s < 4; s++) of_write_coefficients(s, table.a[s], table.b[s]);
+  of_write_set_indices(table.set);
+  of_write_time_min(uint32_t(table.time_min));
+}
+
+void Bench::of_control(bool enable, bool records_only) {
+  write(reg::OF_CTRL, uint32_t(enable) | uint32_t(records_only) << 1);
+  commit();
+}
+
+bool Bench::of_busy() { return read(reg::STATUS).data >> 9 & 1; }
+
+void Bench::of_wait_idle(uint64_t limit) {
+  const uint64_t end = cycle + limit;
+  while (of_busy()) {
+    if (cycle > end) throw Failure("STATUS[9] still 1 past the wait limit");
+    steps(10);
+  }
+}
+
+// RANDOM OF TABLES
+static int16_t random_coefficient(Random& random, bool positive) {
+  if (positive) return int16_t(random.range(0, 0x2000));
+  const double pick = random.uniform();
+  if (pick < 0.1) return int16_t(-0x8000);
+  if (pick < 0.2) return 0x7FFF;
+  if (pick < 0.5) return int16_t(random.range(-0x8000, 0x7FFF));
+  return int16_t(random.range(-0x1800, 0x1800));
+}
+
+// Baseline-free over the W taps in use: the last of them is minus the sum of the others, drawn
+// again until that fits in 16 bits. At W = 1 that leaves the tap 0. A set of positive taps
+// gives energies of the baseline, so most of its records have a time.
+static void draw_taps(Random& random, int16_t* taps, int window, bool baseline_free, bool positive) {
+  for (;;) {
+    int64_t sum = 0;
+    for (int i = 0; i < 8; i++) {
+      taps[i] = random_coefficient(random, positive);
+      if (i < window - 1) sum += taps[i];
+    }
+    if (!baseline_free) return;
+    if (-sum >= -0x8000 && -sum <= 0x7FFF) {
+      taps[window - 1] = int16_t(-sum);
+      return;
+    }
+  }
+}
+
+OfTable random_of_table(Random& random, const Params& params, int window) {
+  OfTable table;
+  for (int s = 0; s < 4; s++) {
+    const bool baseline_free = random.chance(0.5);
+    const bool positive = !baseline_free && random.chance(0.5);
+    draw_taps(random, table.a[s], window, baseline_free, positive);
+    draw_taps(random, table.b[s], window, baseline_free, false);
+  }
+  table.set.assign(size_t(params.channels), 0);
+  const int common = random.range(0, 3);
+  for (auto& set : table.set) set = uint8_t(random.chance(0.5) ? common : random.range(0, 3));
+  const double pick = random.uniform();
+  table.time_min = pick < 0.2 ? 400 : pick < 0.5 ? 0 : pick < 0.8 ? random.range(1, 400)
+                 : pick < 0.9 ? random.range(0, 0x1FFFF) : 0x1FFFF;
+  return table;
+}
+
+void Bench::of_program(const OfTable& table, bool enable, bool records_only) {
+  if (of_busy()) {
+    of_control(false, false);
+    of_wait_idle();
+  }
+  of_write_table(table);
+  of_control(enable, records_only);
 }
 
 }  // namespace dky

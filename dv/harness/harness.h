@@ -115,6 +115,7 @@ class Bench {
   ~Bench();
 
   Params params;
+  uint64_t seed;  // of the run, for generators kept apart from random
   Random random;
   TowerMap map;
   AdcBank adc;
@@ -185,6 +186,23 @@ class Bench {
   bool bcid_set_since_commit = false;  // a BCR or RESYNC sent since the COMMIT write
   void commit();  // write COMMIT and wait until it reads back zero
 
+  // Optimal filter. The direct OF registers (coefficients, set indices, OF_TIME_MIN) take a
+  // write only while STATUS[9] reads 0, and each helper below that writes them reports a
+  // refused write (PSLVERR) as a test error. of_program() is the whole sequence: when the
+  // filter is busy it commits ENABLE = 0 and waits for STATUS[9] to read 0, then writes the
+  // table, writes OF_CTRL and commits. The model predicts every record from the recorded writes,
+  // so a test needs no other call to check the OF sections.
+  void of_write_coefficients(int set, const int16_t a[8], const int16_t b[8]);
+  void of_write_set_indices(const std::vector<uint8_t>& set_of_channel);  // every word the build has
+  void of_write_time_min(uint32_t value);
+  void of_write_table(const OfTable& table);  // the three above, every set
+  void of_control(bool enable, bool records_only);  // OF_CTRL and a commit
+  bool of_busy();                                   // STATUS[9] read over APB
+  void of_wait_idle(uint64_t limit = 100000);       // fails when STATUS[9] stays 1 past the limit
+  void of_program(const OfTable& table, bool enable, bool records_only);
+  OfTable of_table;  // last table written through these helpers
+  uint64_t of_random_seed() const { return seed * 0x9E3779B97F4A7C15ull + 0x4F46; }  // for OF draws apart from random
+
   // Link sink
   ReadyPattern ready_pattern = READY_ALWAYS;
   double ready_probability = 0.6;
@@ -252,6 +270,10 @@ class Bench {
   bool ready_now();
   void monitor();
 };
+
+// Four sets, each baseline-free over the first W taps, of positive taps or arbitrary (0x8000 and
+// 0x7FFF among them), random set indices and an OF_TIME_MIN from 0 to 0x1FFFF
+OfTable random_of_table(Random& random, const Params& params, int window);
 
 using Harness = Bench;
 

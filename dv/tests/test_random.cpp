@@ -237,6 +237,33 @@ void random_commit(Bench& bench, RunState& state) {
   state.commits++;
 }
 
+// OPTIMAL FILTER
+// Drawn from a generator of its own (Bench::of_random_seed), so that a seed without OF keeps the
+// stimulus that it had before the filter existed
+struct OfState {
+  bool on = false, enabled = false, records_only = false;
+  int changes = 0;
+};
+
+// A new table with the filter idle, RECORDS_ONLY toggled by a commit with events in flight, or
+// the filter switched off
+void of_change(Bench& bench, dky::Random& random, OfState& of, int window) {
+  const int kind = of.enabled ? random.range(0, 2) : 0;
+  std::printf("random_config: OF change %d at crossing %lld\n", kind, (long long)bench.captured());
+  if (kind == 0) {
+    of.records_only = random.chance(0.3);
+    bench.of_program(dky::random_of_table(random, bench.params, window), true, of.records_only);
+    of.enabled = true;
+  } else if (kind == 1) {
+    of.records_only = !of.records_only;
+    bench.of_control(true, of.records_only);
+  } else {
+    bench.of_control(false, of.records_only);
+    of.enabled = false;
+  }
+  of.changes++;
+}
+
 // TRAFFIC SEGMENTS
 void random_ready(Bench& bench, RunState& state) {
   const dky::ReadyPattern patterns[3] = {dky::READY_ALWAYS, dky::READY_EIGHT_OF_ELEVEN, dky::READY_RANDOM};
@@ -360,6 +387,21 @@ DKY_TEST(random_config) {
   std::printf("random_config:");
   write_trigger_primitives(bench, true);
   std::printf("\n");
+
+  // Optimal filter in about half of the seeds, written while unlocked and idle
+  dky::Random of_random(bench.of_random_seed());
+  OfState of;
+  of.on = of_random.chance(0.5);
+  if (of.on) {
+    of.enabled = true;
+    of.records_only = of_random.chance(0.4);
+    const dky::OfTable table = dky::random_of_table(of_random, params, int(window & 7) + 1);
+    bench.of_write_table(table);
+    bench.write(reg::OF_CTRL, 1u | uint32_t(of.records_only) << 1);
+    std::printf("random_config: OF records only %d time min %d sets %04X %04X %04X %04X\n", int(of.records_only),
+                table.time_min, uint16_t(table.a[0][0]), uint16_t(table.a[1][0]), uint16_t(table.b[2][0]),
+                uint16_t(table.b[3][7]));
+  }
   bench.commit();
 
   // Traffic: occupancy 0 to 40%, pile-up, adjacent chips, ready pattern
@@ -387,7 +429,10 @@ DKY_TEST(random_config) {
   bench.l1a_rate = state.l1a_rate;
   const int64_t traffic = params.channels > 64 ? 150 : 600;
   const int64_t end = bench.captured() + std::clamp(state.latency, 16, params.latency_depth) + traffic;
-  while (bench.captured() < end) segment(bench, state);
+  while (bench.captured() < end) {
+    if (of.on && of_random.chance(0.06)) of_change(bench, of_random, of, int(window & 7) + 1);
+    segment(bench, state);
+  }
 
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   dky::drain_and_stop(bench, state.max_latency);
@@ -401,4 +446,18 @@ DKY_TEST(random_config) {
   bench.check_trigger_primitives();
   std::printf("random_config: %llu trigger-primitive frames checked\n", (unsigned long long)bench.tp_frames_checked());
   if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame was checked");
+  if (of.on) {
+    int with_records = 0, records = 0, timed = 0, only = 0;
+    for (const dky::Event& event : bench.model.events) {
+      with_records += event.of_enable;
+      only += event.records_only;
+      if (!event.of_enable) continue;
+      for (const dky::ShippedChannel& ch : event.shipped) {
+        records++;
+        timed += !(ch.record >> 1 & 1);
+      }
+    }
+    std::printf("random_config: %d OF changes, %d frames with OF, %d of them records-only, %d records, %d with a time\n",
+                of.changes, with_records, only, records, timed);
+  }
 }
