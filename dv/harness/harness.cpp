@@ -153,7 +153,7 @@ std::vector<uint16_t> AdcBank::sample(int64_t crossing) {
 
 // BENCH
 Bench::Bench(VerilatedContext* context, const Params& build, uint64_t seed)
-    : params(build), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
+    : params(build), seed(seed), random(seed), map(build), adc(params, map, random), model(build), context_(context) {
   top = new Vdky_top(context, "top");
   stop_on_error = context->commandArgsPlusMatch("stop_on_error")[0] != '\0';
   top->clk = 0;
@@ -631,7 +631,7 @@ int Bench::wait_bound(uint32_t address, bool write) const {
   if (write && staged && commit_written && strobing_ &&
       cycle - commit_cycle < uint64_t(11 * (2 * orbit_length + 10) + 8 + 22))
     return commit_bound();
-  if (address < 0x200) return 2;
+  if (address < 0x200 || (address >= reg::OF_COEF && address < reg::OF_SET + 0x20)) return 2;
   return 6;
 }
 
@@ -692,6 +692,76 @@ void Bench::commit() {
     if (cycle > limit) throw Failure("commit still pending past its bound");
     steps(10);
   }
+}
+
+}  // namespace dky
+
+// OPTIMAL FILTER
+namespace dky {
+
+static void of_direct_write(Bench& bench, uint32_t address, uint32_t data) {
+  const ApbResult result = bench.write(address, data);
+  if (result.error) {
+    char text[96];
+    std::snprintf(text, sizeof text, "direct OF write of 0x%08X to 0x%04X refused", data, address);
+    bench.error(text);
+  }
+}
+
+void Bench::of_write_coefficients(int set, const int16_t a[8], const int16_t b[8]) {
+  for (int i = 0; i < 8; i++) {
+    of_direct_write(*this, reg::of_coef_a(set, i), uint16_t(a[i]));
+    of_direct_write(*this, reg::of_coef_b(set, i), uint16_t(b[i]));
+    of_table.a[set][i] = a[i];
+    of_table.b[set][i] = b[i];
+  }
+}
+
+void Bench::of_write_set_indices(const std::vector<uint8_t>& set_of_channel) {
+  of_table.set.assign(size_t(params.channels), 0);
+  for (int c = 0; c < params.channels && size_t(c) < set_of_channel.size(); c++)
+    of_table.set[size_t(c)] = set_of_channel[size_t(c)] & 3;
+  for (int word = 0; word < (params.channels + 15) / 16; word++) {
+    uint32_t value = 0;
+    for (int j = 0; j < 16 && 16 * word + j < params.channels; j++)
+      value |= uint32_t(of_table.set[size_t(16 * word + j)]) << (2 * j);
+    of_direct_write(*this, reg::of_set(word), value);
+  }
+}
+
+void Bench::of_write_time_min(uint32_t value) {
+  of_direct_write(*this, reg::OF_TIME_MIN, value);
+  of_table.time_min = int(value & 0x1FFFF);
+}
+
+void Bench::of_write_table(const OfTable& table) {
+  for (int s = 0; s < 4; s++) of_write_coefficients(s, table.a[s], table.b[s]);
+  of_write_set_indices(table.set);
+  of_write_time_min(uint32_t(table.time_min));
+}
+
+void Bench::of_control(bool enable, bool records_only) {
+  write(reg::OF_CTRL, uint32_t(enable) | uint32_t(records_only) << 1);
+  commit();
+}
+
+bool Bench::of_busy() { return read(reg::STATUS).data >> 9 & 1; }
+
+void Bench::of_wait_idle(uint64_t limit) {
+  const uint64_t end = cycle + limit;
+  while (of_busy()) {
+    if (cycle > end) throw Failure("STATUS[9] still 1 past the wait limit");
+    steps(10);
+  }
+}
+
+void Bench::of_program(const OfTable& table, bool enable, bool records_only) {
+  if (of_busy()) {
+    of_control(false, false);
+    of_wait_idle();
+  }
+  of_write_table(table);
+  of_control(enable, records_only);
 }
 
 }  // namespace dky
