@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -187,8 +188,8 @@ std::string record_text(uint32_t word) {
 }
 
 // Sample vector x with sum(a x) = target, moving the samples of the given indices, the
-// largest coefficient first. Fails the test when the target cannot be met.
-void solve(const int* c, std::vector<int>& x, int64_t target, std::vector<int> indices) {
+// largest coefficient first. False when the target cannot be met.
+bool solve(const int* c, std::vector<int>& x, int64_t target, std::vector<int> indices) {
   int64_t sum = 0;
   for (size_t i = 0; i < x.size(); i++) sum += int64_t(c[i]) * x[i];
   std::sort(indices.begin(), indices.end(), [&](int p, int q) { return std::abs(c[p]) > std::abs(c[q]); });
@@ -199,7 +200,7 @@ void solve(const int* c, std::vector<int>& x, int64_t target, std::vector<int> i
     x[size_t(i)] += int(step);
     sum += step * c[i];
   }
-  if (sum != target) throw dky::Failure("stimulus: no samples give a sum of " + text(target));
+  return sum == target;
 }
 
 // FRAME SECTIONS
@@ -246,6 +247,29 @@ Section parse(const dky::Params& params, const std::vector<uint32_t>& words) {
   return s;
 }
 
+// The worked examples of the interface specification (Optimal filter, Frame sections)
+void check_worked_example() {
+  CoefSet set;
+  set.a[0] = -4096;
+  set.a[1] = 4096;
+  set.b[0] = -2048;
+  set.b[1] = 2048;
+  const uint32_t records[2] = {of_record(set, {1000, 1200}, false, TIME_MIN_RESET).word(),
+                               of_record(set, {16383, 900}, true, TIME_MIN_RESET).word()};
+  dky::Params params;
+  params.channels = 128;
+  const std::vector<uint32_t> words = {0xDC122102, 0x00000005, 0x06400003, 0x00000082, 0, 0, 0, 0x20000000,
+                                       0x0FA04B0F, 0xFFC38400, 0x00C80200, 0xC3850003, 0x000E0000, 0x22056AEE};
+  const std::vector<uint32_t> only = {0xDC122302, 0x00000005, 0x06400003, 0x00000082, 0, 0, 0, 0x20000000,
+                                      0x00C80200, 0xC3850003, 0x000C0000, 0xC09EDF9B};
+  const Section with = parse(params, words), without = parse(params, only);
+  const bool good = records[0] == 0x00C80200 && records[1] == 0xC3850003 && with.error.empty() && without.error.empty() &&
+                    with.records == std::vector<uint32_t>({0x00C80200, 0xC3850003}) && without.records == with.records &&
+                    with.saturated == std::vector<bool>({false, true}) && !with.records_only && without.records_only &&
+                    dky::crc32(words, words.size() - 1) == words.back() && dky::crc32(only, only.size() - 1) == only.back();
+  if (!good) throw dky::Failure("testbench: the worked example of the specification is not reproduced");
+}
+
 // DIRECT REGISTERS AS WRITTEN
 struct OfState {
   CoefSet sets[4];
@@ -272,7 +296,10 @@ struct Stats {
 
 class OfRun {
  public:
-  explicit OfRun(Bench& bench) : bench_(bench) { restart(); }
+  explicit OfRun(Bench& bench) : bench_(bench) {
+    check_worked_example();
+    restart();
+  }
 
   Bench& bench() { return bench_; }
   const OfState& state() const { return state_; }
@@ -284,6 +311,7 @@ class OfRun {
     state_.set_of.assign(size_t(bench_.params.channels), 0);
     history_.clear();
     history_.push_back({0, state_});
+    pslverr_.clear();
     control_.clear();
     control_.push_back({INT64_MIN, 0});
     window_ = window_value(5, 2, false);
@@ -292,9 +320,19 @@ class OfRun {
   // A direct write, refused or not as the caller expects
   void direct(uint32_t address, uint32_t data, bool refused = false) {
     const dky::ApbResult result = bench_.write(address, data);
+    seen(result.error);
     if (result.error != refused)
       bench_.error("write of " + review::hex(data) + " to " + review::hex(address) + (refused ? " taken" : " refused"));
     if (result.error) return;
+    apply(address, data);
+    history_.push_back({bench_.cycle - 1, state_});
+  }
+
+  // PSLVERR of the last recorded write, for the comparison with the model's refusals
+  void seen(bool error) { pslverr_.push_back({bench_.model.writes.size() - 1, error}); }
+
+  // A write made elsewhere and taken
+  void taken(uint32_t address, uint32_t data) {
     apply(address, data);
     history_.push_back({bench_.cycle - 1, state_});
   }
@@ -416,6 +454,14 @@ class OfRun {
     const dky::Params& params = bench_.params;
     Stats stats;
     int mismatches = 0;
+    for (const auto& [index, error] : pslverr_) {
+      if (index >= model.writes.size()) continue;
+      const dky::ApbWrite& write = model.writes[index];
+      if (model.refused(index) != error && ++mismatches <= 10)
+        bench_.error(what + ": write of " + review::hex(write.data) + " to " + review::hex(write.address) +
+                     " ending in cycle " + text(int64_t(write.cycle)) + (error ? " raised" : " did not raise") +
+                     " PSLVERR, the model " + (model.refused(index) ? "refuses" : "takes") + " it");
+    }
     const size_t count = std::min(frames.size(), model.events.size());
     for (size_t f = 0; f < count; f++) {
       const dky::Frame& frame = frames[f];
@@ -431,6 +477,9 @@ class OfRun {
       }
       const uint32_t control = active_control(want.trigger);
       const bool of = control & OF_ENABLE, records_only = of && (control & OF_RECORDS_ONLY);
+      if (want.of_enable != of || want.records_only != records_only)
+        bench_.error(name + ": the model has OF " + text(want.of_enable) + " records-only " + text(want.records_only) +
+                     " for the trigger, the commits give " + text(of) + " and " + text(records_only));
       if (s.of != of || s.records_only != records_only) {
         bench_.error(name + ": H0[9:8] = " + text(int(s.records_only) * 2 + int(s.of)) + ", expected " +
                      text(int(records_only) * 2 + int(of)) + " from OF_CTRL active for the trigger");
@@ -468,10 +517,14 @@ class OfRun {
         stats.below_min += r.energy == at.time_min - 1;
         stats.at_min += r.energy == at.time_min && at.time_min >= 1;
         stats.smallest_divisor += r.sum_a == 512 && !r.invalid;
-        if (s.records[size_t(k)] != r.word() && ++mismatches <= 10)
-          bench_.error(name + ": channel " + text(c) + " (set " + text(set) + ", S_A " + text(r.sum_a) + ", S_F " +
-                       text(r.sum_f) + ") record " + record_text(s.records[size_t(k)]) + ", expected " +
-                       record_text(r.word()));
+        const std::string detail = "channel " + text(c) + " (set " + text(set) + ", S_A " + text(r.sum_a) + ", S_F " +
+                                   text(r.sum_f) + ")";
+        if (s.records[size_t(k)] != found->record && ++mismatches <= 10)
+          bench_.error(name + ": " + detail + " record " + record_text(s.records[size_t(k)]) + ", the model " +
+                       record_text(found->record));
+        if (found->record != r.word() && ++mismatches <= 10)
+          bench_.error(name + ": " + detail + " model record " + record_text(found->record) +
+                       ", the specification's formula " + record_text(r.word()));
       }
     }
     if (mismatches > 10) bench_.error(what + ": " + text(mismatches) + " records differ from the specification");
@@ -484,6 +537,7 @@ class OfRun {
   std::vector<std::pair<uint64_t, OfState>> history_;  // from the cycle after each write on
   std::vector<std::pair<int64_t, uint32_t>> control_;  // OF_CTRL active from crossing B
   uint32_t window_ = 0, pending_control_ = 0, pending_window_ = 0;
+  std::vector<std::pair<size_t, bool>> pslverr_;  // write index and PSLVERR of each direct write
 
   void apply(uint32_t address, uint32_t data) {
     const int channels = bench_.params.channels;
@@ -518,9 +572,10 @@ RunSetup of_setup() {
 
 // Reset, direct registers, staged OF_CTRL and WINDOW, then lock and RUN
 void start(OfRun& run, const RunSetup& setup, const CoefSet* sets, const std::vector<int>* set_of, int time_min,
-           uint32_t control, uint32_t window) {
+           uint32_t control, uint32_t window, const std::function<void()>& staged = nullptr) {
   Bench& bench = run.bench();
   bench.reset();
+  if (staged) staged();
   run.restart();
   run.latency = std::clamp(setup.latency, 16, bench.params.latency_depth);
   if (sets)
@@ -544,8 +599,11 @@ void finish(OfRun& run, int latency) {
   dky::drain_and_stop(run.bench(), latency);
 }
 
+// Errors past the first 30 are not printed, so a stimulus check prints its own line
 void expect_stat(Bench& bench, bool condition, const std::string& what) {
-  if (!condition) bench.error("stimulus: " + what);
+  if (condition) return;
+  std::printf("stimulus check failed: %s\n", what.c_str());
+  bench.error("stimulus: " + what);
 }
 
 // Sets for window w: an optimal one and a random baseline-free one, two arbitrary ones
@@ -594,7 +652,7 @@ DKY_TEST(of_windows) {
   }
   finish(run, setup.latency);
   const Stats stats = run.check("of_windows");
-  expect_stat(bench, stats.windows.size() == 1 * 2 + 1 * 2 + 6 * 3, "not every window and offset class framed with OF");
+  expect_stat(bench, stats.windows.size() == 1 + 2 + 6 * 3, "not every window and offset class framed with OF");
   expect_stat(bench, stats.sets_used.size() == 4, "not every coefficient set used");
   dky::check_counters(bench);
 }
@@ -688,8 +746,7 @@ DKY_TEST(of_baseline_drift) {
   set_of[size_t(control)] = 1;
   bench.adc.noise_rms = 1.2;
   bench.adc.drift_amplitude = 0;
-  bench.write(reg::PEDESTAL, 4);
-  start(run, setup, sets, &set_of, 0, OF_ENABLE, window_value(w, off, false));
+  start(run, setup, sets, &set_of, 0, OF_ENABLE, window_value(w, off, false), [&] { bench.write(reg::PEDESTAL, 4); });
   bench.adc.drift_slope = 0.1;
   const double amplitude = 700;
   for (int e = 0; e < 45; e++) {
@@ -794,8 +851,9 @@ DKY_TEST(of_keep_all) {
   const std::vector<int> set_of = rotating_sets(params, 2);
   bench.adc.seed_probability = 0.003;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
-  for (int c = 2; c < params.channels; c += 9) bench.write(reg::channel(c, reg::CH_CTRL), 1);
-  start(run, setup, sets, &set_of, 100, OF_ENABLE, window_value(5, 2, true));
+  start(run, setup, sets, &set_of, 100, OF_ENABLE, window_value(5, 2, true), [&] {
+    for (int c = 2; c < params.channels; c += 9) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+  });
   bench.run_crossings(30);
   for (uint32_t window : {window_value(5, 2, true), window_value(8, 7, true), window_value(3, 0, true)}) {
     run.commit(OF_ENABLE, window);
@@ -834,8 +892,7 @@ DKY_TEST(of_saturated) {
   for (int i = 0; i < 8; i++) sets[1].a[i] = 600;  // energies far above OF_TIME_MIN
   const std::vector<int> set_of = rotating_sets(params);
   review::still_samples(bench);
-  bench.write(reg::SAT_LEVEL, level);
-  start(run, setup, sets, &set_of, 100, OF_ENABLE, window_value(w, off, true));
+  start(run, setup, sets, &set_of, 100, OF_ENABLE, window_value(w, off, true), [&] { bench.write(reg::SAT_LEVEL, level); });
   bench.run_crossings(30);
   for (int e = 0; e < 4; e++) {
     const int64_t t = run.next_trigger() + 40 * e;
@@ -879,12 +936,11 @@ CoefSet edge_set(int coarse) {
 
 // Samples with the given S_A and S_F for a set of the form of edge_set
 std::vector<int> edge_samples(const CoefSet& set, int64_t sum_a, int64_t sum_f) {
-  std::vector<int> x = {8000, 8000, 8000, 8000, 8000};
-  if (sum_f < -4000) x[0] = 12000;
-  if (sum_f > 4000) x[0] = 4000;
-  solve(set.a, x, sum_a, {0, 1, 2, 3});
-  solve(set.b, x, sum_f, {4});
-  return x;
+  for (int base : {8000, 4000, 12000, 8500, 2000, 14000, 100, 16000}) {
+    std::vector<int> x = {base, 8000, 8000, 8000, 8000};
+    if (solve(set.a, x, sum_a, {2, 1, 3}) && solve(set.b, x, sum_f, {4})) return x;
+  }
+  throw dky::Failure("stimulus: no samples give S_A = " + text(sum_a) + " and S_F = " + text(sum_f));
 }
 
 struct EdgeCase {
@@ -893,7 +949,7 @@ struct EdgeCase {
 };
 
 // One event per list of cases, each case on a channel of its set, the other channels random
-void edge_events(OfRun& run, const std::vector<EdgeCase>& cases, const std::vector<int>& set_of) {
+void edge_events(OfRun& run, const CoefSet* sets, const std::vector<EdgeCase>& cases, const std::vector<int>& set_of) {
   Bench& bench = run.bench();
   const dky::Params& params = bench.params;
   size_t next = 0;
@@ -907,7 +963,7 @@ void edge_events(OfRun& run, const std::vector<EdgeCase>& cases, const std::vect
         if (!used[size_t(c)] && set_of[size_t(c)] == one.set) channel = c;
       if (channel < 0) break;
       used[size_t(channel)] = true;
-      run.place(t, channel, edge_samples(run.state().sets[one.set], one.sum_a, one.sum_f));
+      run.place(t, channel, edge_samples(sets[one.set], one.sum_a, one.sum_f));
     }
     for (int c = 0; c < params.channels; c++) {
       if (used[size_t(c)]) continue;
@@ -942,26 +998,23 @@ DKY_TEST(of_energy_edges) {
   // S_A negative, zero and around E = 0, 1 and OF_TIME_MIN; E at and past its clamps
   auto cases_for = [&](int time_min) {
     const int64_t at_min = int64_t(time_min) * 1024 - 512;
+    const int near = at_min > 15000000 ? 1 : 0;
     std::vector<EdgeCase> cases = {
         {0, -5000, 100},  {0, -513, 3},       {0, -512, -3},        {0, 0, 5},
         {0, 511, 1},      {0, 512, 1},        {0, 1535, -1},        {0, 1536, 2},
-        {0, at_min - 1, 700}, {0, at_min, -700}, {0, at_min + 1023, 50}, {0, at_min + 1024, -50},
+        {near, at_min - 1, 700}, {near, at_min, -700}, {near, at_min + 1023, 50}, {near, at_min + 1024, -50},
         {1, 134216191, 10}, {1, 134217215, 10}, {1, 134217216, -10}, {1, 250000000, 4000},
         {1, -134217216, 10}, {1, -134218240, 10}, {1, -134218241, 10}, {1, -250000000, 10},
         {0, -16000000, 0}, {0, 16000000, 8000},
     };
-    if (time_min >= 131070) {
-      cases.push_back({1, 134216191, 10});   // E = 131070
-      cases.push_back({1, 134216192, -10});  // E = 131071 = OF_TIME_MIN
-    }
     return cases;
   };
-  edge_events(run, cases_for(TIME_MIN_RESET), set_of);
+  edge_events(run, sets, cases_for(TIME_MIN_RESET), set_of);
   for (int time_min : {0, 1, 131071, 2}) {
     run.rewrite(nullptr, nullptr, time_min);
     run.commit(OF_ENABLE, window_value(5, 2, true));
     review::wait_commit(bench);
-    edge_events(run, cases_for(time_min), set_of);
+    edge_events(run, sets, cases_for(time_min), set_of);
   }
   finish(run, setup.latency);
   const Stats stats = run.check("of_energy_edges");
@@ -1004,7 +1057,7 @@ DKY_TEST(of_time_clamp) {
       const int64_t a = bench.random.chance(0.5) ? bench.random.range(512, 20000) : bench.random.range(512, 16000000);
       cases.push_back({0, a, bench.random.range(-8000, 8000)});
     }
-    edge_events(run, cases, set_of);
+    edge_events(run, sets, cases, set_of);
     cases.clear();
   }
   finish(run, setup.latency);
@@ -1059,10 +1112,9 @@ void edge_write(OfRun& run, uint64_t last, const Probe& probe, bool refused, con
   const dky::ApbResult result = review::access_in_cycle(bench, last, probe.address, true, value, before);
   if (result.error != refused)
     bench.error(when + ": write of " + probe.name + " ending in cycle " + text(int64_t(last)) + (refused ? " taken" : " refused"));
-  if (!result.error) {
-    // The probes wrote the value held, so only this write is recorded as a change
-    run.direct(probe.address, value);
-  }
+  // The probes wrote the value held, so only this write can change it
+  run.seen(result.error);
+  if (!result.error) run.taken(probe.address, value);
   review::expect_register(bench, probe.address, result.error ? before : value, when + ": " + probe.name + " read back");
 }
 
