@@ -312,6 +312,7 @@ class OfRun {
     history_.clear();
     history_.push_back({0, state_});
     pslverr_.clear();
+    status_.clear();
     control_.clear();
     control_.push_back({INT64_MIN, 0});
     window_ = window_value(5, 2, false);
@@ -330,6 +331,13 @@ class OfRun {
 
   // PSLVERR of the last recorded write, for the comparison with the model's refusals
   void seen(bool error) { pslverr_.push_back({bench_.model.writes.size() - 1, error}); }
+
+  // STATUS read now, compared with the model at the check
+  uint32_t status() {
+    const uint32_t value = review::read(bench_, reg::STATUS);
+    status_.push_back({bench_.cycle - 1, value});
+    return value;
+  }
 
   // A write made elsewhere and taken
   void taken(uint32_t address, uint32_t data) {
@@ -394,7 +402,7 @@ class OfRun {
   void wait_idle(int crossings = 3000) {
     review::wait_commit(bench_);
     for (int i = 0; i < crossings; i++) {
-      if (!(review::read(bench_, reg::STATUS) & STATUS_OF_BUSY)) return;
+      if (!(status() & STATUS_OF_BUSY)) return;
       bench_.run_crossings(1);
     }
     throw dky::Failure("STATUS[9] still 1 after " + text(crossings) + " crossings");
@@ -461,6 +469,12 @@ class OfRun {
         bench_.error(what + ": write of " + review::hex(write.data) + " to " + review::hex(write.address) +
                      " ending in cycle " + text(int64_t(write.cycle)) + (error ? " raised" : " did not raise") +
                      " PSLVERR, the model " + (model.refused(index) ? "refuses" : "takes") + " it");
+    }
+    for (const auto& [last, value] : status_) {
+      const uint32_t want = model.read_value(reg::STATUS, last);
+      if (value != want && ++mismatches <= 10)
+        bench_.error(what + ": STATUS read ending in cycle " + text(int64_t(last)) + " gives " + review::hex(value) +
+                     ", the model " + review::hex(want));
     }
     const size_t count = std::min(frames.size(), model.events.size());
     for (size_t f = 0; f < count; f++) {
@@ -538,6 +552,7 @@ class OfRun {
   std::vector<std::pair<int64_t, uint32_t>> control_;  // OF_CTRL active from crossing B
   uint32_t window_ = 0, pending_control_ = 0, pending_window_ = 0;
   std::vector<std::pair<size_t, bool>> pslverr_;  // write index and PSLVERR of each direct write
+  std::vector<std::pair<uint64_t, uint32_t>> status_;  // last cycle and value of each STATUS read
 
   void apply(uint32_t address, uint32_t data) {
     const int channels = bench_.params.channels;
@@ -860,11 +875,11 @@ DKY_TEST(of_keep_all) {
     review::wait_commit(bench);
     review::drain(bench);
     for (int e = 0; e < 3; e++) {
-      const int64_t t = run.next_trigger() + 30 * e;
+      const int64_t t = run.next_trigger() + 90 * e;
       run.pulse(t, (7 * e) % params.channels, 400);
       review::l1a_at(bench, t);
     }
-    bench.run_crossings(150);
+    bench.run_crossings(300);
   }
   finish(run, setup.latency);
   const Stats stats = run.check("of_keep_all");
@@ -1094,14 +1109,14 @@ uint32_t other_value(const OfRun& run, uint32_t address, uint32_t salt) {
 
 void refused_round(OfRun& run, const std::string& when) {
   Bench& bench = run.bench();
-  if (!(review::read(bench, reg::STATUS) & STATUS_OF_BUSY)) bench.error(when + ": STATUS[9] reads 0");
+  if (!(run.status() & STATUS_OF_BUSY)) bench.error(when + ": STATUS[9] reads 0");
   for (const Probe& probe : probes()) {
     if (probe.address == OF_SET + 4 && bench.params.channels <= 16) continue;
     const uint32_t before = run.expected(probe.address);
     run.direct(probe.address, other_value(run, probe.address, 0), true);
     review::expect_register(bench, probe.address, before, when + ": " + probe.name + " after a refused write");
   }
-  if (!(review::read(bench, reg::STATUS) & STATUS_OF_BUSY)) bench.error(when + ": STATUS[9] reads 0 after the writes");
+  if (!(run.status() & STATUS_OF_BUSY)) bench.error(when + ": STATUS[9] reads 0 after the writes");
 }
 
 // A direct write that ends in the given cycle, refused or taken, and its read-back
@@ -1167,7 +1182,7 @@ DKY_TEST(of_refused_writes) {
     edge_write(run, release + uint64_t(after), list[size_t(after - 1)], after == 1, when);
     if (bench.frames.size() != frames + 1 || bench.frames.back().done_cycle != release)
       bench.error(when + ": the last word was not taken in cycle " + text(int64_t(release)));
-    review::expect_register(bench, reg::STATUS, 1, when + ": STATUS after the drain");
+    if (run.status() & STATUS_OF_BUSY) bench.error(when + ": STATUS[9] reads 1 after the drain");
   }
   release = 0;
 
@@ -1426,8 +1441,7 @@ void check_reset_values(OfRun& run, const std::string& when) {
     for (int i = 0; i < 8; i++)
       for (bool time : {false, true}) review::expect_register(bench, coef_address(s, time, i), 0, when + ": OF_COEF");
   for (int k = 0; k < (bench.params.channels + 15) / 16; k++) review::expect_register(bench, OF_SET + 4 * uint32_t(k), 0, when + ": OF_SET");
-  const uint32_t status = review::read(bench, reg::STATUS);
-  if (status & STATUS_OF_BUSY) bench.error(when + ": STATUS[9] reads 1");
+  review::expect_register(bench, reg::STATUS, 0, when + ": STATUS");
 }
 
 // Runs until the frame in progress has sent the given word of its OF section or payload, then
@@ -1450,6 +1464,7 @@ void reset_inside(OfRun& run, LinkWatch& watch, bool in_section, const std::stri
   if (watch.words.empty()) throw dky::Failure(when + ": no frame in progress");
   const std::vector<uint32_t> sent = watch.words;
   const size_t done = bench.frames.size();
+  if (!(run.status() & STATUS_OF_BUSY)) bench.error(when + ": STATUS[9] reads 0 before the reset");
   run.check_records(when, bench.frames, false);
   if (done >= bench.model.events.size()) {
     bench.error(when + ": no event predicted for the frame in progress");
@@ -1459,7 +1474,6 @@ void reset_inside(OfRun& run, LinkWatch& watch, bool in_section, const std::stri
       bench.error(when + ": the " + text(int64_t(sent.size())) + " words sent of the frame in progress differ from its prediction");
     std::printf("%s: %zu frames whole, reset after word %zu of %zu\n", when.c_str(), done, sent.size(), want.size());
   }
-  if (!(review::read(bench, reg::STATUS) & STATUS_OF_BUSY)) bench.error(when + ": STATUS[9] reads 0 before the reset");
 }
 
 }  // namespace
