@@ -774,30 +774,52 @@ DKY_TEST(of_baseline_drift) {
   finish(run, setup.latency);
   const Stats stats = run.check("of_baseline_drift");
 
-  // Energies of the pulsed channels across the run
+  // Energies of the pulsed channels across the run. With a baseline-free set each lies within
+  // five standard deviations of the noise of the median, and a straight line fitted over the
+  // run moves by less than three.
   double norm = 0;
   for (int i = 0; i < w; i++) norm += double(sets[0].a[i]) * sets[0].a[i];
   norm = std::sqrt(norm) / 4096;
-  const double tolerance = 4 * 6 * std::sqrt(1.2 * 1.2 + 1.0 / 12) * norm + 2;
-  std::map<int, std::vector<int>> energies;
-  for (size_t f = 0; f < bench.frames.size(); f++) {
+  const double sigma = 4 * std::sqrt(1.2 * 1.2 + 1.0 / 12) * norm;
+  std::map<int, std::vector<std::pair<int64_t, int>>> energies;  // trigger and E
+  for (size_t f = 0; f < bench.frames.size() && f < bench.model.events.size(); f++) {
     const Section s = parse(params, bench.frames[f].words);
     for (int k = 0; k < s.n && s.of; k++) {
       const int c = s.channels[size_t(k)];
       if (std::find(pulsed.begin(), pulsed.end(), c) != pulsed.end() || c == control)
-        energies[c].push_back(int(s.records[size_t(k)] >> 14 ^ 0x20000) - 0x20000);
+        energies[c].push_back({bench.model.events[f].trigger, int(s.records[size_t(k)] >> 14 ^ 0x20000) - 0x20000});
     }
   }
   for (const auto& [c, list] : energies) {
-    const auto [low, high] = std::minmax_element(list.begin(), list.end());
-    const double baseline_move = bench.adc.drift_slope * double(bench.captured());
-    std::printf("channel %d: %zu energies from %d to %d quarter counts (tolerance %.1f, baseline moved %.0f counts)\n", c,
-                list.size(), *low, *high, tolerance, baseline_move);
+    std::vector<int> sorted;
+    for (const auto& [t, e] : list) sorted.push_back(e);
+    std::sort(sorted.begin(), sorted.end());
+    const double median = sorted[sorted.size() / 2];
+    double st = 0, se = 0, stt = 0, ste = 0;
+    for (const auto& [t, e] : list) {
+      st += double(t);
+      se += e;
+      stt += double(t) * double(t);
+      ste += double(t) * e;
+    }
+    const double n = double(list.size());
+    const double slope = (n * ste - st * se) / (n * stt - st * st);
+    const double span = double(list.back().first - list.front().first);
+    const double move = slope * span, baseline_move = bench.adc.drift_slope * span;
+    std::printf("channel %d: %zu energies from %d to %d quarter counts, median %.0f, fitted change %.1f over a "
+                "baseline change of %.0f counts (noise %.1f)\n",
+                c, list.size(), sorted.front(), sorted.back(), median, move, baseline_move, sigma);
     if (c == control) {
-      expect_stat(bench, *high - *low > 4 * 0.5 * baseline_move, "the control set does not follow the baseline");
-    } else if (*high - *low > tolerance) {
-      bench.error("channel " + text(c) + ": energies of equal pulses spread over " + text(*high - *low) +
-                  " quarter counts with a baseline-free set");
+      expect_stat(bench, move > 4 * 0.5 * baseline_move, "the control set does not follow the baseline");
+    } else {
+      if (std::max(median - sorted.front(), sorted.back() - median) > 5 * sigma + 2)
+        bench.error("channel " + text(c) + ": an energy of equal pulses lies more than " + text(int64_t(5 * sigma + 2)) +
+                    " quarter counts from the median with a baseline-free set");
+      if (std::fabs(move) > 3 * sigma)
+        bench.error("channel " + text(c) + ": energies of equal pulses follow the baseline with a baseline-free set");
+      if (std::fabs(median - 4 * amplitude) > 0.02 * 4 * amplitude)
+        bench.error("channel " + text(c) + ": median energy " + text(int64_t(median)) + " quarter counts for pulses of " +
+                    text(int64_t(amplitude)) + " counts");
     }
     expect_stat(bench, list.size() >= 40, "channel " + text(c) + " in too few frames");
   }
