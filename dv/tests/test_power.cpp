@@ -7,6 +7,7 @@
 #include <string>
 
 #include "Vdky_top.h"
+#include "of_coef.h"
 #include "review_util.h"
 #include "verilated.h"
 
@@ -107,9 +108,10 @@ void settle(Bench& bench) {
 }
 
 // RUN: POISSON TRIGGERS AT 1 MHZ
-void traffic_run(Bench& bench, bool trigger_primitives) {
+void traffic_run(Bench& bench, bool trigger_primitives, bool of = false) {
   settle(bench);
   if (trigger_primitives) review::commit_value(bench, reg::TP_CTRL, 1);
+  if (of) bench.of_program(dky::of_bench_table(bench.adc, 5, 2), true, false);
   bench.l1a_rate = 1.0 / 40;
   bench.run_crossings(LATENCY + 100);
 
@@ -137,6 +139,9 @@ DKY_TEST(power_run) { traffic_run(bench, false); }
 
 // The same traffic with trigger primitives on, SHIFT 0 and the reset threshold
 DKY_TEST(power_run_tp) { traffic_run(bench, true); }
+
+// The same with OF records after the samples of every event as well
+DKY_TEST(power_run_tp_of) { traffic_run(bench, true, true); }
 
 // PEDESTAL: THE SAME TRAFFIC WITHOUT TRIGGERS
 // A pedestal run, with DECIM = 3 and the reset weight k = 8

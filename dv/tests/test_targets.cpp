@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "Vdky_top.h"
+#include "of_coef.h"
 #include "review_util.h"
 
 namespace {
@@ -49,7 +50,7 @@ struct Cluster {
   double amplitude;
 };
 
-void throughput_run(Bench& bench, int64_t crossings, size_t triggers);
+void throughput_run(Bench& bench, int64_t crossings, size_t triggers, bool of = false);
 
 }  // namespace
 
@@ -311,14 +312,16 @@ DKY_TEST(retention_volume) {
 // THROUGHPUT AT 1 MHZ
 namespace {
 // Poisson triggers at 1 MHz on 30% kept occupancy with the link ready on 8 of 11 cycles, for
-// a number of crossings or until a number of L1As has been sent in the measured part
-void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
+// a number of crossings or until a number of L1As has been sent in the measured part. With of,
+// every event also carries its OF records after the samples, from coefficients of the pulse.
+void throughput_run(Bench& bench, int64_t crossings, size_t triggers, bool of) {
   RunSetup setup;
   setup.latency = 64;
   const double trial = review::seed_probability(bench.params, 0.30);
   bench.adc.seed_probability = trial;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
   review::start(bench, setup);
+  if (of) bench.of_program(dky::of_bench_table(bench.adc, 5, 2), true, false);
   bench.run_crossings(setup.latency + 20);
 
   // Occupancy set from a trial run with sparse triggers
@@ -354,6 +357,12 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
   const uint32_t high_water = review::read(bench, reg::DR_HIGH_WATER) & 0x1FF;
   std::printf("%zu L1As sent in the measured part, %zu frames in it\n", measured, bench.frames.size() - first);
   std::printf("%zu frames, peak derandomizer fill %u items (DR_HIGH_WATER)\n", bench.frames.size(), high_water);
+  if (of) {
+    size_t with_of = 0;
+    for (size_t i = first; i < bench.frames.size(); i++) with_of += bench.frames[i].words[0] >> 8 & 1;
+    std::printf("%zu of the measured frames with OF records\n", with_of);
+    if (with_of != bench.frames.size() - first) bench.error("a measured frame without OF records");
+  }
   if (int(counted) != truncated) bench.error("TRUNCATED_EVENTS differs from the truncated frames");
 
   // Decisions of the measured L1As by the model, against the counters cleared before them
@@ -384,6 +393,12 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers) {
 DKY_TEST(throughput) {
   bench.budget = 2000000;
   throughput_run(bench, 5000, 0);
+}
+
+// The same with OF records after the samples of every event
+DKY_TEST(of_throughput) {
+  bench.budget = 2000000;
+  throughput_run(bench, 5000, 0, true);
 }
 
 // At least 1,000 L1As; about 42,000 crossings, run outside CI
