@@ -183,8 +183,9 @@ DKY_TEST(of_precision) {
   bench.budget = 2000000;
   RunSetup setup;
   setup.latency = LATENCY;
-  review::start(bench, setup);
+  bench.reset();
 
+  // Programmed before lock, where a commit completes at once
   const dky::PulseShape shape(bench.adc);
   dky::OfTable table;
   const int offsets[4] = {2, 1, 3, 0};
@@ -192,6 +193,7 @@ DKY_TEST(of_precision) {
   for (int c = 0; c < bench.params.channels; c++) table.set.push_back(uint8_t(bench.random.range(0, 3)));
   table.time_min = 40;
   bench.of_program(table, true, false);
+  review::lock(bench, setup);
 
   bench.adc.seed_probability = review::seed_probability(bench.params, 0.20);
   bench.adc.seed_low = 10;
@@ -270,7 +272,7 @@ DKY_TEST(of_resolution) {
   RunSetup setup;
   setup.latency = LATENCY;
   setup.window = 4 | 2 << 4 | 1 << 8;
-  review::start(bench, setup);
+  bench.reset();
 
   const int window = 5, offset = 2;
   const dky::PulseShape shape(bench.adc);
@@ -278,6 +280,7 @@ DKY_TEST(of_resolution) {
   dky::OfTable table = dky::of_bench_table(bench.adc, window, offset);
   table.time_min = 80;
   bench.of_program(table, true, true);
+  review::lock(bench, setup);
 
   const std::vector<double> amplitudes = {50, 200, 1000, 4000};
   const std::vector<double> phases = {-0.5, -0.25, 0, 0.25, 0.5};
@@ -386,6 +389,7 @@ DKY_TEST(of_volume) {
   const dky::Params& params = bench.params;
   RunSetup setup;
   setup.latency = LATENCY;
+  setup.orbit_length = 64;  // commits between the parts wait for BCID 0
   const double trial = review::seed_probability(params, 0.20);
   bench.adc.seed_probability = trial;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;

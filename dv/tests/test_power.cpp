@@ -110,8 +110,13 @@ void settle(Bench& bench) {
 // RUN: POISSON TRIGGERS AT 1 MHZ
 void traffic_run(Bench& bench, bool trigger_primitives, bool of = false) {
   settle(bench);
-  if (trigger_primitives) review::commit_value(bench, reg::TP_CTRL, 1);
-  if (of) bench.of_program(dky::of_bench_table(bench.adc, 5, 2), true, false);
+  // One commit for both settings, because a commit waits for the orbit to wrap
+  if (of) {
+    bench.of_write_table(dky::of_bench_table(bench.adc, 5, 2));
+    bench.write(reg::OF_CTRL, 1);
+  }
+  if (trigger_primitives) bench.write(reg::TP_CTRL, 1);
+  if (of || trigger_primitives) bench.commit();
   bench.l1a_rate = 1.0 / 40;
   bench.run_crossings(LATENCY + 100);
 

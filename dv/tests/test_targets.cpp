@@ -320,8 +320,9 @@ void throughput_run(Bench& bench, int64_t crossings, size_t triggers, bool of) {
   const double trial = review::seed_probability(bench.params, 0.30);
   bench.adc.seed_probability = trial;
   bench.ready_pattern = dky::READY_EIGHT_OF_ELEVEN;
-  review::start(bench, setup);
-  if (of) bench.of_program(dky::of_bench_table(bench.adc, 5, 2), true, false);
+  bench.reset();
+  if (of) bench.of_program(dky::of_bench_table(bench.adc, 5, 2), true, false);  // unlocked, so at once
+  review::lock(bench, setup);
   bench.run_crossings(setup.latency + 20);
 
   // Occupancy set from a trial run with sparse triggers
