@@ -43,10 +43,10 @@ struct FrameRecords {
   std::vector<uint32_t> records;
 };
 
-FrameRecords frame_records(const Bench& bench, const std::vector<uint32_t>& words) {
+FrameRecords frame_records(const dky::Params& params, const std::vector<uint32_t>& words) {
   FrameRecords out;
   const int n = int(words[0] & 0xFF);
-  for (int w = 0; w < bench.params.bitmap_words(); w++)
+  for (int w = 0; w < params.bitmap_words(); w++)
     for (int j = 0; j < 32; j++)
       if (words[size_t(3 + w)] >> j & 1) out.channels.push_back(32 * w + j);
   if (int(out.channels.size()) != n || words.size() < size_t(n) + 2) throw dky::Failure("frame bitmap disagrees with H0");
@@ -171,6 +171,24 @@ DKY_TEST(of_coefficients) {
   }
   std::printf("per crossing of shift: A moves by %.2e, F by %.6f\n", moved_a, moved_f);
   if (std::fabs(moved_a) > 1e-3 || std::fabs(moved_f - 1) > 1e-3) bench.error("shifted pulse: first-order response wrong");
+  // The frame reading of these tests on the worked example of the specification (Optimal
+  // filter, Frame sections), which has 128 channels
+  dky::Params example;
+  example.channels = 128;
+  const std::vector<uint32_t> with_samples = {0xDC122102, 0x00000005, 0x06400003, 0x00000082, 0, 0, 0,
+                                              0x20000000, 0x0FA04B0F, 0xFFC38400, 0x00C80200, 0xC3850003,
+                                              0x000E0000, 0x22056AEE};
+  const std::vector<uint32_t> records_only = {0xDC122302, 0x00000005, 0x06400003, 0x00000082, 0,          0, 0,
+                                              0x20000000, 0x00C80200, 0xC3850003, 0x000C0000, 0xC09EDF9B};
+  for (const auto* words : {&with_samples, &records_only}) {
+    const FrameRecords found = frame_records(example, *words);
+    const RecordFields one = fields(found.records.at(0)), seven = fields(found.records.at(1));
+    const bool right = frame_length(example, (*words)[0]) == words->size() && found.channels == std::vector<int>{1, 7} &&
+                       one.energy == 800 && one.tau == 128 && !one.time_invalid && !one.saturated &&
+                       seven.energy == -61932 && seven.tau == 0 && seven.time_invalid && seven.saturated;
+    if (!right) bench.error("worked example of the OF section read wrongly");
+  }
+
   std::printf("%d windows and offsets checked\n", checked);
   if (checked < 32) bench.error("fewer S3.12 sets than expected");
 }
@@ -211,7 +229,7 @@ DKY_TEST(of_precision) {
   for (size_t f = first; f < bench.frames.size(); f++) {
     const std::vector<uint32_t>& words = bench.frames[f].words;
     if (!(words[0] >> 8 & 1)) continue;
-    const FrameRecords found = frame_records(bench, words);
+    const FrameRecords found = frame_records(bench.params, words);
     const auto& shipped = bench.frames[f].decoded.shipped;
     if (shipped.size() != found.channels.size()) throw dky::Failure("decoded frame and bitmap disagree");
     for (size_t k = 0; k < found.records.size(); k++) {
@@ -318,7 +336,7 @@ DKY_TEST(of_resolution) {
   for (size_t e = 0; e < planned.size(); e++) {
     const std::vector<uint32_t>& words = bench.frames[first + e].words;
     if ((words[0] >> 8 & 3) != 3) throw dky::Failure("records-only frame expected");
-    const FrameRecords found = frame_records(bench, words);
+    const FrameRecords found = frame_records(bench.params, words);
     for (size_t k = 0; k < found.records.size(); k++) {
       const RecordFields record = fields(found.records[k]);
       const size_t cell = planned[e].cell[size_t(found.channels[k])];
