@@ -36,6 +36,19 @@ module dky_link_packer_checker
   );
 
   // OUTPUT
+  // The packer's clock is gated and stops in reset, so a reset can fall between two of its
+  // edges without any edge seeing rst_n low. A word held at the edge before such a reset is
+  // gone at the edge after it.
+  logic reset_since_edge_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_since_edge_q <= 1'b1;
+    end else begin
+      reset_since_edge_q <= 1'b0;
+    end
+  end
+
   skid_behind_main: assert property (
     @(posedge clk) disable iff (!rst_n)
     skid_valid_q |-> main_valid_q
@@ -43,7 +56,8 @@ module dky_link_packer_checker
 
   held_until_taken: assert property (
     @(posedge clk) disable iff (!rst_n)
-    link_valid && !link_ready |=> link_valid && $stable(link_data) && $stable(link_last)
+    link_valid && !link_ready
+    |=> reset_since_edge_q || (link_valid && $stable(link_data) && $stable(link_last))
   );
 
   crc_leaves_at_once: assert property (
