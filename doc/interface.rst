@@ -1317,7 +1317,8 @@ when its first record is formed, so its words can come with gaps. A records-only
 the items of its shipped channels from the derandomizer as fast as the framer takes them, with
 no link word for them. The derandomizer, truncation included, works the same with and without
 OF: the items of a records-only event are stored, counted as occupied and read as for any
-event.
+event, and their ECC results set status bits 3 and 5 of the frame and count as for shipped
+items, although the frame carries only their records.
 
 Meetings with an event with OF
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
