@@ -1258,12 +1258,15 @@ commit, and they are triplicated and scrubbed like the active copies of staged r
 Busy and refused writes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``STATUS[9]`` (OF busy) is 1 in cycle ``c`` when the ``ENABLE`` active for the crossing whose
-period holds ``c`` is 1, or an event with OF is outstanding in cycle ``c``. The active value
-changes with a commit at the edge that ends the capture cycle of ``B``, the start of ``P(B)``,
-and before lock at the edge that ends the cycle of an unlocked commit (see Staging and commit).
-An event with OF counts from the edge that ends its decision cycle to the edge that ends the
-cycle in which the link takes its last word, as for ``OUTSTANDING``.
+``STATUS[9]`` (OF busy) is 1 in cycle ``c`` when the *busy copy* of ``ENABLE`` is 1 in cycle
+``c``, or an event with OF is outstanding in cycle ``c``. The busy copy is the ``ENABLE`` that
+the decision cycles use: a commit loads it at the edge that ends the decision cycle of ``B``
+(phase 1 of ``P(B)``), the same edge at which an event with OF accepted at ``B`` starts to
+count, and before lock at the edge that ends the cycle of an unlocked commit (see Staging and
+commit). An event with OF counts from the edge that ends its decision cycle to the edge that
+ends the cycle in which the link takes its last word, as for ``OUTSTANDING``. So with a commit
+of ``ENABLE = 1`` bit 9 is 1 from phase 2 of ``P(B)`` on, and with a commit of ``ENABLE = 0`` it
+falls at that edge, or later when an event with OF is still outstanding then.
 
 A write to a direct OF register whose access ends in cycle ``c`` is refused when ``STATUS[9]``
 is 1 in cycle ``c - 1``: it raises ``apb_pslverr`` and changes nothing. Reads are never refused.
