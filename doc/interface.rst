@@ -1260,13 +1260,13 @@ Busy and refused writes
 
 ``STATUS[9]`` (OF busy) is 1 in cycle ``c`` when the *busy copy* of ``ENABLE`` is 1 in cycle
 ``c``, or an event with OF is outstanding in cycle ``c``. The busy copy is the ``ENABLE`` that
-the decision cycles use: a commit loads it at the edge that ends the decision cycle of ``B``
-(phase 1 of ``P(B)``), the same edge at which an event with OF accepted at ``B`` starts to
-count, and before lock at the edge that ends the cycle of an unlocked commit (see Staging and
-commit). An event with OF counts from the edge that ends its decision cycle to the edge that
-ends the cycle in which the link takes its last word, as for ``OUTSTANDING``. So with a commit
-of ``ENABLE = 1`` bit 9 is 1 from phase 2 of ``P(B)`` on, and with a commit of ``ENABLE = 0`` it
-falls at that edge, or later when an event with OF is still outstanding then.
+the decision cycles use: a commit loads it at the edge that ends phase 0 of ``P(B)``, so that
+the decision cycle of ``B`` (phase 1) already uses the new value, and before lock at the edge
+that ends the cycle of an unlocked commit (see Staging and commit). An event with OF counts
+from the edge that ends its decision cycle to the edge that ends the cycle in which the link
+takes its last word, as for ``OUTSTANDING``. So with a commit of ``ENABLE = 1`` bit 9 is 1 from
+phase 1 of ``P(B)`` on, and with a commit of ``ENABLE = 0`` it falls at the edge that ends phase
+0 of ``P(B)``, or later when an event with OF is still outstanding then.
 
 A write to a direct OF register whose access ends in cycle ``c`` is refused when ``STATUS[9]``
 is 1 in cycle ``c - 1``: it raises ``apb_pslverr`` and changes nothing. Reads are never refused.
