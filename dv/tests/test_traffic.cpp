@@ -85,8 +85,8 @@ DKY_TEST(e2e_backpressure) {
 }
 
 // OPTIMAL FILTER UNDER BACKPRESSURE
-// A drawn table at the default window, records only from a commit made with events in flight,
-// and every record checked against the model
+// A drawn table at the default window with a low OF_TIME_MIN, records only from a commit made with
+// events in flight, and every record checked against the model
 DKY_TEST(e2e_of) {
   bench.budget = 400000;
   RunSetup setup;
@@ -94,7 +94,9 @@ DKY_TEST(e2e_of) {
   bench.ready_pattern = dky::READY_RANDOM;
   start(bench, setup);
   dky::Random of_random(bench.of_random_seed());
-  bench.of_write_table(dky::random_of_table(of_random, bench.params, 5));
+  dky::OfTable table = dky::random_of_table(of_random, bench.params, 5);
+  table.time_min = of_random.range(0, 100);
+  bench.of_write_table(table);
   bench.of_control(true, false);
   bench.l1a_rate = 1.0 / 20;
   bench.run_crossings(bench.params.latency_depth + 800);
