@@ -80,8 +80,10 @@ uint32_t Model::register_in(uint32_t address, uint64_t cycle) const {
 }
 
 // OPTIMAL FILTER
+// The busy copy of ENABLE takes the value of crossing n at the edge that ends phase 0 of P(n)
 bool Model::of_busy(uint64_t cycle) const {
-  auto later = std::lower_bound(crossings.begin(), crossings.end(), cycle,
+  const uint64_t loaded = cycle >= 1 ? cycle - 1 : 0;
+  auto later = std::lower_bound(crossings.begin(), crossings.end(), loaded,
                                 [](const CrossingInput& in, uint64_t at) { return in.capture_cycle < at; });
   const int64_t n = int64_t(later - crossings.begin()) - 1;
   bool enable = false;
@@ -932,10 +934,10 @@ void Model::build_events() {
     std::sort(event.shipped.begin(), event.shipped.end(),
               [](const ShippedChannel& a, const ShippedChannel& b) { return a.channel < b.channel; });
 
-    // Records with the direct registers of the decision cycle, which no write changes until
-    // the frame has left
+    // Records with the direct registers held after the decision cycle, which no write changes
+    // until the frame has left. A write that ends in the decision cycle itself is taken.
     if (event.of_enable) {
-      const OfTable table = of_table_at(accept_cycle_[e] + 2);
+      const OfTable table = of_table_at(accept_cycle_[e] + 3);
       for (ShippedChannel& ch : event.shipped) ch.record = of_record(table, ch).word;
     }
   }

@@ -316,11 +316,12 @@ class Model {
   int64_t outstanding_at(uint64_t cycle) const;
 
   // OPTIMAL FILTER
-  // STATUS[9] in a cycle: the ENABLE active for the crossing whose period holds it (before lock,
-  // the value of the last unlocked commit before it), or an event with OF outstanding, from the
-  // cycle after its decision cycle through the cycle in which the link takes its last word. A
-  // write to a direct OF register that ends in cycle c is refused when the filter is busy in
-  // c - 1. of_refused holds, for every recorded write, whether it is refused.
+  // STATUS[9] in a cycle: the busy copy of ENABLE, which a commit loads at the edge that ends
+  // phase 0 of P(B) (before lock, at the edge that ends the unlocked commit), or an event with
+  // OF outstanding, from the cycle after its decision cycle through the cycle in which the link
+  // takes its last word. A write to a direct OF register that ends in cycle c is refused when
+  // the filter is busy in c - 1. of_refused holds, for every recorded write, whether it is
+  // refused.
   bool of_busy(uint64_t cycle) const;
   std::vector<uint8_t> of_refused;  // [write]
   OfTable of_table_at(uint64_t cycle) const;  // direct OF registers as held in a cycle

@@ -528,7 +528,9 @@ void of_record_cases(Bench& bench) {
 
 // DIRECT REGISTERS, BUSY AND REFUSED WRITES ON A SCRIPTED RECORDING
 // Two OF events at crossings 30 and 45 with frames done at cycles 600 and 700, and ENABLE
-// committed off for crossing B = 50, whose capture cycle is 650
+// committed off for crossing B = 50, whose capture cycle is 650. ENABLE is committed on again
+// for B = 100, captured in cycle 1200, with an OF event at that crossing: a write that ends in
+// its decision cycle 1202 is taken and used by its records, one that ends in 1203 is refused.
 void of_scripted_busy(Bench& bench) {
   namespace reg = dky::reg;
   dky::Params params;
@@ -550,24 +552,29 @@ void of_scripted_busy(Bench& bench) {
   model.writes.push_back({660, reg::of_coef_a(0, 3), 0x1000, 0xF});  // refused, second event outstanding
   model.writes.push_back({701, reg::of_coef_a(0, 3), 0x1000, 0xF});  // refused, its last word in 700
   model.writes.push_back({702, reg::of_coef_a(0, 4), 0x1000, 0xF});  // taken
-  for (int n = 0; n < 80; n++) {
+  model.writes.push_back({710, reg::OF_CTRL, 1, 0xF});
+  model.writes.push_back({711, reg::COMMIT, 1, 0xF});
+  model.writes.push_back({1202, reg::of_coef_a(0, 0), 0x2000, 0xF});  // taken, busy from phase 1
+  model.writes.push_back({1203, reg::of_coef_a(0, 5), 0x1000, 0xF});  // refused
+  for (int n = 0; n < 110; n++) {
     dky::CrossingInput input;
     input.capture_cycle = 100 + 11 * uint64_t(n);
     input.samples.assign(size_t(params.channels), 400);
-    input.l1a = n == 30 || n == 45;
+    input.l1a = n == 30 || n == 45 || n == 100;
     model.crossings.push_back(input);
   }
   model.frame_done = {600, 700};
   model.run();
 
-  const bool refused[] = {false, false, false, false, false, false, false, false, false, true,
-                          false, false, false, true, true, true, false};
+  const bool refused[] = {false, false, false, false, false, false, false, false, false, true, false,
+                          false, false, true,  true,  true,  false, false, false, false, true};
   for (size_t i = 0; i < model.writes.size(); i++)
     check_equal(bench, model.refused(i), refused[i], "refusal of scripted write " + std::to_string(i));
   const struct {
     uint64_t cycle;
     bool busy;
-  } busy[] = {{4, false}, {5, true}, {100, true}, {650, true}, {651, true}, {700, true}, {701, false}};
+  } busy[] = {{4, false},   {5, true},     {100, true},   {650, true},  {651, true},
+              {652, true},  {700, true},   {701, false},  {1201, false}, {1202, true}};
   for (const auto& [cycle, value] : busy) {
     check_equal(bench, model.of_busy(cycle), value, "OF busy in cycle " + std::to_string(cycle));
     check_equal(bench, model.register_in(reg::STATUS, cycle) >> 9 & 1, value,
@@ -579,9 +586,13 @@ void of_scripted_busy(Bench& bench) {
   check_equal(bench, model.register_in(reg::of_coef_a(0, 4), 703), 0x1000, "coefficient written when idle");
   check_equal(bench, model.register_in(reg::of_set(0), 10), 0x4, "OF_SET_0");
 
-  // Keep-all ships every channel: channel 0 with a = (1, 1), channel 1 with the empty set 1
-  check_equal(bench, int64_t(model.events.size()), 2, "scripted OF events");
+  // Keep-all ships every channel: channel 0 with a = (1, 1), channel 1 with the empty set 1, and
+  // for the third event channel 0 with a = (2, 1, 0, 0, 1)
+  check_equal(bench, int64_t(model.events.size()), 3, "scripted OF events");
+  if (model.events.size() == 3 && model.events[2].shipped.size() == size_t(params.channels))
+    check_equal(bench, model.events[2].shipped[0].record, 6400u << 14, "record after a write in the decision cycle");
   for (const dky::Event& event : model.events) {
+    if (&event == &model.events.back()) break;
     if (!event.of_enable || event.records_only || event.shipped.size() != size_t(params.channels)) {
       bench.error("scripted OF event not framed with OF over every channel");
       continue;
