@@ -284,6 +284,18 @@ DKY_TEST(of_regs) {
   of.expect_refused(reg::OF_TIME_MIN, 0x1FFFF, 0xF, false, "OF_TIME_MIN after the filter went idle");
   of.expect(reg::OF_TIME_MIN, 0x1FFFF, "OF_TIME_MIN");
 
+  // Both edges of STATUS[9] at every phase: reads three cycles apart, started at four offsets
+  for (int trial = 0; trial < 4; trial++) {
+    for (bool enable : {true, false}) {
+      of.write(reg::OF_CTRL, uint32_t(enable));
+      of.write(reg::COMMIT, 1);
+      bench.steps(uint64_t(trial));
+      bool reached = false;
+      for (int i = 0; i < 400 && !reached; i++) reached = bool(of.read(reg::STATUS) >> 9 & 1) == enable;
+      if (!reached) bench.error("STATUS[9] never followed a commit of ENABLE = " + std::to_string(int(enable)));
+    }
+  }
+
   // The whole record against the model
   bench.model.crossings.resize(size_t(bench.captured() + 1));
   bench.model.run();
