@@ -1254,35 +1254,47 @@ DKY_TEST(of_refused_writes) {
 
 // SCRUB OF A COEFFICIENT, AN INDEX AND OF_TIME_MIN
 // Needs the build with public access to the triplicated copies. The copies of a direct register
-// are found by a distinctive value written to it.
+// are found by the bits that a write to it changes, with OF off. Each upset lands just after a
+// frame with OF starts, so that records are formed while the copies disagree.
 namespace {
 
 struct Located {
   review::Signal copy[3];
-  int bit = -1;
+  std::vector<int> bits;  // that the write changed
   std::string name;
 };
 
-Located locate(uint32_t value, int width, const std::string& what) {
+std::vector<std::pair<review::Instance, std::vector<uint32_t>>> snapshot() {
+  std::vector<std::pair<review::Instance, std::vector<uint32_t>>> all;
+  for (const auto& instance : review::instances("dky_tmr_reg"))
+    all.push_back({instance, review::get(review::signal(instance, "copy_a"))});
+  return all;
+}
+
+Located locate(OfRun& run, uint32_t address, uint32_t value, const std::string& what) {
+  Bench& bench = run.bench();
+  const auto before = snapshot();
+  run.direct(address, value);
+  bench.steps(4);
+  const auto after = snapshot();
   std::vector<Located> found;
-  for (const auto& instance : review::instances("dky_tmr_reg")) {
+  for (size_t g = 0; g < before.size(); g++) {
     Located at;
-    at.copy[0] = review::signal(instance, "copy_a");
-    at.copy[1] = review::signal(instance, "copy_b");
-    at.copy[2] = review::signal(instance, "copy_c");
-    const std::vector<uint32_t> words = review::get(at.copy[0]);
-    for (int bit = 0; bit + width <= at.copy[0].width; bit++) {
-      uint32_t field = 0;
-      for (int i = 0; i < width; i++) field |= (words[size_t((bit + i) / 32)] >> ((bit + i) % 32) & 1) << i;
-      if (field != value) continue;
-      at.bit = bit;
-      at.name = instance.name;
-      found.push_back(at);
-    }
+    const auto& old = before[g].second;
+    const auto& now = after[g].second;
+    for (size_t w = 0; w < old.size(); w++)
+      for (int bit = 0; bit < 32; bit++)
+        if ((old[w] ^ now[w]) >> bit & 1) at.bits.push_back(int(32 * w) + bit);
+    if (at.bits.empty()) continue;
+    at.name = before[g].first.name;
+    at.copy[0] = review::signal(before[g].first, "copy_a");
+    at.copy[1] = review::signal(before[g].first, "copy_b");
+    at.copy[2] = review::signal(before[g].first, "copy_c");
+    found.push_back(at);
   }
   if (found.size() != 1)
-    throw dky::Failure("found " + text(int64_t(found.size())) + " triplicated copies holding " + what);
-  std::printf("%s: bit %d of %s\n", what.c_str(), found[0].bit, found[0].name.c_str());
+    throw dky::Failure(what + ": the write changed " + text(int64_t(found.size())) + " triplicated groups, not one");
+  std::printf("%s: %zu bits from bit %d of %s\n", what.c_str(), found[0].bits.size(), found[0].bits[0], found[0].name.c_str());
   return found[0];
 }
 
@@ -1300,19 +1312,16 @@ DKY_TEST(of_scrub) {
   RunSetup setup = of_setup();
   CoefSet sets[4];
   fixed_sets(bench, sets);
-  sets[2].a[5] = int(int16_t(0xA5C3));
-  std::vector<int> set_of = rotating_sets(params);
-  for (int j = 0; j < 16; j++) set_of[size_t(16 + j) % size_t(params.channels)] = j % 3 == 0 ? 3 : j % 3 == 1 ? 1 : 2;
-  start(run, setup, sets, &set_of, 0x1A5A5 & 0x1FFFF, OF_ENABLE, window_value(6, 2, false));
+  const std::vector<int> set_of = rotating_sets(params);
+  start(run, setup, sets, &set_of, 100, 0, window_value(6, 2, false));
   bench.adc.seed_probability = 0.004;
   bench.run_crossings(30);
+  const Located targets[] = {locate(run, coef_address(2, false, 5), 0xA5C3, "a_5 of set 2"),
+                             locate(run, OF_TIME_MIN, 60, "OF_TIME_MIN"),
+                             locate(run, OF_SET + 4 * uint32_t(params.channels > 16), run.expected(OF_SET + 4 * uint32_t(params.channels > 16)) ^ 0x00000F0F, "OF_SET_1")};
+  run.commit(OF_ENABLE, window_value(6, 2, false));
+  review::wait_commit(bench);
 
-  const uint32_t set_word = run.expected(OF_SET + 4 * uint32_t(16 / 16 % ((params.channels + 15) / 16)));
-  const Located targets[] = {locate(0xA5C3, 16, "a_5 of set 2"), locate(0x1A5A5, 17, "OF_TIME_MIN"),
-                             locate(set_word, 32, "OF_SET_1")};
-
-  // Each upset lands as an event with OF is accepted, so that its records are formed
-  // while the copies disagree
   int upsets = 0;
   for (int round = 0; round < 6; round++) {
     const Located& at = targets[round % 3];
@@ -1320,8 +1329,15 @@ DKY_TEST(of_scrub) {
     for (int c = 0; c < params.channels; c += 3) run.pulse(t, c, 200 + 10 * c);
     review::l1a_at(bench, t);
     review::run_to(bench, t);
-    const int copy = round % 3;
-    review::flip(at.copy[copy], at.bit + bench.random.range(0, 3));
+
+    // Shortly after the frame starts, while the framer takes its items
+    for (int i = 0; i < 3000 && !(bench.top->link_valid && bench.top->link_data >> 24 == 0xDC); i++) bench.step();
+    if (!bench.top->link_valid) throw dky::Failure("stimulus: the frame of the upset did not start");
+    bench.steps(10);
+    const int copy = (round + round / 3) % 3;
+    review::flip(at.copy[copy], at.bits[size_t(bench.random.range(0, int(at.bits.size()) - 1))]);
+    const uint64_t flipped = bench.cycle;
+    const size_t frames = bench.frames.size();
     upsets++;
     int waited = 0;
     while (!agree(at) && waited < 300) {
@@ -1329,7 +1345,11 @@ DKY_TEST(of_scrub) {
       waited++;
     }
     if (waited > 256) bench.error("upset in " + at.name + " not repaired within 256 cycles");
-    bench.run_crossings(40);
+    bench.run_crossings(80);
+    if (bench.frames.size() > frames)
+      std::printf("upset of copy %d in cycle %llu repaired after %d cycles, the frame from cycle %llu to %llu\n", copy,
+                  (unsigned long long)flipped, waited, (unsigned long long)bench.model.frame_start[frames],
+                  (unsigned long long)bench.model.frame_done[frames]);
   }
   finish(run, setup.latency);
   const Stats stats = run.check("of_scrub");
@@ -1339,6 +1359,7 @@ DKY_TEST(of_scrub) {
     if (!(probe.address == OF_SET + 4 && params.channels <= 16))
       review::expect_register(bench, probe.address, run.expected(probe.address), probe.name + " after the scrubs");
   expect_stat(bench, stats.of_frames == upsets, "not one frame with OF per upset");
+  expect_stat(bench, stats.valid > 0 && stats.invalid > 0, "no valid or no invalid time");
 }
 
 // TRUNCATION
