@@ -339,6 +339,9 @@ class OfRun {
     return value;
   }
 
+  // STATUS read placed elsewhere
+  void status_read(uint64_t last, uint32_t value) { status_.push_back({last, value}); }
+
   // A write made elsewhere and taken
   void taken(uint32_t address, uint32_t data) {
     apply(address, data);
@@ -1236,6 +1239,20 @@ DKY_TEST(of_refused_writes) {
   b = run.commit(0, window, 16);
   edge_write(run, bench.capture_cycle(b) + 2, list[3], false, "second cycle of P(B), ENABLE falling");
   review::wait_commit(bench);
+
+  // STATUS reads ending in the first two cycles of P(B), which return STATUS of the cycle before
+  const std::pair<uint32_t, uint64_t> reads[] = {{OF_ENABLE, 1}, {0, 1}, {OF_ENABLE, 2}, {0, 2}};
+  for (const auto& [control, offset] : reads) {
+    b = run.commit(control, window, 16);
+    const uint64_t last = bench.capture_cycle(b) + offset;
+    const dky::ApbResult read = review::access_in_cycle(bench, last, reg::STATUS, false);
+    run.status_read(last, read.data);
+    const bool busy = read.data & STATUS_OF_BUSY, want = control == OF_ENABLE ? offset == 2 : offset == 1;
+    if (busy != want)
+      bench.error(std::string("STATUS read ending in the ") + (offset == 1 ? "first" : "second") + " cycle of P(B) with ENABLE " +
+                  (control ? "rising" : "falling") + " gives STATUS[9] = " + text(busy));
+    review::wait_commit(bench);
+  }
 
   // Events with the new values
   run.commit(OF_ENABLE, window_value(5, 2, false));
