@@ -508,7 +508,7 @@ class OfRun {
       stats.truncated += frame.decoded.truncated;
       stats.empty += s.n == 0;
       stats.windows.insert(want.window * 8 + want.offset);
-      const OfState& at = state_at(model.crossings[size_t(want.trigger)].capture_cycle);
+      const OfState& at = state_at(model.crossings[size_t(want.trigger)].capture_cycle + 3);  // after the decision cycle
       for (int k = 0; k < s.n; k++) {
         const int c = s.channels[size_t(k)];
         const auto found = std::find_if(want.shipped.begin(), want.shipped.end(),
@@ -1223,33 +1223,35 @@ DKY_TEST(of_refused_writes) {
   review::drain(bench);
   bench.cycle_hooks.clear();
 
-  // STATUS[9] rises from the start of P(B) of a commit of ENABLE = 1 and falls likewise
+  // STATUS[9] follows a commit of ENABLE from phase 1 of P(B), so a write whose cycle before its
+  // last is phase 0 still sees the old value and one whose cycle before its last is phase 1 the
+  // new one, and so does a read of STATUS
+  const uint64_t phase_0 = 2, phase_1 = 3;  // last cycle of the access after the capture of B
   int64_t b = run.commit(OF_ENABLE, window, 16);
-  edge_write(run, bench.capture_cycle(b) + 1, list[1], false, "first cycle of P(B), ENABLE rising");
+  edge_write(run, bench.capture_cycle(b) + phase_0, list[1], false, "phase 0 of P(B), ENABLE rising");
   run.commit(0, window);
   review::wait_commit(bench);
   b = run.commit(OF_ENABLE, window, 16);
-  edge_write(run, bench.capture_cycle(b) + 2, list[2], true, "second cycle of P(B), ENABLE rising");
+  edge_write(run, bench.capture_cycle(b) + phase_1, list[2], true, "phase 1 of P(B), ENABLE rising");
   review::wait_commit(bench);
   b = run.commit(0, window, 16);
-  edge_write(run, bench.capture_cycle(b) + 1, list[4], true, "first cycle of P(B), ENABLE falling");
+  edge_write(run, bench.capture_cycle(b) + phase_0, list[4], true, "phase 0 of P(B), ENABLE falling");
   review::wait_commit(bench);
   run.commit(OF_ENABLE, window);
   review::wait_commit(bench);
   b = run.commit(0, window, 16);
-  edge_write(run, bench.capture_cycle(b) + 2, list[3], false, "second cycle of P(B), ENABLE falling");
+  edge_write(run, bench.capture_cycle(b) + phase_1, list[3], false, "phase 1 of P(B), ENABLE falling");
   review::wait_commit(bench);
 
-  // STATUS reads ending in the first two cycles of P(B), which return STATUS of the cycle before
-  const std::pair<uint32_t, uint64_t> reads[] = {{OF_ENABLE, 1}, {0, 1}, {OF_ENABLE, 2}, {0, 2}};
+  const std::pair<uint32_t, uint64_t> reads[] = {{OF_ENABLE, phase_0}, {0, phase_0}, {OF_ENABLE, phase_1}, {0, phase_1}};
   for (const auto& [control, offset] : reads) {
     b = run.commit(control, window, 16);
     const uint64_t last = bench.capture_cycle(b) + offset;
     const dky::ApbResult read = review::access_in_cycle(bench, last, reg::STATUS, false);
     run.status_read(last, read.data);
-    const bool busy = read.data & STATUS_OF_BUSY, want = control == OF_ENABLE ? offset == 2 : offset == 1;
+    const bool busy = read.data & STATUS_OF_BUSY, want = control == OF_ENABLE ? offset == phase_1 : offset == phase_0;
     if (busy != want)
-      bench.error(std::string("STATUS read ending in the ") + (offset == 1 ? "first" : "second") + " cycle of P(B) with ENABLE " +
+      bench.error("STATUS read sampling phase " + text(int64_t(offset - phase_0)) + " of P(B) with ENABLE " +
                   (control ? "rising" : "falling") + " gives STATUS[9] = " + text(busy));
     review::wait_commit(bench);
   }
