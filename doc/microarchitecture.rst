@@ -17,7 +17,8 @@ Units
      - boundary registers of the strobe and fast commands, phase counter, strobe checks,
        realignment
    * - ``dky_trigger_timing``
-     - BCID, orbit and event counters, fast commands, accept queue, outstanding count
+     - BCID, orbit and event counters, fast commands, accept queue, outstanding count and
+       count of outstanding events with OF
    * - ``dky_input_capture``
      - capture register, per-lane slot mux, saturation and pile-up, acquisition starts, lane
        enables
@@ -40,8 +41,12 @@ Units
      - lane alignment, tower adders and carry, floating coder, two frame buffers, CRC-8
        accumulators, trigger-primitive port
    * - ``dky_link_framer``
-     - descriptor copy, header, bitmap, flags, payload sequencer, ``dky_link_walker`` (channel
-       walk and lane queue) and ``dky_link_packer`` (bit packer, CRC-32, skid buffer)
+     - descriptor copy, header, bitmap, flags, payload and OF-section sequencer, items to the
+       optimal filter, ``dky_link_walker`` (channel walk and lane queue) and ``dky_link_packer``
+       (bit packer, CRC-32, skid buffer)
+   * - ``dky_optimal_filter``
+     - set and coefficient lookup, products, channel sums, energy clamp, two divider pipes,
+       record buffer
    * - ``dky_apb_regs``
      - APB4 protocol
    * - ``dky_cfg_regs``
@@ -52,6 +57,9 @@ Units
      - staged global registers, their triplicated active copies and scrubber, ``RUN_MODE``
    * - ``dky_cfg_selftest``
      - staged self-test registers and shape table, their triplicated active copies and scrubber
+   * - ``dky_cfg_optimal_filter``
+     - direct OF registers (``OF_COEF``, ``OF_SET_k``, ``OF_TIME_MIN``), their triplicated
+       copies and scrubber
    * - ``dky_monitor``
      - event counters, sticky bits, ``ST_COUNT`` and ``ST_MISMATCH_0..3``
 
@@ -135,8 +143,9 @@ its dirty staged values on its stage:
    * - 0
      - channel mask, thresholds, filter coefficients and ``TP_ENABLE`` (lane banks); saturation,
        pile-up, shadow baseline, ``TP_THRESHOLD``, every trigger setting (``cfg_tt_trig``, with
-       the copies of ``PEDESTAL.DECIM`` for the skip and of ``TP_CTRL.ENABLE`` for the TP-active
-       bit); self-test settings and shape table (``cfg_st_cfg``, ``cfg_st_shapes``)
+       the copies of ``PEDESTAL.DECIM`` for the skip, of ``TP_CTRL.ENABLE`` for the TP-active
+       bit and of ``OF_CTRL`` for the accept queue and ``STATUS[9]``); self-test settings and
+       shape table (``cfg_st_cfg``, ``cfg_st_shapes``)
    * - 1
      - peak-only and minimum time over threshold; ``TP_CTRL.SHIFT`` (``cfg_tp_cfg``)
    * - 2
@@ -569,11 +578,11 @@ Readout
 - ``DR_HIGH_WATER`` counts items committed and not yet fetched. ``DR_CORRECTED`` and
   ``DR_UNCORRECTABLE`` count items as they are read from the memory.
 - The walker takes up to two shipped channels a cycle, always from one group of 16, into an
-  eight-entry queue of lane indices, starting at the frame start. The group is chosen from
-  registered group-not-empty bits, so the loop through the remaining mask is one 16-leaf
-  tree. A group with an odd count leaves a cycle with one channel, at most one such cycle per
-  group, and the walk starts at the frame start, ahead of the payload by the header, bitmap and
-  flag words, which the queue keeps.
+  eight-entry queue of lane and channel indices, starting at the frame start. The group is
+  chosen from registered group-not-empty bits, so the loop through the remaining mask is one
+  16-leaf tree. A group with an odd count leaves a cycle with one channel, at most one such
+  cycle per group, and the walk starts at the frame start, ahead of the payload by the header,
+  bitmap and flag words, which the queue keeps.
 - The framer, walker, packer and CRC share one gated clock, running while a descriptor waits,
   the sequencer is not idle, or the packer holds a word (up to the link taking the CRC word).
 - Status bit 4 is taken from ``cfg_lf_selftest_alarm`` when the link takes H0. The trailer is
@@ -582,12 +591,260 @@ Readout
 - The builder reads word 2 of ``t0`` first, then the rest of the window, ``3W`` reads per event,
   and pushes the descriptor two cycles after the last lane has committed.
 
-The descriptor queue holds 16 descriptors of 460 bits, 7,360 bits in two flop FIFOs. We keep it in
-flops. The builder can push and the framer pop in the same cycle, which a single-port macro cannot
-take, and the framer reads the head in the cycle of the frame start, so a macro, whose read data
-come a cycle after the address, would also need a head register of 460 flops. The macros would be
-larger as well. A 460-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2 each, 3,035 um2
-in all, while the 7,360 flops have no reset and take 0.292 um2 each, 2,146 um2 in all.
+The descriptor queue holds 16 descriptors of 462 bits, 7,392 bits in two flop FIFOs. We keep it
+in flops. The builder can push and the framer pop in the same cycle, which a single-port macro
+cannot take, and the framer reads the head in the cycle of the frame start, so a macro, whose
+read data come a cycle after the address, would also need a head register of 462 flops. The
+macros would be larger as well. A 462-bit word takes two ``fakeram7_64x256`` macros of 1,517 um2
+each, 3,035 um2 in all, while the 7,392 flops have no reset and take 0.292 um2 each, about
+2,160 um2 in all.
+
+Optimal filter
+--------------
+
+``dky_optimal_filter`` sits at the top beside ``dky_link_framer``, in the framer's item path.
+For an event with OF the framer hands it every item that it takes from the derandomizer, up to
+two a cycle, and later pops the finished records into the OF section of the same frame. The
+unit never holds the framer back. Its pipeline takes two items in every cycle and has no stall,
+and its record buffer has an entry for every channel of the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``lf_of_frame_start``
+     - framer
+     - filter
+     - one-cycle pulse at the load of a descriptor with OF, before its first item, which
+       empties the record buffer
+   * - ``lf_of_active``
+     - framer
+     - filter
+     - high from the cycle of that load to the cycle of the last pop of the OF section
+   * - ``lf_of_item[1:0]``
+     - framer
+     - filter
+     - the items taken in the cycle, item 0 first, each with its physics channel, window index
+       (0 for the earliest crossing), last flag (index ``W - 1``), the channel's saturated flag
+       and its sample, valid only for a frame with OF
+   * - ``of_lf_record``, ``of_lf_record_valid``
+     - filter
+     - framer
+     - the oldest record of the frame not yet popped
+   * - ``lf_of_record_pop``
+     - framer
+     - filter
+     - takes that record, at most one a cycle
+   * - ``cfg_of_coef``, ``cfg_of_set``, ``cfg_of_time_min``
+     - configuration registers
+     - filter
+     - voted direct OF registers
+   * - ``lf_tt_frame_of``
+     - framer
+     - trigger timing
+     - with ``lf_tt_frame_done``, the finished frame's event had OF
+   * - ``tt_cfg_of_outstanding``
+     - trigger timing
+     - configuration registers
+     - an event with OF is outstanding
+
+Items
+~~~~~
+
+The walker's queue entries carry the channel index beside the lane index, so the framer knows
+the channel of every item it takes. Item 0 is the next item of the head channel. Item 1 is the
+item after it in the same channel or, when item 0 is the head channel's last, the first item of
+the next channel. The framer forms the window index from its count of the head channel's
+remaining items and takes the saturated flag from the descriptor's mask, which is the flag of
+the flag section. The items are valid exactly when the framer takes them and its descriptor has
+OF, so they are late in their cycle. The filter therefore looks up only the channel's set in
+that cycle and the coefficients in the next.
+
+Pipeline
+~~~~~~~~
+
+Let ``I`` be the cycle in which the framer takes an item. Every stage has a copy for each item
+slot, except the accumulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - ``I``
+     - set lookup, the channel's ``OF_SET`` field through a ``NUM_CHANNELS``-way select,
+       registered with the item
+   * - ``I + 1``
+     - coefficient lookup, ``a_i`` and ``b_i`` of the set at the item's index, and a first flag
+       at index 0
+   * - ``I + 2``
+     - ``a_i * x_i`` and ``b_i * x_i``, each a tree of 14 rows kept as a sum and a carry vector
+   * - ``I + 3``
+     - segment adds: the vectors of two items of one channel added in one carry-propagate add,
+       or one item's vectors alone
+   * - ``I + 4``
+     - channel sums with the accumulators, giving the 33-bit ``S_A`` and ``S_F`` at the
+       channel's last item
+   * - ``I + 5``
+     - ``floor((S_A + 512) / 1024)`` before the clamp, ``|S_F|`` and the sign of ``S_F``
+   * - ``I + 6``
+     - ``E`` clamped to 18 bits, the time-valid decision and the dividend ``512 |S_F| + S_A``
+   * - ``I + 7`` to ``I + 18``
+     - twelve divider steps, one quotient bit each from bit 11 down
+   * - ``I + 19``
+     - ``tau`` from the quotient and the sign, record word written into the buffer at the edge
+       that ends the cycle
+
+A record is therefore written 19 cycles after the framer took its channel's last item and can
+be popped from ``I + 20``. Each stage has a valid bit per slot on reset flops, and its data
+registers load only for a valid slot.
+
+We keep each product as a sum and a carry vector, because the final adder of a whole
+multiplier did not fit the period after its row tree. The segment stage resolves them. Item 1
+joins item 0 when both are valid and item 0 is not its channel's last, so both products of the
+pair are compressed into one add. Otherwise item 1 starts the next channel, so segment 1 is
+always a first item and never adds to the accumulator. It ends its channel only at ``W = 1``,
+which is the only window that gives two records in a cycle.
+
+There is one pair of accumulators, for ``S_A`` and ``S_F``, because only one channel is open at
+a time. Segment 0 adds the accumulator unless it starts its channel. A segment that does not end
+its channel loads the accumulator, and a segment that ends it goes on as the channel's sums. The
+long adds (the segment add, the accumulator add and each divider step, 34 bits wide) form their
+upper half for both carries and select it with the carry of the lower half, because a ripple
+chain over the whole width left no room in the period.
+
+The time is valid when the channel is not saturated and the clamped ``E`` is at least 1 and at
+least ``cfg_of_time_min``. Only such a record loads the divider's registers. The energy,
+saturated flag and sign of ``S_F`` of every record pass the twelve steps beside them, and a
+record without a valid time leaves with ``tau = 0`` and its time-invalid bit set. The divider is
+a restoring one. With the divisor ``2 * S_A``, step ``s`` subtracts it once from the partial
+remainder and sets quotient bit ``11 - s`` when the difference is not negative. A set bit 11
+means ``q >= 2048``, which clamps ``tau`` to 2047 or -2048 by the sign of ``S_F``, so the later
+bits may be wrong once it is set. Otherwise ``tau`` is ``q`` or ``-q``. The record word is ``{E,
+tau, time-invalid, saturated}``.
+
+Record buffer
+~~~~~~~~~~~~~
+
+The buffer holds ``NUM_CHANNELS`` records of 32 bits in flops without reset. A write count and
+a read count address it, and ``lf_of_frame_start`` clears both. Record 0 of a cycle is written
+at the write count and record 1 at the entry after it. ``of_lf_record`` is the entry at the read
+count, through a ``NUM_CHANNELS``-way select, and ``of_lf_record_valid`` is high while the two
+counts differ. Records are written in the order in which their channels' last items arrive,
+which is ascending channel order, so the buffer is read as a queue that never wraps. A frame
+has at most ``NUM_CHANNELS`` records, and the framer pops all of them before it can load the
+next descriptor. The entries sit in groups of 16, each behind a clock gate of its own that opens
+only in a cycle in which one of its entries takes a record.
+
+Framer
+~~~~~~
+
+A frame with OF passes through a state ``FRAME_RECORDS`` between ``FRAME_PAYLOAD`` and
+``FRAME_TRAILER``. A count loaded with the shipped count at the frame load counts the records
+left. In ``FRAME_RECORDS`` the framer pops a record and pushes it to the packer as a whole word
+whenever the buffer shows one and the packer has room, and it goes to the trailer with the last
+pop. The payload's last chunk is padded, so the OF section starts on a word boundary, and a
+record that is not yet formed leaves a gap on the link. A frame without shipped channels goes
+from the bitmap to the trailer as before, with neither payload nor OF section.
+
+A records-only frame walks its channels in ``FRAME_PAYLOAD`` as a frame with samples does, but
+it pushes no payload chunk and takes its items without waiting for room in the packer. It thus
+takes two items a cycle whenever the derandomizer's prefetch queues have them. The flag section
+is still sent and padded, and the ECC status bits are formed from the items taken as in any
+frame. The descriptor copy keeps ``RECORDS_ONLY`` only together with ``ENABLE``, so the bit
+alone frames as without OF. The two bits are ``H0[8]`` and ``H0[9]``.
+
+``lf_of_frame_start`` is the frame load of a descriptor with OF. ``lf_of_active`` is that load
+or a descriptor copy with OF in any state but idle and trailer, so it falls in the cycle after
+the last pop.
+
+The framer can load the next descriptor before the CRC word of a frame has left the packer, so
+the OF bit of the frame in flight is not taken from the descriptor copy. A flop loads the frame's
+OF bit when its trailer is pushed and holds it until the next trailer push, and drives
+``lf_tt_frame_of``. That push needs an empty packer, which comes only after the link has taken
+the CRC word, so the bit seen with ``lf_tt_frame_done`` is always that of the finished frame.
+
+Outstanding events with OF
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accept-queue entry carries ``of_enable`` and ``of_records_only``, taken from ``cfg_tt_trig``
+in the decision cycle with ``W`` and ``off``, and the builder copies them into the descriptor.
+Beside the outstanding count, ``dky_trigger_timing`` keeps a count of outstanding events with OF.
+It goes up at the edge that ends the decision cycle of an accept made with
+``cfg_tt_trig.of_enable`` set and down at the edge that ends the cycle of an
+``lf_tt_frame_done`` with ``lf_tt_frame_of``, and both in one cycle leave it unchanged. It has
+the width of the outstanding count, and ``tt_cfg_of_outstanding`` is high while it is not 0.
+Frames finish in accept order, so the checker asserts that each finished frame's OF bit is that
+of the oldest outstanding accept and that the count equals the outstanding accepts with OF.
+
+Direct OF registers
+~~~~~~~~~~~~~~~~~~~
+
+``OF_CTRL`` is word 18 of the staged global table in ``dky_cfg_global``, and its two bits reach
+``cfg_tt_trig`` at stage 0. That copy of ``ENABLE`` is the busy copy of the specification. It
+loads at the edge that ends phase 0 of ``P(B)``, so the decision cycle of ``B`` already uses it,
+and before lock with the stage pulses of an unlocked commit. ``dky_cfg_regs`` reads
+``STATUS[9]`` as ``cfg_tt_trig.of_enable || tt_cfg_of_outstanding``.
+
+``dky_cfg_regs`` decodes ``OF_TIME_MIN``, ``OF_COEF`` and the ``OF_SET_k`` words of the build as
+direct registers. A local access is decided in the cycle it is accepted, which is ``c - 1`` for
+an access that ends in cycle ``c``. A direct write is refused there when ``STATUS[9]`` is 1 in
+that cycle. It then ends with ``apb_pslverr`` and reaches no register. A read of ``STATUS`` that
+ends in the same cycle returns the same bit, because a global read returns the value of
+``c - 1``. A taken write goes to ``dky_cfg_optimal_filter``, which holds it for one cycle in a
+write stage and loads it at the edge that ends cycle ``c``. The read data of the direct
+registers join the decoded read value through one OR, away from the chain of address ranges.
+
+``dky_cfg_optimal_filter`` holds every coefficient word, every ``OF_SET_k`` word of the build
+(with the bits of its channels only) and ``OF_TIME_MIN`` as one ``dky_tmr_reg`` group each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``OF_COEF``
+     - ``OF_SET_k``
+     - ``OF_TIME_MIN``
+     - Groups
+   * - default (128 channels)
+     - 64
+     - 8
+     - 1
+     - 73
+   * - partial (100 channels)
+     - 64
+     - 7
+     - 1
+     - 72
+   * - minimum (32 channels)
+     - 64
+     - 2
+     - 1
+     - 67
+
+The unit has a scrubber of its own, which visits one group a cycle in turn, so every group
+within 73 cycles. An elaboration check fails the build if the groups exceed 256. A write that
+meets the scrub of its own group loads all three copies and counts as no correction. The
+corrections reach ``dky_monitor`` as a third configuration input of ``TMR_CORRECTED``. The
+outputs are the votes, with the set bits of absent channels at 0. The write stage and the scrub
+index run on the free clock.
+
+The register file checker asserts that a refused write raises ``apb_pslverr`` and changes no
+voted table, that no direct write is taken while ``STATUS[9]`` is 1, that the tables hold while
+it is 1, and that ``STATUS[9]`` reads the busy bit.
+
+Clock gates
+~~~~~~~~~~~
+
+The filter's registers run on one gated clock, open while ``lf_of_active`` is high, at a frame
+start, a pop or an item, and while any stage holds a valid slot. Once the framer has let the
+event go and the pipeline has drained, the unit stops. The buffer entries run on their group
+gates. ``dky_cfg_optimal_filter`` has only the three copy gates of its groups, one
+``dky_tmr_copy_gates``, because its registers have no staged copy and no dirty bits. Every gate
+goes through ``dky_clock_gate`` with ``test_mode``.
 
 Trigger primitives
 ------------------
@@ -677,11 +934,13 @@ gates:
 - one gate for each of the three active copies, open when any group of the table loads or when
   the scrubber rewrites that copy.
 
-A scrub rewrites only the copies that differ from the vote, so a single upset costs one copy's
-clock for one cycle. A commit load opens all three copies, and it wins over a scrub in the same
-cycle. Each counter of ``dky_monitor`` and its increment stage clock only on their events and on
-``COUNTER_CLEAR``. The checkers check that the gated values hold while their gate is closed. The
-active copies are checked through their vote, because a testbench may upset one copy.
+``dky_cfg_optimal_filter`` has only the three copy gates, because its direct registers have no
+staged copy and no dirty bits. A scrub rewrites only the copies that differ from the vote, so a
+single upset costs one copy's clock for one cycle. A commit load opens all three copies, and it
+wins over a scrub in the same cycle. Each counter of ``dky_monitor`` and its increment stage
+clock only on their events and on ``COUNTER_CLEAR``. The checkers check that the gated values
+hold while their gate is closed. The active copies are checked through their vote, because a
+testbench may upset one copy.
 
 The three copy gates of a table are one ``dky_tmr_copy_gates``, which opens a copy's clock when
 any triplicated register of the table writes that copy. Every staged word of ``dky_cfg_global``
@@ -804,6 +1063,9 @@ them and in the units around them, registers that load on a known event take a g
   push or a pop. In PEDESTAL and OFF, once nothing is outstanding, none of these gates opens.
 - ``dky_trigger_timing``: the accept queue clocks only on a push or a pop, and in reset. With
   nothing accepted and nothing popped it stays still in every mode.
+- ``dky_optimal_filter``: the unit clocks only while the framer holds an event with OF or a
+  stage holds a valid slot, and each group of 16 buffer entries only when one of them takes a
+  record (see Optimal filter).
 
 The derandomizer and accept-queue gates are also open in reset, so that the bound checkers of
 the queues and memories, which sample the gated clock, see the reset. Every gate goes through
