@@ -1035,6 +1035,253 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Counted by the test, which takes the end of each acquisition from the rules of
        Acquisition. From reset the pedestal is 0 until the load, so the seven crossings after
        it are over threshold, skip their updates, and the towers stay zero up to ``c + 78``.
+   * - ``OF_CTRL`` and the direct OF registers: reset values, read-back, byte strobes and
+       refused writes
+     - ``of_regs``
+     - written
+     - reset values of ``OF_CTRL``, ``OF_TIME_MIN``, every ``OF_COEF`` word and every
+       ``OF_SET_k`` word of the build, and ``STATUS`` after reset; the ``OF_SET_k`` words that
+       the build does not have refused for reads and writes; four patterns and each byte lane
+       while the filter is idle; after an unlocked commit of ``ENABLE``, writes of
+       ``OF_TIME_MIN``, two coefficients and ``OF_SET_0`` (with no byte strobe) refused and read
+       back unchanged, and a write of ``OF_CTRL`` taken; ``RECORDS_ONLY`` alone committed, with
+       ``STATUS[9]`` at 0 and a direct write taken; locked commits of ``ENABLE`` and of 0 with
+       direct writes until ``STATUS[9]`` follows; ``STATUS`` read every three cycles from four
+       start offsets across both edges of ``STATUS[9]``; every direct write's ``apb_pslverr``
+       and every read of ``STATUS`` and of a direct register against the model. Default, minimum
+       and partial builds
+
+       Points ``of_write_refused`` (bins ``coefficient``, ``of_set`` and ``time_min``) and
+       ``commit_sets_records_only``, from the commit of ``RECORDS_ONLY`` alone. The patterns and
+       the comparison with the model are counted by the test.
+   * - OF worked examples and record arithmetic of the model
+     - ``model_selftest``
+     - written
+     - the example frame of the specification with OF, with samples and records-only, encoded
+       and decoded; a frame with ``H0[9]`` and not ``H0[8]`` refused by the decoder; an event
+       with no channel; ``E`` rounding half up and clamped, ``tau`` rounding half away from zero
+       and clamped, the time rule at ``OF_TIME_MIN`` and for a saturated channel, taps past
+       ``W`` unused; busy and refused writes on a scripted record of two events with OF and two
+       commits of ``ENABLE``; the ``OF_SET_k`` words of the reduced builds; records against a
+       second form of the rules on random windows
+
+       Counted by the test, which runs the model alone.
+   * - Records, order and rate of the optimal-filter unit
+     - ``optimal_filter`` unit test
+     - written
+     - the worked example; directed sums at and past both clamps of ``E`` and of ``tau``, around
+       ``E`` = 0 and 1, ``S_A`` = 512 with the rounding halves of ``S_F``, sums past ``2^31``
+       and saturated channels; every ``W`` from 1 to 8; ``E`` one under and at ``OF_TIME_MIN``
+       for 0, 1, 2, 131071 and random values; ``W = 1`` on every channel, two records a cycle;
+       2,500 random frames with random sets, ``OF_TIME_MIN`` and channel counts (none to all
+       128), items at two a cycle, at 0 to 2, with gaps, or at 1 or 2, and pops in 10% to 100%
+       of cycles. Every record against the rules of the specification as the bench computes
+       them, at the port within 64 cycles of its channel's last item, and no record valid after
+       a frame's last
+
+       Counted by the bench, which drives ``dky_optimal_filter`` alone with its checker bound.
+       ``make coverage`` merges the cover points of the top-level runs only.
+   * - Every window and offset with OF, the four sets in use
+     - ``of_windows``
+     - written
+     - every ``W`` from 1 to 8 with ``OFFSET`` 0, an interior offset from ``W = 3`` on and
+       ``OFFSET`` ``min(W, 7)``, which is clamped to ``W - 1`` below ``W = 8``; an optimal
+       baseline-free set, a random baseline-free set and two arbitrary sets spread over the
+       channels, rewritten for each ``W`` after ``ENABLE`` is committed to 0 and ``STATUS[9]``
+       reads 0; pulses on four channels in three events per setting; every record against the
+       model and the model against the rules of Records
+
+       Points ``of_window`` (every bin), ``of_set`` (every bin) and ``of_two_records`` (at ``W =
+       1``). The test fails when a window class or a set was not framed with OF.
+   * - Single accepts and bursts of 16 with OF
+     - ``of_single_accepts``, ``of_burst16``
+     - written
+     - at ``W`` = 3 to 8, single accepts with nothing outstanding, and bursts of 16 accepts on
+       consecutive crossings with the link ready 8 in 11 cycles, every one accepted and framed
+       with OF; records against the model
+
+       Points ``of_window`` (bins ``w3`` to ``w8``), ``of_set`` and, in the bursts,
+       ``accept_with_fifteen_outstanding``.
+   * - Records free of a drifting baseline
+     - ``of_baseline_drift``
+     - written
+     - a baseline drift of 0.1 count per crossing, about 300 counts over the run, and pulses of
+       700 counts on three channels with an optimal baseline-free set at ``W = 5``; their
+       energies within five noise deviations of their median, a fitted line moving by less than
+       three, and the median at ``4 * 700`` quarter counts within 2%; a channel on the same set
+       with the baseline let in, which must follow the drift; records against the model
+
+       The energies are measured by the test.
+   * - Lane gated and ungated with OF
+     - ``of_lane_gate``
+     - written
+     - every channel of a lane masked and unmasked by commits with L1As around both ``B``;
+       gated, not-writing, partial and whole frames with records for exactly the shipped
+       channels, against the model
+
+       Point ``event_partial``. The test fails when no frame is partial or none has the lane
+       gated.
+   * - Keep-all with OF
+     - ``of_keep_all``
+     - written
+     - keep-all at ``W`` 5, 8 and 3 with every ninth channel masked; a record for every unmasked
+       channel in nine frames
+
+       Points ``event_keep_all`` and ``keep_all_mode``.
+   * - Saturated samples and the time rule
+     - ``of_saturated``
+     - written
+     - ``SAT_LEVEL`` 12000; samples of 12000 and 16383 at each place in the window, 11999, 12000
+       just outside the window and a large unsaturated step; the saturated flag and an invalid
+       time exactly when a sample at or above the level is in the window, also where ``E`` would
+       give a time
+
+       Point ``of_time_invalid`` (bin ``saturated``).
+   * - Energy at its edges, the clamps and ``OF_TIME_MIN``
+     - ``of_energy_edges``
+     - written
+     - ``S_A`` negative, 0, -513, -512, 511, 512, 1535 and 1536; ``E`` one under and at
+       ``OF_TIME_MIN`` for ``OF_TIME_MIN`` 400, 0, 1, 131071 and 2, each written with ``ENABLE``
+       committed to 0; ``E`` at and past both clamps; the other channels random
+
+       Points ``of_time_invalid`` (bins ``below_one`` and ``below_time_min``) and
+       ``of_energy_clamp`` (both bins).
+   * - Time rounding and clamps
+     - ``of_time_clamp``
+     - written
+     - ``OF_TIME_MIN`` 0; ``S_A`` = 512, the smallest divisor with a valid time, with ``S_F``
+       over the rounding halves and both clamps; ``S_A`` = 513 and 1024 at the clamp boundaries;
+       sets with large ``b`` that drive ``tau`` to both clamps; random sums
+
+       Point ``of_tau_clamp`` (both bins).
+   * - Refused direct writes and the edges of ``STATUS[9]``
+     - ``of_refused_writes``
+     - written
+     - a coefficient, ``OF_SET_k`` and ``OF_TIME_MIN`` write each refused with ``ENABLE``
+       active, and again with ``ENABLE`` committed to 0 behind an event with OF whose last word
+       the link holds; a write ending one cycle after that last word refused and one ending two
+       cycles after it taken; writes and ``STATUS`` reads ending at phases 0 and 1 of ``P(B)``
+       of commits that raise and lower ``ENABLE``; records with the values written, and
+       ``TMR_CORRECTED`` at 0
+
+       Point ``of_write_refused`` (every bin). The placed edges are counted by the test, which
+       compares every ``apb_pslverr`` and ``STATUS`` read with the model.
+   * - Upsets of the direct OF registers during a frame with OF
+     - ``of_scrub``, public build
+     - written
+     - an upset in one copy of a coefficient, of ``OF_SET_1`` and of ``OF_TIME_MIN``, each
+       placed just after a frame with OF starts, six in all; each repaired within 256 cycles,
+       ``TMR_CORRECTED`` at 6 and its sticky bit set, records and read-back unchanged
+
+       Point ``tmr_correction_optimal_filter``.
+   * - Truncation with OF, with samples and records-only
+     - ``of_truncation``
+     - written
+     - a stalled link and seven keep-all events at ``W = 8`` with records, then again
+       records-only; records only for the shipped channels; ``TRUNCATED_EVENTS`` against the
+       truncated frames
+
+       Points ``event_truncated``, ``records_only_frame`` and ``commit_sets_records_only``.
+   * - Commits of ``OF_CTRL`` while running
+     - ``of_records_only``
+     - written
+     - commits of every ``OF_CTRL`` value while running, ``RECORDS_ONLY`` alone included, with
+       L1As at ``B - 3``, ``B - 1``, ``B``, ``B + 1`` and ``B + 2`` and the link ready in 30% of
+       cycles; each frame's ``H0[9:8]`` from the setting active for its trigger
+
+       Points ``records_only_frame`` and ``commit_sets_records_only``.
+   * - Realignment with OF
+     - ``of_realign``
+     - written
+     - a realigning strobe at every phase 0 to 9 with L1As before, at and after the cut,
+       keep-all and OF on; the L1A taken with the strobe framed with no channel and ``H0[8]``
+       set; partial frames; ``PHASE_REALIGNS`` at 10
+
+       Points ``of_frame_without_channels`` and ``event_partial``. The cut at each phase is
+       counted by the test.
+   * - Reset in the payload and in the OF section
+     - ``of_reset_midframe``
+     - written
+     - resets in the payload and in the OF section of frames with samples, and in the OF section
+       of a records-only frame; frames up to the reset against the model and the words sent of
+       the abandoned frame against the start of its prediction; the OF registers at their reset
+       values and ``STATUS`` at 0 after each reset; ``OF_TIME_MIN`` read and a coefficient
+       written in the first cycle after reset, then frames that use it
+
+       Points ``reset_in_frame`` and ``records_only_frame``.
+   * - End to end with OF under random backpressure
+     - ``e2e_of``
+     - written
+     - clusters and random ready, a table drawn for ``W = 5`` with ``OF_TIME_MIN`` 0 to 100,
+       frames with samples and records, then ``RECORDS_ONLY`` committed with events in flight;
+       every frame against the model. Default, minimum and partial builds
+
+       Points ``records_only_frame``, ``commit_sets_records_only`` and ``stall_inside_frame``.
+       The test fails when frames with and without samples were not both sent.
+   * - Random OF settings in random configurations
+     - ``random_config``
+     - written
+     - in about half of the seeds, from a generator of its own so that a seed without OF keeps
+       its earlier stimulus: a drawn table, ``ENABLE`` and ``RECORDS_ONLY`` committed with the
+       other settings, and during the traffic a new table written with the filter idle,
+       ``RECORDS_ONLY`` toggled by a commit with events in flight, or the filter switched off;
+       every frame against the model
+
+       Points ``of_window``, ``of_set``, ``records_only_frame`` and
+       ``commit_sets_records_only``, seed by seed.
+   * - Coefficients made for the bench's pulse
+     - ``of_coefficients``
+     - written
+     - every ``W`` from 3 to 8 with every offset: the constraints of Coefficients before and
+       after quantization to S3.12, raw sums exactly 0, and the noise gains against the
+       projection of the pulse; a noiseless pulse on a baseline through the record rules; the
+       first-order response to a shift; the worked example of the OF section read back. Default
+       and minimum builds
+
+       Counted by the test, which runs the model and the coefficient design alone.
+   * - Precision of the records, one LSB on 99.9% of records
+     - ``of_precision``
+     - written
+     - clusters of 10 to 6000 counts at 20% occupancy, saturating ones among them, at random
+       phases against Poisson triggers, four sets made for ``W = 5`` on random channels; every
+       ``E`` and every valid, unclamped ``tau`` against double precision from its shipped
+       samples, each within one LSB on 99.9% of at least 1,000 records
+
+       Point ``of_time_invalid`` (bin ``saturated``). The fractions are measured by the test.
+   * - Resolution of ``A`` and ``tau``
+     - ``of_resolution``
+     - written
+     - keep-all records-only events with a pulse on every channel, amplitudes 50 to 4000 counts
+       and phases -0.5 to 0.5 crossing, over a baseline drift of 20 counts over 4,000 crossings;
+       the spread of ``A`` and of ``tau`` in each cell within the bounds of the white noise, and
+       at phase 0 the bias within five standard errors of the quantized weights
+
+       Point ``records_only_frame``. The bias and spread are measured by the test.
+   * - Throughput with OF at 1 MHz and 30% kept occupancy (no truncation, target)
+     - ``of_throughput``
+     - written
+     - the run of ``throughput`` with every event framed with OF records after its samples; no
+       truncated frame, no L1A rejected with 16 outstanding, ``TRUNCATED_EVENTS`` against the
+       frames, and every measured frame with OF
+
+       Points ``stall_inside_frame`` and ``stall_at_last_word``. The target is measured by the
+       test.
+   * - Output volume with OF at 20% occupancy
+     - ``of_volume``
+     - written
+     - the same 20%-occupancy traffic at 1 MHz in three parts, with OF off, OF with samples and
+       records-only, against the unsuppressed readout; every frame with the length that the
+       frame format gives for its ``H0`` and the ``H0[9:8]`` of its part. Default and minimum
+       builds
+
+       Points ``records_only_frame`` and ``commit_sets_records_only``. The volumes are measured
+       by the test.
+   * - Activity of the 20%-occupancy run with trigger primitives and OF on
+     - ``power_run_tp_of``, in ``make power``
+     - written
+     - the traffic of ``power_run_tp`` with a table made for the bench's pulse at ``W = 5`` and
+       ``ENABLE`` committed with ``TP_CTRL.ENABLE``, so every event carries records after its
+       samples; frames, lane values and trigger-primitive words against the model
 
 Line and branch coverage
 ------------------------
@@ -1077,6 +1324,9 @@ points. All 207 unit and top-level runs passed but the two listed known issues.
    * - ``dky_cfg_global``
      - 69 of 69 (100.0%)
      - 4 of 4 (100.0%)
+   * - ``dky_cfg_optimal_filter``
+     - FIGURE: lines of ``dky_cfg_optimal_filter``
+     - FIGURE: branches of ``dky_cfg_optimal_filter``
    * - ``dky_cfg_regs``
      - 174 of 174 (100.0%)
      - 26 of 26 (100.0%)
@@ -1131,6 +1381,9 @@ points. All 207 unit and top-level runs passed but the two listed known issues.
    * - ``dky_neighbor_keep``
      - 104 of 104 (100.0%)
      - 33 of 34 (97.1%)
+   * - ``dky_optimal_filter``
+     - FIGURE: lines of ``dky_optimal_filter``
+     - FIGURE: branches of ``dky_optimal_filter``
    * - ``dky_pedestal_tracker``
      - 203 of 204 (99.5%)
      - 51 of 52 (98.1%)
@@ -1251,6 +1504,14 @@ lines and ``dky_lane_history`` at 96.0% of its branches. ``dky_pz_filter``,
 ``dky_neighbor_keep``, ``dky_input_capture``, ``dky_monitor`` and ``dky_sat_counter`` hit every
 line and branch.
 
+The optimal filter adds ``dky_optimal_filter`` and ``dky_cfg_optimal_filter`` to the figures,
+and the rows of both in the table above come from the first CI run with the optimal-filter
+tests:
+
+FIGURE: runs passed and failed in that CI run
+
+FIGURE: lines and branches hit over the whole RTL in that run, and the cover points hit of 232
+
 Netlist tests
 -------------
 
@@ -1309,7 +1570,10 @@ Cover points
 
 The cover points of the plan are covergroups at the end of the bound checkers, one
 covergroup per checker, so that a checker bound to many instances adds one object per
-instance to the simulator's load, not one per point. Each point is a bin, named below as
+instance to the simulator's load, not one per point. The optimal-filter checker, which is bound
+to one instance, holds four. Three of them take their values as sample arguments from
+different stages of the unit and are sampled once per item slot in every cycle, and the fourth
+is sampled on the clock. Each point is a bin, named below as
 ``point`` or ``point.bin``. Verilator counts them in the ``make coverage`` build and merges
 the counts over instances, builds and runs. The simulator of ``make test`` builds the
 covergroups but writes no counts.
@@ -1338,11 +1602,13 @@ A sweep of settings is counted where the design holds it, as the register values
 the reset through the reset, and count only after the first cycle out of reset, so that the
 random start state gives no hit.
 
-The nine covergroups hold 205 points. 128 of them were added with the rest of the feature
-table, 15 with decimated pedestal runs, in the trigger timing, input capture,
-neighbor-keep, lane and pedestal tracker checkers, and 23 with trigger primitives, in the
-trigger-primitive and lane checkers. The trigger-primitive checker codes up to three towers
-in a cycle, so it samples its covergroup once per tower group. The timings below are of the
+The thirteen covergroups of ten checkers hold 232 points. 128 of them were added with the rest
+of the feature table, 15 with decimated pedestal runs, in the trigger timing, input capture,
+neighbor-keep, lane and pedestal tracker checkers, 23 with trigger primitives, in the
+trigger-primitive and lane checkers, and 27 with the optimal filter, 20 in the optimal-filter
+checker, 5 in the configuration registers checker and 2 in the link framer checker. The
+trigger-primitive checker codes up to three towers in a cycle, so it samples its covergroup
+once per tower group. The timings below are of the
 167 points before the pedestal runs.
 ``e2e_basic`` seed 1 of the default build ran in the simulator twice, each time with and
 without the added points side by side:
@@ -1695,6 +1961,59 @@ without them, and the generated C++ grew from 35.84 to 35.96 MB.
      - a physics slot of a TP-active crossing presented with a ``CH_CTRL.TP_ENABLE`` other than
        at its last presentation
      - ``tp_commit``, ``tp_codes``
+   * - ``of_write_refused.BIN``
+     - configuration registers
+     - a direct OF write refused because ``STATUS[9]`` is 1, to a coefficient (``coefficient``),
+       an ``OF_SET_k`` word (``of_set``) or ``OF_TIME_MIN`` (``time_min``)
+     - ``of_regs``, ``of_refused_writes``
+   * - ``tmr_correction_optimal_filter``
+     - configuration registers
+     - a scrub correction in the direct OF registers
+     - ``of_scrub``
+   * - ``commit_sets_records_only``
+     - configuration registers
+     - the stage-0 copy of ``OF_CTRL.RECORDS_ONLY`` set by a commit
+     - ``of_records_only``, ``of_truncation``, ``e2e_of``, ``of_regs``, ``of_volume``,
+       ``random_config``
+   * - ``records_only_frame``
+     - link framer
+     - the trailer of a records-only frame with at least one shipped channel pushed to the
+       packer
+     - ``of_records_only``, ``of_truncation``, ``of_reset_midframe``, ``e2e_of``,
+       ``of_resolution``, ``of_volume``
+   * - ``of_frame_without_channels``
+     - link framer
+     - the trailer of a frame with OF and no shipped channel pushed to the packer
+     - ``of_realign``
+   * - ``of_window.wW``
+     - optimal filter
+     - the last item of a channel at W = 1 to 8
+     - ``of_windows`` (every bin), ``of_single_accepts`` and ``of_burst16`` (``w3`` to
+       ``w8``), ``random_config``
+   * - ``of_set.sS``
+     - optimal filter
+     - the last item of a channel that uses set S = 0 to 3
+     - ``of_windows``, ``of_single_accepts``, ``of_burst16``, ``random_config``
+   * - ``of_time_invalid.BIN``
+     - optimal filter
+     - a record whose time is invalid because the channel is saturated (``saturated``), ``E``
+       is below 1 (``below_one``) or ``E`` is at least 1 and below ``OF_TIME_MIN``
+       (``below_time_min``)
+     - ``of_saturated`` and ``of_precision`` (``saturated``), ``of_energy_edges``
+       (``below_one`` and ``below_time_min``)
+   * - ``of_energy_clamp.BIN``
+     - optimal filter
+     - ``floor((S_A + 512) / 1024)`` above 131071 (``high``) or below -131072 (``low``), so
+       ``E`` is clamped
+     - ``of_energy_edges``
+   * - ``of_tau_clamp.BIN``
+     - optimal filter
+     - a valid time with ``q >= 2048``, clamped to 2047 (``high``) or -2048 (``low``)
+     - ``of_time_clamp``
+   * - ``of_two_records``
+     - optimal filter
+     - two records written into the buffer in one cycle, which only ``W = 1`` gives
+     - ``of_windows``, ``random_config``
 
 Cover points not hit
 --------------------
