@@ -108,7 +108,8 @@ run-digest:
 # A run whose result is missing, because its build failed, counts as failed. The longest runs
 # start first, then the unit benches, so that no long run is left alone at the end.
 LONG_RUNS := ped_accuracy ped_accuracy_k12_fast ped_run_accuracy windows e2e_basic apb_regs \
-  latency_edges realign_acquire e2e_backpressure throughput bcid_wrap phase_realign retention_volume
+  latency_edges realign_acquire e2e_backpressure throughput bcid_wrap phase_realign retention_volume \
+  of_throughput of_windows of_precision of_resolution of_volume
 UNIT_RESULTS := $(UNITS:%=$(RESULTS)/unit/%.result)
 TOP_RESULTS := $(TOP_RUNS:%=$(RESULTS)/top/%.result)
 ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS)

@@ -6,7 +6,8 @@ tracks each channel's pedestal, restores the baseline, finds hits, keeps every h
 tower neighbours over plus or minus one crossing, holds 512 crossings of trigger latency and
 sends triggered events as CRC-protected frames on a 32-bit valid/ready link. Twelve lanes, each
 time-sharing 11 channel slots, run on one 440 MHz clock. Configuration arrives over APB4 and is
-triplicated with scrubbing.
+triplicated with scrubbing. Each frame can carry an optimal-filter energy and time for every
+shipped channel, beside its samples or in their place.
 
 ```
  adc_sample ──► input capture ──► lane x12 ───────────────► latency buffer ──► event builder
@@ -15,8 +16,9 @@ triplicated with scrubbing.
       │                             history, packer)           2048x72 per lane) derandomizer
       ▼                               │        ▲                                   │
  phase lock ─► trigger and timing     ▼        │ keep, gate                        ▼
-               (BCID, accept queue) neighbour keep ◄─► edge_left/right_in/out   link framer
-                                      (spatial OR, S history)                 (CRC-32, skid)
+               (BCID, accept queue) neighbour keep ◄─► edge_left/right_in/out   link framer ◄─► optimal filter
+                                      (spatial OR, S history)                 (CRC-32, skid)   (sums, divider,
+                                                                                    │          record buffer)
  APB4 ──► apb regs ──► cfg regs (staged, TMR, commit, counters) ──► lane banks    │
                             │          ▲ verdicts                                 ▼
                             ▼          │                          link_data/valid/last/ready
@@ -76,6 +78,20 @@ Added since release 1.0:
   cycle later against the pins, while the first pin cycle after reset at which a strobe or command
   counts is unchanged. The interface specification (sections Reset and Phase lock) gives the
   timing, and the design review gives the case O4.
+- Optimal-filter energy and time. For every shipped channel of an event with `OF_CTRL.ENABLE`,
+  the new unit `dky_optimal_filter` forms `A = sum a_i x_i` and `F = sum b_i x_i` over the raw
+  window samples with one of four sets of eight 16-bit coefficients that each channel selects,
+  and the time `tau = F / A` in a pipelined restoring divider. Each record (an 18-bit energy in
+  quarter counts, a 12-bit time in 1/256 crossing, a time-invalid and a saturated flag) fills one
+  32-bit word of a new OF section after the payload, and with `OF_CTRL.RECORDS_ONLY` the frame
+  carries the records in place of the samples. `H0[9:8]` says which sections a frame has, and a
+  frame without OF is the frame of before, bit for bit. No pedestal enters the filter: the
+  coefficient sets are meant to be baseline-free (their sums are zero). `OF_CTRL` is staged and
+  copied into the accept queue at the accept. The coefficient sets, the set indices and
+  `OF_TIME_MIN` are written directly, triplicated and scrubbed, and a write to them while the
+  filter is busy (`STATUS[9]`) is refused with `PSLVERR`. The interface specification (section
+  "Optimal filter") gives the formats, rounding, clamps, registers and frame sections with a
+  worked example, and the design review gives the cases O1 to O3 and O6 that shaped them.
 
 ## Features
 
@@ -103,6 +119,12 @@ Added since release 1.0:
   saturated-tower mark, a CRC-8 header and a fixed latency of three periods, on a 32-bit port
   to a dedicated serializer, at every build (towers that span two slots at 100 channels are
   completed from a carried partial sum).
+- Optimal-filter energy and time of every shipped channel: four sets of eight amplitude and
+  eight time coefficients (S3.12), a 2-bit set index per channel, exact sums, an 18-bit energy
+  saturated to its field, a 12-bit time from a restoring divider, clamped and flagged invalid
+  below `OF_TIME_MIN` or on a saturated sample, two records a cycle into a record buffer of one
+  entry per channel, so the link still sets the rate; records beside the samples or in their
+  place.
 - Saturation and pile-up flags per sample, pedestal decimation, per-channel hit counters and a
   derandomizer high-water mark.
 - Shadow self-test: four stored pulse shapes replayed through the four shadow slots on a
@@ -124,6 +146,11 @@ Ports of `dky_top`, by group (widths and timing in the interface specification):
 | trigger primitives | `tp_data` (32), `tp_valid`, `tp_first`, no ready |
 | adjacent chips | `edge_left_out`, `edge_right_out`, `edge_left_in`, `edge_right_in` (8 each) |
 | status | `cal_inject`, `alarm` |
+
+The optimal filter adds no port. Its registers are `OF_CTRL` (0x00C8, staged: `ENABLE`,
+`RECORDS_ONLY`), `OF_TIME_MIN` (0x00CC), the coefficient sets `OF_COEF` (0x0500 to 0x05FC) and
+the set indices `OF_SET_0` to `OF_SET_7` (0x0600 to 0x061C, one word per 16 channels that the
+build has), the last three written directly and refused while `STATUS[9]` (OF busy) is set.
 
 The ports and registers are specified in the interface specification, the unit boundaries and
 internal timing in the microarchitecture notes, the review of the plan in the design review and
