@@ -252,12 +252,17 @@ module dky_optimal_filter
   endfunction
 
   product_t [SLOTS-1:0] product_q;
+  logic                 pair_q;  // both products are of one channel, decided from the taps
 
+  // The pair decision selects every bit of the segment add, so it leaves a flop of its own
+  // rather than three
   always_ff @(posedge unit_clk or negedge rst_n) begin
     if (!rst_n) begin
       product_valid_q <= '0;
+      pair_q <= 1'b0;
     end else begin
       product_valid_q <= tap_valid_q;
+      pair_q <= tap_valid_q[0] && tap_valid_q[1] && !tap_q[0].last;
     end
   end
 
@@ -294,7 +299,7 @@ module dky_optimal_filter
     return PAIR_W'(split_add(ADD_W'(total.sum), ADD_W'(total.carry), 1'b0));
   endfunction
 
-  assign pair = product_valid_q[0] && product_valid_q[1] && !product_q[0].last;
+  assign pair = pair_q;
 
   always_comb begin
     segment_alone = '{
