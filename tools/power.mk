@@ -90,7 +90,8 @@ PNR_POWER_UNITS = dky_phase_lock=u_phase_lock=timing dky_trigger_timing=u_trigge
   dky_neighbor_keep=u_neighbor_keep=neighbour_keep dky_self_test=u_self_test=self-test \
   dky_latency_buffer=u_latency_buffer=latency_buffer dky_event_builder=u_event_builder=event_builder \
   dky_derandomizer=u_derandomizer=derandomizer dky_link_framer=u_link_framer=link_framer \
-  dky_trigger_primitive=u_trigger_primitive=trigger_primitives
+  dky_trigger_primitive=u_trigger_primitive=trigger_primitives \
+  dky_optimal_filter=u_optimal_filter=optimal_filter
 
 .PHONY: pnr-power pnr-power-sim pnr-power-report
 pnr-power: pnr-power-sim

@@ -41,6 +41,7 @@ UNITS = [
     (re.compile(r"^u_input_capture\."), "input capture"),
     (re.compile(r"^u_(trigger_timing|phase_lock)\."), "trigger and timing"),
     (re.compile(r"^u_trigger_primitive\."), "trigger primitives"),
+    (re.compile(r"^u_optimal_filter\."), "optimal filter"),
     (re.compile(r"^u_self_test\."), "self-test"),
 ]
 
