@@ -280,9 +280,13 @@ DKY_TEST(of_precision) {
 // from a grid cell by channel and event, over channel baselines of 300 to 500 counts with a
 // drift of 20 counts over 4,000 crossings. The bounds follow from the white noise alone: the
 // spread of A in a cell is within 0.7 to 1.4 of sigma times the root sum of squares of the
-// raw a (plus a quarter count), that of tau within 1.4 of the same for F over A plus one LSB,
+// raw a (plus a quarter count), that of tau within 1.4 of its first-order noise plus one LSB,
 // and at phase 0 the mean errors are within five standard errors of what the quantized
 // weights give for a noiseless pulse, plus one LSB.
+static std::string name_of(double amplitude, double phase) {
+  return "amplitude " + std::to_string(int(amplitude)) + ", phase " + std::to_string(phase);
+}
+
 DKY_TEST(of_resolution) {
   bench.budget = 3000000;
   bench.adc.drift_amplitude = 20;
@@ -359,7 +363,7 @@ DKY_TEST(of_resolution) {
   std::printf("OF resolution, W = %d, off = %d, %.3f counts of sample noise, sigma of A %.3f counts\n", window, offset,
               sigma, sigma_a);
   std::printf("%9s %9s %5s %10s %9s %9s %6s %10s %9s %9s %9s\n", "amplitude", "phase ns", "n", "A bias", "A RMS",
-              "A sd", "times", "tau bias", "tau RMS", "tau sd", "sd noise");
+              "A sd", "times", "tau bias", "tau RMS", "tau sd", "sd bound");
   for (size_t cell = 0; cell < cells; cell++) {
     const double amplitude = amplitudes[cell / phases.size()], phase = phases[cell % phases.size()];
     const Cell& c = seen[cell];
@@ -378,19 +382,26 @@ DKY_TEST(of_resolution) {
     moments(c.amplitude, amplitude, bias_a, rms_a, sd_a);
     moments(c.tau, phase, bias_t, rms_t, sd_t);
     const double sd_noise = sigma_f / amplitude;
+    // To first order tau = F / A moves by (dF - tau dA) / A about the cell's mean A and tau, so
+    // its spread is at most (sigma_F + |tau| sigma_A) / A. Away from phase 0 the filter's A is
+    // well below the injected amplitude and tau is not 0, so the injected amplitude alone
+    // understates the spread there.
+    const double mean_a = amplitude + bias_a, mean_t = phase + bias_t;
+    if (mean_a <= 0) bench.error(name_of(amplitude, phase) + ": mean A not positive, no bound on tau");
+    const double sd_bound = (sigma_f + std::fabs(mean_t) * sigma_a) / std::max(mean_a, 1e-9);
     std::printf("%9.0f %9.2f %5zu %10.3f %9.3f %9.3f %6zu %10.3f %9.3f %9.3f %9.3f\n", amplitude,
                 phase * NS_PER_CROSSING, c.amplitude.size(), bias_a, rms_a, sd_a, c.tau.size(),
                 bias_t * NS_PER_CROSSING, rms_t * NS_PER_CROSSING, sd_t * NS_PER_CROSSING,
-                sd_noise * NS_PER_CROSSING);
+                sd_bound * NS_PER_CROSSING);
 
-    const std::string name = "amplitude " + std::to_string(int(amplitude)) + ", phase " + std::to_string(phase);
+    const std::string name = name_of(amplitude, phase);
     const double n = double(c.amplitude.size());
     if (n < 100 || c.tau.size() != c.amplitude.size()) {
       bench.error(name + ": too few records or times");
       continue;
     }
     if (sd_a < 0.7 * sigma_a || sd_a > 1.4 * sigma_a + 0.25) bench.error(name + ": spread of A outside the noise bounds");
-    if (sd_t > 1.4 * sd_noise + 1.0 / 256) bench.error(name + ": spread of tau outside the noise bound");
+    if (sd_t > 1.4 * sd_bound + 1.0 / 256) bench.error(name + ": spread of tau outside the noise bound");
     if (phase != 0) continue;
     const double want_a = amplitude * pulse_a / 4096 - amplitude, want_t = pulse_b / pulse_a;
     if (std::fabs(bias_a - want_a) > 5 * sigma_a / std::sqrt(n) + 0.25) bench.error(name + ": bias of A");
