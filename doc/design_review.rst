@@ -9,7 +9,9 @@ the later architecture changes added the cases A1 to A5. Cases C1 to C4 came fro
 before the release, a stress test that drives every mechanism at once and reasoning on what it
 found. After release 1.0 the plans of the decimated pedestal run and of the tower trigger
 primitives were reviewed in the same way and gave the cases D1 to D5 and T1 to T7. The review
-of the registered strobe and fast commands at the block boundary gave the cases O4 and O5. Each
+of the registered strobe and fast commands at the block boundary gave the cases O4 and O5, and
+that of the optimal-filter energy and time the cases O1 to O3 and O6, against a draft that
+subtracted a snapshot of the tracked pedestal from the window samples. Each
 row gives the failing case, its severity, the fix and the test or run that covers it. Tests are
 named as in ``dv/tests/tests.list`` and the unit test folders under ``dv/unit/``. The Status
 column gives the result of the covering test in the last CI run (``make test``), or of the named
@@ -421,6 +423,44 @@ target.
        on the three frames it meets.
      - ``tp_realign`` (strobes in mid-frame at several phases)
      - passes
+   * - O1
+     - ``W = 1``, one accept at ``T``, builder idle: the draft read word 2 of ``t0`` in ``P(T)``
+       and wrote the pedestal item of slot 10 before slot 10 of ``T`` reached the subtraction
+       stage in ``P(T+1)``, so the record took the pedestal of the event 16 accepts earlier, or
+       never-written flops after reset. A realigning strobe in ``P(T)`` left the cut slots'
+       entries unwritten for good.
+     - high
+     - No pedestal snapshot. The coefficient sets are baseline-free, and ``A`` and ``F`` come
+       from the raw window samples alone (interface specification, section Optimal filter).
+     - ``of_windows`` (every ``W`` from 1 to 8 and every offset class), ``of_single_accepts``
+       (builder idle) and ``of_burst16`` (bursts of 16 accepts), each at ``W = 3`` to 8 with
+       every record against the model, and ``of_realign`` (a realigning strobe at every phase
+       with accepts around the cut), on the three builds
+     - passes
+   * - O2
+     - A pedestal of 400.50 passed as a 14-bit item reads 400 or 401 in every event: with a
+       five-sample amplitude filter (sum of ``a`` 1.30) ``A`` is biased by up to 0.65 counts per
+       channel, against 0.75 counts of noise on ``A``, and the tracker follows the filtered
+       baseline, which differs from the raw one by the filter's DC gain, about 1.3 counts more
+       on ``A`` in every event.
+     - high
+     - As O1: no pedestal enters the filter, and the specification states the baseline-free
+       constraint and what a window of fewer than 3 samples gives.
+     - ``of_baseline_drift`` (a drift of 0.1 count a crossing: energies of equal pulses against
+       their median and trend), ``of_resolution`` (bias and RMS of ``A`` and ``tau`` with the
+       harness's baseline-free sets over a drifting baseline), ``of_precision`` (records within
+       one LSB of double precision)
+     - passes
+   * - O3
+     - Lane 3 masked (gated) for five events, then unmasked: a lane that found its snapshot
+       entry by counting accepted bits slipped five entries, so every later record of its
+       channels used another event's pedestal until reset.
+     - high
+     - As O1: there is no per-lane queue to slip, and a record depends only on its own
+       channel's window samples and set.
+     - ``of_lane_gate`` (a lane masked and unmasked by commits with accepts around both ``B``)
+       on the three builds
+     - passes
    * - O4
      - The boundary registers of ``adc_strobe`` and the fast commands are held in reset. A
        draft moved every cycle one later against the pins, the end of reset included, but a
@@ -443,3 +483,14 @@ target.
      - ``make pnr-power`` of the 20%-occupancy runs and the pedestal run on the final RTL: the
        input capture draws 2.515 and 1.411 mW, the phase lock 0.016 mW in each
      - meets
+   * - O6
+     - With one extra pedestal item per channel the framer's payload rate fell below the link
+       rate for ``W`` of 4 or less (22.4 bits a cycle at ``W = 4`` against 23.3).
+     - low
+     - Gone with the pedestal item. The filter takes the items the framer takes, two a cycle,
+       and its record buffer holds one record per channel, so the payload never waits for a
+       record.
+     - ``of_throughput``: Poisson triggers at 1 MHz on 30% kept occupancy with the link ready
+       on 8 of 11 cycles, OF with samples: 0 of 120 measured frames truncated, peak
+       derandomizer fill 102 items
+     - passes
