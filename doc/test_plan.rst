@@ -1307,10 +1307,12 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-The table below is from the last CI run, over the 201 top-level runs of the four builds in the
-test list. There ``make coverage`` hit 2,719 of 2,730 lines (99.6%) and 781 of 796 branches
-(98.1%), with the lines of the excluded functions left out, and every one of the 167 cover
-points. All 207 unit and top-level runs passed but the two listed known issues.
+The table below is from the CI run on the tree with the optimal filter (``f687491``), over the
+340 top-level runs of the four builds in the test list and the seven unit runs. Earlier runs
+are described after the table. The release's CI run, over 201 top-level runs, hit 2,719 of
+2,730 lines (99.6%) and 781 of 796 branches (98.1%), with the lines of the excluded functions
+left out, and every one of the 167 cover points. All 207 unit and top-level runs passed but the
+two listed known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1322,13 +1324,13 @@ points. All 207 unit and top-level runs passed but the two listed known issues.
      - 19 of 19 (100.0%)
      - 10 of 10 (100.0%)
    * - ``dky_cfg_global``
-     - 69 of 69 (100.0%)
+     - 80 of 80 (100.0%)
      - 4 of 4 (100.0%)
    * - ``dky_cfg_optimal_filter``
-     - FIGURE: lines of ``dky_cfg_optimal_filter``
-     - FIGURE: branches of ``dky_cfg_optimal_filter``
+     - 35 of 38 (92.1%)
+     - 8 of 8 (100.0%)
    * - ``dky_cfg_regs``
-     - 174 of 174 (100.0%)
+     - 183 of 183 (100.0%)
      - 26 of 26 (100.0%)
    * - ``dky_cfg_selftest``
      - 20 of 20 (100.0%)
@@ -1337,8 +1339,8 @@ points. All 207 unit and top-level runs passed but the two listed known issues.
      - 12 of 12 (100.0%)
      - 4 of 4 (100.0%)
    * - ``dky_channel_bank``
-     - 167 of 167 (100.0%)
-     - 71 of 72 (98.6%)
+     - 171 of 173 (98.8%)
+     - 69 of 70 (98.6%)
    * - ``dky_commit_ctrl``
      - 48 of 50 (96.0%)
      - 18 of 18 (100.0%)
@@ -1346,65 +1348,68 @@ points. All 207 unit and top-level runs passed but the two listed known issues.
      - 96 of 96 (100.0%)
      - 36 of 36 (100.0%)
    * - ``dky_event_builder``
-     - 165 of 167 (98.8%)
+     - 167 of 169 (98.8%)
      - 47 of 48 (97.9%)
    * - ``dky_event_builder_lane``
      - 114 of 115 (99.1%)
      - 46 of 46 (100.0%)
    * - ``dky_hit_finder``
-     - 92 of 92 (100.0%)
-     - 24 of 24 (100.0%)
+     - 128 of 128 (100.0%)
+     - 36 of 36 (100.0%)
    * - ``dky_input_capture``
-     - 67 of 67 (100.0%)
-     - 13 of 16 (81.2%)
+     - 82 of 82 (100.0%)
+     - 18 of 18 (100.0%)
    * - ``dky_lane``
-     - 120 of 122 (98.4%)
-     - 48 of 48 (100.0%)
+     - 162 of 171 (94.7%)
+     - 56 of 56 (100.0%)
    * - ``dky_lane_history``
-     - 97 of 97 (100.0%)
-     - 34 of 34 (100.0%)
+     - 127 of 127 (100.0%)
+     - 48 of 50 (96.0%)
    * - ``dky_latency_buffer``
      - 85 of 85 (100.0%)
-     - 33 of 34 (97.1%)
+     - 34 of 34 (100.0%)
    * - ``dky_link_framer``
-     - 215 of 217 (99.1%)
-     - 51 of 52 (98.1%)
+     - 258 of 260 (99.2%)
+     - 62 of 62 (100.0%)
    * - ``dky_link_packer``
      - 67 of 67 (100.0%)
      - 22 of 22 (100.0%)
    * - ``dky_link_walker``
-     - 75 of 75 (100.0%)
+     - 81 of 81 (100.0%)
      - 16 of 16 (100.0%)
    * - ``dky_monitor``
-     - 47 of 47 (100.0%)
-     - 2 of 4 (50.0%)
+     - 48 of 48 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``dky_neighbor_keep``
-     - 104 of 104 (100.0%)
-     - 33 of 34 (97.1%)
+     - 122 of 122 (100.0%)
+     - 42 of 42 (100.0%)
    * - ``dky_optimal_filter``
-     - FIGURE: lines of ``dky_optimal_filter``
-     - FIGURE: branches of ``dky_optimal_filter``
+     - 277 of 277 (100.0%)
+     - 64 of 64 (100.0%)
    * - ``dky_pedestal_tracker``
-     - 203 of 204 (99.5%)
-     - 51 of 52 (98.1%)
+     - 255 of 256 (99.6%)
+     - 63 of 64 (98.4%)
    * - ``dky_phase_lock``
-     - 34 of 34 (100.0%)
-     - 10 of 10 (100.0%)
+     - 49 of 49 (100.0%)
+     - 12 of 12 (100.0%)
    * - ``dky_pz_filter``
-     - 210 of 210 (100.0%)
+     - 237 of 237 (100.0%)
      - 36 of 36 (100.0%)
    * - ``dky_sat_counter``
      - 7 of 7 (100.0%)
-     - 2 of 4 (50.0%)
+     - 4 of 4 (100.0%)
    * - ``dky_self_test``
      - 107 of 107 (100.0%)
      - 35 of 36 (97.2%)
    * - ``dky_tmr_copy_gates``
      - 4 of 4 (100.0%)
      - 0 of 0 (100.0%)
+   * - ``dky_trigger_primitive``
+     - 216 of 217 (99.5%)
+     - 65 of 66 (98.5%)
    * - ``dky_trigger_timing``
-     - 249 of 250 (99.6%)
-     - 77 of 78 (98.7%)
+     - 270 of 271 (99.6%)
+     - 83 of 84 (98.8%)
    * - ``dky_clock_gate``
      - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
@@ -1504,13 +1509,14 @@ lines and ``dky_lane_history`` at 96.0% of its branches. ``dky_pz_filter``,
 ``dky_neighbor_keep``, ``dky_input_capture``, ``dky_monitor`` and ``dky_sat_counter`` hit every
 line and branch.
 
-The optimal filter adds ``dky_optimal_filter`` and ``dky_cfg_optimal_filter`` to the figures,
-and the rows of both in the table above come from the first CI run with the optimal-filter
-tests:
-
-FIGURE: runs passed and failed in that CI run
-
-FIGURE: lines and branches hit over the whole RTL in that run, and the cover points hit of 232
+The optimal filter adds ``dky_optimal_filter`` and ``dky_cfg_optimal_filter`` to the figures.
+In the CI run on ``f687491`` (345 top-level and unit runs passed, the two listed known issues
+failing as listed) ``make coverage`` hit 3,579 of 3,603 lines (99.3%) and 1,000 of 1,008
+branches (99.2%), and all 232 cover points. ``dky_optimal_filter`` hit every line and branch.
+``dky_cfg_optimal_filter``, at 92.1% of its lines, is the lowest file: its three missed lines
+are the body of ``set_word_width``, a constant function that sizes the ``OF_SET`` groups at
+elaboration and is not yet named in ``dv/coverage_exclusions.list``, so it counts as missed.
+The lowest file by branches is ``dky_lane_history`` at 96.0%.
 
 Netlist tests
 -------------
