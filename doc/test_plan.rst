@@ -1608,8 +1608,8 @@ A sweep of settings is counted where the design holds it, as the register values
 the reset through the reset, and count only after the first cycle out of reset, so that the
 random start state gives no hit.
 
-The thirteen covergroups of ten checkers hold 232 points. 128 of them were added with the rest
-of the feature table, 15 with decimated pedestal runs, in the trigger timing, input capture,
+The thirteen covergroups of ten checkers hold 232 points. 167 of them came with the rest of
+the feature table by the release, 15 with decimated pedestal runs, in the trigger timing, input capture,
 neighbor-keep, lane and pedestal tracker checkers, 23 with trigger primitives, in the
 trigger-primitive and lane checkers, and 27 with the optimal filter, 20 in the optimal-filter
 checker, 5 in the configuration registers checker and 2 in the link framer checker. The
