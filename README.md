@@ -256,8 +256,8 @@ the long runs among them. The layout tables name the RTL of each row.
 | Cover points of the test plan, counted from the coverage data | 232 of 232 hit, none listed as not hit, the 27 of the optimal filter among them | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the final RTL (`a394e41`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.510 mW with trigger primitives off and 66.894 mW with them on (9.682 and 9.909 mW of it clock trees); 75.490 and 78.292 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`a394e41`), by unit in the routed power table. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
-| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 18.911 mW, 29.3% of the run with trigger primitives off (28.8% with the estimates), same activity and layouts. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.730 mW with trigger primitives off, 67.101 mW with them on and 69.078 mW with them and the optimal filter on (9.730, 9.958 and 10.240 mW of it clock trees); 76.106, 78.915 and 80.896 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`560a37a`), by unit in the routed power table. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.150 mW, 29.6% of the run with trigger primitives off (29.1% with the estimates), same activity and layouts. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the final RTL (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on the final RTL (`560a37a`), with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
@@ -341,45 +341,55 @@ the later testbench changes (adjacent chips, routed power mapping) were not run 
 
 ### Routed power by unit
 
-Power of the routed units from `make pnr-power`, with the activity of the three runs of
-`dv/tests/power.list` simulated on the final RTL (`a394e41`) and the layouts of the layout tables
+Power of the routed units from `make pnr-power`, with the activity of the four runs of
+`dv/tests/power.list` simulated on the final RTL (`560a37a`) and the layouts of the layout tables
 below (last column: the last RTL commit of each unit's layout run, every one the final RTL of its
-unit). `PNR_POWER_FROM` named the three layout folders of the final RTL, and the report took 28
-minutes. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
+unit). `PNR_POWER_FROM` named the five layout folders of the final RTL, and the run took 60
+minutes beside the CI run, of which 16 for the four simulations. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
 tree included, and its power is reported once for every instance of the unit in the top, with
 that instance's activity from each run. Rows are summed over the instances. The clock tree
 columns are OpenSTA's clock group of each unit. The lane's units were laid out for lane 0, and
 each lane's activity is mapped onto that layout. The walker and packer are counted in the link
 framer and the builder lanes in the event builder. The PEDESTAL-mode run is a pedestal run at
-`DECIM` 3. The two 20%-occupancy runs share their traffic generator but not their triggers (44
-and 66 frames in the window), because the commit of `TP_CTRL` shifts the random stream.
+`DECIM` 3. The 20%-occupancy runs share their traffic generator, but the run with trigger
+primitives off has other triggers than the two with them on (44 and 66 frames in the window),
+because the commit of `TP_CTRL` shifts the random stream. The run with the optimal filter
+(`power_run_tp_of`) commits `TP_CTRL` and `OF_CTRL` together and has the same 66 frames as the
+run with trigger primitives alone, each with its samples and its OF section. A records-only run
+was not measured.
 
-| Unit | Instances | 20% occupancy, trigger primitives off (mW) | of it clock tree | 20% occupancy, trigger primitives on (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
-|---|---|---|---|---|---|---|---|---|
-| phase lock | 1 | 0.016 | 0.003 | 0.016 | 0.003 | 0.016 | 0.003 | `5be5df1` |
-| trigger timing | 1 | 0.524 | 0.148 | 0.527 | 0.149 | 0.520 | 0.147 | `5be5df1` |
-| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | 0.031 | 0.008 | `b9016e3` |
-| configuration registers with their submodules | 1 | 0.249 | 0.097 | 0.249 | 0.097 | 0.249 | 0.097 | `b9016e3` |
-| input capture | 1 | 2.515 | 0.327 | 2.514 | 0.327 | 1.411 | 0.242 | `5be5df1` |
-| lane, own logic | 12 | 3.049 | 0.554 | 3.085 | 0.554 | 1.070 | 0.312 | `b9016e3` |
-| lane, channel bank | 12 | 3.930 | 0.865 | 3.930 | 0.865 | 2.374 | 0.691 | `a394e41` |
-| lane, pole-zero filter | 12 | 13.460 | 3.064 | 13.471 | 3.064 | 1.554 | 0.606 | `b9016e3` |
-| lane, pedestal tracker | 12 | 9.644 | 1.626 | 9.574 | 1.618 | 1.674 | 0.403 | `b9016e3` |
-| lane, hit finder | 12 | 4.011 | 0.785 | 4.105 | 0.785 | 0.950 | 0.437 | `b9016e3` |
-| lane, history | 12 | 8.497 | 1.462 | 8.500 | 1.462 | 3.637 | 0.675 | `f0f25af` |
-| neighbour keep | 1 | 1.432 | 0.085 | 1.433 | 0.085 | 0.301 | 0.048 | `a394e41` |
-| self-test | 1 | 0.021 | 0.006 | 0.021 | 0.006 | 0.021 | 0.006 | `5be5df1` |
-| latency buffer with macros | 1 | 13.424 | 0.420 | 13.847 | 0.432 | 3.327 | 0.117 | `b9016e3` |
-| event builder with its lanes | 1 | 0.414 | 0.099 | 0.610 | 0.152 | 0.067 | 0.003 | `b9016e3` |
-| derandomizer with macros | 1 | 2.606 | 0.093 | 3.160 | 0.117 | 1.678 | 0.051 | `b9016e3` |
-| link framer with walker and packer | 1 | 0.671 | 0.037 | 1.083 | 0.059 | 0.016 | 0.001 | `b9016e3` |
-| trigger primitives | 1 | 0.015 | 0.003 | 0.740 | 0.129 | 0.015 | 0.003 | `b9016e3` |
-| sum of the routed instances | | 64.510 | 9.682 | 66.894 | 9.909 | 18.911 | 3.849 | |
+| Unit | Instances | 20% occupancy, trigger primitives off (mW) | of it clock tree | 20% occupancy, trigger primitives on (mW) | of it clock tree | 20% occupancy, trigger primitives and optimal filter on (mW) | of it clock tree | PEDESTAL mode (mW) | of it clock tree | Layout RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| phase lock | 1 | 0.016 | 0.003 | 0.016 | 0.003 | 0.016 | 0.003 | 0.016 | 0.003 | `5be5df1` |
+| trigger timing | 1 | 0.526 | 0.147 | 0.529 | 0.147 | 0.529 | 0.147 | 0.522 | 0.146 | `25d68d9` |
+| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | 0.031 | 0.008 | 0.031 | 0.008 | `b9016e3` |
+| configuration registers with their submodules | 1 | 0.364 | 0.133 | 0.364 | 0.133 | 0.365 | 0.133 | 0.364 | 0.132 | `25d68d9` |
+| input capture | 1 | 2.515 | 0.327 | 2.514 | 0.327 | 2.514 | 0.327 | 1.411 | 0.242 | `5be5df1` |
+| lane, own logic | 12 | 3.049 | 0.554 | 3.085 | 0.554 | 3.085 | 0.554 | 1.070 | 0.312 | `b9016e3` |
+| lane, channel bank | 12 | 3.930 | 0.865 | 3.930 | 0.865 | 3.930 | 0.865 | 2.374 | 0.691 | `a394e41` |
+| lane, pole-zero filter | 12 | 13.460 | 3.064 | 13.471 | 3.064 | 13.471 | 3.064 | 1.554 | 0.606 | `b9016e3` |
+| lane, pedestal tracker | 12 | 9.644 | 1.626 | 9.574 | 1.618 | 9.574 | 1.618 | 1.674 | 0.403 | `b9016e3` |
+| lane, hit finder | 12 | 4.011 | 0.785 | 4.105 | 0.785 | 4.105 | 0.785 | 0.950 | 0.437 | `b9016e3` |
+| lane, history | 12 | 8.497 | 1.462 | 8.500 | 1.462 | 8.500 | 1.462 | 3.637 | 0.675 | `f0f25af` |
+| neighbour keep | 1 | 1.432 | 0.085 | 1.433 | 0.085 | 1.434 | 0.085 | 0.301 | 0.048 | `a394e41` |
+| self-test | 1 | 0.021 | 0.006 | 0.021 | 0.006 | 0.021 | 0.006 | 0.021 | 0.006 | `5be5df1` |
+| latency buffer with macros | 1 | 13.424 | 0.420 | 13.847 | 0.432 | 13.845 | 0.432 | 3.327 | 0.117 | `b9016e3` |
+| event builder with its lanes | 1 | 0.414 | 0.099 | 0.609 | 0.152 | 0.609 | 0.152 | 0.067 | 0.003 | `25d68d9` |
+| derandomizer with macros | 1 | 2.603 | 0.090 | 3.157 | 0.113 | 3.153 | 0.113 | 1.675 | 0.048 | `25d68d9` |
+| link framer with walker and packer | 1 | 0.652 | 0.040 | 1.050 | 0.062 | 1.412 | 0.083 | 0.017 | 0.001 | `25d68d9` |
+| trigger primitives | 1 | 0.015 | 0.003 | 0.740 | 0.129 | 0.740 | 0.129 | 0.015 | 0.003 | `b9016e3` |
+| optimal filter | 1 | 0.126 | 0.014 | 0.127 | 0.014 | 1.747 | 0.275 | 0.124 | 0.014 | `560a37a` |
+| sum of the routed instances | | 64.730 | 9.730 | 67.101 | 9.958 | 69.078 | 10.240 | 19.150 | 3.895 | |
 
-Over the routed instances both 20%-occupancy runs are within 120 mW, and the PEDESTAL-mode run
-draws 29.3% of the run with trigger primitives off, against at most 45%. Every flop, clock gate,
-macro read port and input bit of every instance was annotated in all three runs. In the event
-builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
+Over the routed instances every 20%-occupancy run is within 120 mW: 64.730 mW with trigger
+primitives off, 67.101 mW with them on and 69.078 mW with them and the optimal filter on, of
+which the filter draws 1.747 mW and the link framer 0.362 mW more. The idle filter, clock-gated,
+draws 0.126 mW. The PEDESTAL-mode run draws 29.6% of the run with trigger primitives off, against
+at most 45%. Every flop, clock gate, macro read port and input bit of every instance was
+annotated in all four runs. In the optimal filter the layout removed 157 flops that the
+register record keeps, bits of the products, segment sums and divider steps that are constant
+or reach no output; they are named in its mapping reports and draw no power, and removing them
+from the RTL was not done. In the event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
 `saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next
 state, so the synthesized netlist has no path from it to an output, and the layout's floorplan
 step deleted them with their gates. They are named in the event builder's mapping reports and
@@ -387,12 +397,15 @@ draw no power.
 
 The sum leaves out the top level's own cells (the reset synchroniser and the logic that
 synthesis keeps at the top) and the wiring and clock tree between units, which are estimates.
-From the routed units' own wires (0.156 fF/um, 562,588 um2 of dies) we take each input bit of
-every instance as one net half the side of a square holding every die long (375 um). That gives
-10.123 mW of top-level wiring in the run with trigger primitives off (1,986 input toggles a
-cycle), 10.542 mW with them on (2,068) and 2.008 mW in PEDESTAL mode (394). The clock between
-units, one such branch for each of the 84 instances, gives 0.856 mW of wire, buffers not
-counted. With these estimates the runs come to 75.490, 78.292 and 21.775 mW (28.8%).
+From the routed units' own wires (0.158 fF/um, 587,047 um2 of dies) we take each input bit of
+every instance as one net half the side of a square holding every die long (383 um). That gives
+10.479 mW of top-level wiring in the run with trigger primitives off (1,988 input toggles a
+cycle), 10.917 mW with them on (2,071), 10.922 mW with them and the optimal filter on (2,072)
+and 2.077 mW in PEDESTAL mode (394). The clock between units, one such branch for each of the 85
+instances, gives 0.896 mW of wire, buffers not counted. With these estimates the runs come to
+76.106, 78.915, 80.896 and 22.123 mW (29.1%). On the layouts and activity of `a394e41`, before the
+optimal filter, the same target gave 64.510, 66.894 and 18.911 mW (29.3%), and 75.490, 78.292
+and 21.775 mW with the estimates.
 
 ### Size by unit
 
