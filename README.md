@@ -310,7 +310,7 @@ spread there is rounding.
 
 ### Power by unit
 
-Power of each unit from one `make power` on the final RTL (`a394e41`) in the three runs above
+Power of each unit from one `make power` on the RTL before the optimal filter (`a394e41`) in the three runs above
 (synthesized netlist, slow corner, ideal clocks). The PEDESTAL-mode run is a pedestal run at
 `DECIM` 3. "Other" is the top level's own cells and nets. On the RTL of the decimated pedestal
 run (`397fd81`) the same target gave 51.044 and 13.855 mW (27.1%), and on the release RTL
@@ -637,7 +637,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column was written as 167 cover points in the bound checkers and now names 232, and `make coverage` counts each from the coverage data; the optimal-filter checker holds four covergroups. `of_two_records` (two records closed in one cycle) is reached only at `W` = 1 with two adjacent shipped channels, by `of_windows` and the random configurations. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
 | Time of CI | `.ci/run` on a clean clone of `f687491`, with the optimal filter, took 47.7 minutes of wall time on the 8-core build machine, beside the routed power run and a plain Verilator run (load average about 20), and about 15,330 s of processor time: the tests in the simulator with lint and elaboration 10,263 s (2,614 s of wall time), the coverage run 3,786 s (1,267 s), the mutants 1,242 s and the proofs 39 s. On a 2-core machine that is about 128 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `ab969f8` took 43 minutes of wall time on the 8-core build machine, beside layout and power runs, and about 11,500 s of processor time in its four parts: the tests in the simulator with lint and elaboration 6,972 s (2,284 s of wall time), the coverage run 3,163 s, the mutants 1,316 s and the proofs 37 s. On a 2-core machine that is about 96 minutes, estimated from the processor time and not measured. Earlier: `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
-| Synthesis and power of the synthesized netlist | `make synth`, `make power` and `make netlist-test` were run on the final RTL (`a394e41`). The synthesized netlist meets setup before repair with 51.7 ps, and the synthesis tool's own estimate of the layout only with 6 ps. One commit earlier, with two one-line enables fewer, the same target gave 119.7 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
+| Synthesis and power of the synthesized netlist | `make synth` was run on the final RTL (`560a37a`) and meets setup with 11.9 ps. `make power` (power of the synthesized netlist) and `make netlist-test` were not run with the optimal filter: their last runs are of `a394e41`, so the synthesized netlist with the filter has passed no top-level test or reset bench. The routed power of every unit, the filter included, is measured on the final RTL (`make pnr-power`). On `a394e41`, `make synth`, `make power` and `make netlist-test` were run. The synthesized netlist meets setup before repair with 51.7 ps, and the synthesis tool's own estimate of the layout only with 6 ps. One commit earlier, with two one-line enables fewer, the same target gave 119.7 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
