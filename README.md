@@ -254,12 +254,12 @@ the long runs among them. The layout tables name the RTL of each row.
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
 | Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (345 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,579 of 3,603), 99.2% of branches (1,000 of 1,008), every unit file at 92.1% or more of its lines and 96.0% or more of its branches, by unit and by reason in the test plan; `dky_optimal_filter` at 100% of both, `dky_cfg_optimal_filter` at 92.1% of its lines (its missed lines are an unlisted constant function) and 100% of its branches. 99.3% and 99.0% of 3,210 lines and 924 branches on `ab969f8` | 90% each, in every unit file | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 232 of 232 hit, none listed as not hit, the 27 of the optimal filter among them | every point hit or listed with its reason | `make coverage` |
-| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the final RTL (`a394e41`); synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
+| Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the RTL before the optimal filter (`a394e41`), not run since; synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.730 mW with trigger primitives off, 67.101 mW with them on and 69.078 mW with them and the optimal filter on (9.730, 9.958 and 10.240 mW of it clock trees); 76.106, 78.915 and 80.896 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`560a37a`), by unit in the routed power table. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.150 mW, 29.6% of the run with trigger primitives off (29.1% with the estimates), same activity and layouts. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the final RTL (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
-| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the final RTL (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the RTL before the optimal filter (`a394e41`), not run since, run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), not run since, and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on the final RTL (`560a37a`), with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 11.9 ps on the final RTL (`560a37a`), no failing end; the synthesis tool's estimate of the layout meets 2272 ps with 46 ps, its latest path from a latency-buffer macro's read data to the buffer's uncorrectable flag. The first synthesis with the optimal filter (`25d68d9`) missed by 59.0 ps at 5 ends, all in the filter's segment add, from the valid and last flops through the pair decision that selects every bit of the add; the decision now leaves a flop of its own (`560a37a`). The unit's own synthesis had met 2272 ps with 67.7 ps on `25d68d9`, so the figure depends on the whole-chip run. 51.7 ps on `a394e41`, no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 39 s of processor time and 21 s of wall time in the CI run on `f687491`; the longest task took 39 s of processor time when run alone | all | `make formal` |
@@ -650,7 +650,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
 | Limits of the pin-timing tests | The harness drives the strobe and fast commands one cycle before the capture cycle that the model counts. A command that a test scripts for a crossing whose pins have already gone out, its own capture cycle included, is ignored without a check, so tests place commands through the harness's next-crossing helpers. In `reset_first_cycle_strobe` the `RUN_MODE` write that starts in the first cycle after reset never ended in the capture cycle, so an L1A accepted at crossing 0 behind such a write is not driven. |
 | Edge inputs around a cut | `realign_edge_lead` checks the leading-chip rule of the interface specification (Phase lock) at cut phases 5 to 8 through the pedestal gating of the edge channels and every frame. No window that reaches the cut crossing is covered, so the keep of crossings `n - 4` to `n - 2` never reaches the link, and the scoreboard's check that every hit's neighbours are kept reads the recorded edge bits rather than those taken. Its adjacent chips may send any bits for `H(n - 2)` and `H(n - 1)`, where a real neighbour that realigns sends zeros for some of them. |
-| Plain Verilator runs without assertions | `make coverage` and `make test-plain` build the harness without the concurrent assertions, so in CI the bound checkers run in the simulator of `make test` only. Outside CI, `make test` with plain Verilator in place of the simulator and its assertions on (`make test BUILD_DIR=build/plainassert RESULTS=build/plainassert/results 'SIM_VERILATE=$(VERILATOR)' 'OPT_FLAGS=$(PLAIN_OPT_FLAGS)'`) ran every run of the four builds on `ab969f8`: 288 passed, 0 failed, and the 2 listed known issues failed as listed, in 12 minutes on 8 idle cores. |
+| Plain Verilator runs without assertions | `make coverage` and `make test-plain` build the harness without the concurrent assertions, so in CI the bound checkers run in the simulator of `make test` only. Outside CI, `make test` with plain Verilator in place of the simulator and its assertions on (`make test BUILD_DIR=build/plainassert RESULTS=build/plainassert/results 'SIM_VERILATE=$(VERILATOR)' 'OPT_FLAGS=$(PLAIN_OPT_FLAGS)'`) ran every run of the four builds on `ab969f8`: 288 passed, 0 failed, and the 2 listed known issues failed as listed, in 12 minutes on 8 idle cores. With the optimal filter, the same command with `TEST_LIST` holding the `of_*`, `e2e_of`, `random_config`, register and reset runs of the four builds (125 top-level runs) and the unit benches passed 131 runs on `f687491`, the listed `pedestal_k12` failing as listed; the other runs were not repeated that way. |
 | Counter saturation test | `counter_saturation` sets `ACCEPTED` near its limit through the fault-injection build in the third cycle of reset, because a set while running trips the monitor checker. It keeps the value only because the simulated asynchronous reset acts on its falling edge. The model's counters do not saturate, so the test applies the register map's saturation rule itself. |
 | Pile-up state of a gated lane | By the interface specification the slots of a gated lane are still presented, so their pile-up state advances, and the model does so. No test reads a pile-up flag on the first crossing after a lane is ungated. |
 | Layouts read by the routed power | `make pnr-power` prints the RTL commit of each layout it reads, but does not compare it with the unit's present RTL, and it takes each unit from the first folder of `PNR_POWER_FROM` that holds one, so a stale layout in an earlier folder would be reported as usual. The layouts of this release were checked against the RTL by hand: for every unit the diff from its layout commit over its files, submodules, packages and wrappers is empty. Its activity mapping infers the bit offset of a register declared from a bit above 0 from the bit counts, and the order of an unpacked input port from its declaration, which is ascending for the one such port. |
