@@ -258,8 +258,8 @@ the long runs among them. The layout tables name the RTL of each row.
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
 | Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.730 mW with trigger primitives off, 67.101 mW with them on and 69.078 mW with them and the optimal filter on (9.730, 9.958 and 10.240 mW of it clock trees); 76.106, 78.915 and 80.896 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`560a37a`), by unit in the routed power table. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
 | Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.150 mW, 29.6% of the run with trigger primitives off (29.1% with the estimates), same activity and layouts. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass on the netlist of the final RTL (`560a37a`, 1,027,152 cells) with the testbench of `90e565c`: 118 frames and 69,277 cycles, no error. Before it, pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the RTL before the optimal filter (`a394e41`), not run since, run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
-| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass on the netlist of the final RTL (`560a37a`), 0 errors. Before it, pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), not run since, and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass on the netlist of the final RTL (`560a37a`, 1,027,152 cells) with the testbench of `90e565c`: 118 frames and 69,277 cycles, no error. Before it, pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the RTL before the optimal filter (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
+| Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass on the netlist of the final RTL (`560a37a`), 0 errors. Before it, pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on the final RTL (`560a37a`), with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 11.9 ps on the final RTL (`560a37a`), no failing end; the synthesis tool's estimate of the layout meets 2272 ps with 46 ps, its latest path from a latency-buffer macro's read data to the buffer's uncorrectable flag. The first synthesis with the optimal filter (`25d68d9`) missed by 59.0 ps at 5 ends, all in the filter's segment add, from the valid and last flops through the pair decision that selects every bit of the add; the decision now leaves a flop of its own (`560a37a`). The unit's own synthesis had met 2272 ps with 67.7 ps on `25d68d9`, so the figure depends on the whole-chip run. 51.7 ps on `a394e41`, no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 39 s of processor time and 21 s of wall time in the CI run on `f687491`; the longest task took 39 s of processor time when run alone | all | `make formal` |
