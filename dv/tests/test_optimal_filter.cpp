@@ -27,13 +27,27 @@ namespace reg = dky::reg;
 namespace review = dky::review;
 
 // REGISTERS
-constexpr uint32_t OF_CTRL = 0x00C8, OF_TIME_MIN = 0x00CC, OF_COEF = 0x0500, OF_SET = 0x0600;
+using reg::OF_CTRL;
+using reg::OF_TIME_MIN;
+using reg::OF_COEF;
+using reg::OF_SET;
 constexpr uint32_t OF_ENABLE = 1, OF_RECORDS_ONLY = 2;
 constexpr uint32_t STATUS_OF_BUSY = 1u << 9;
 constexpr int TIME_MIN_RESET = 400;
 constexpr int SAMPLE_TOP = 16382;  // largest sample below the reset SAT_LEVEL
 
-uint32_t coef_address(int set, bool time, int i) { return OF_COEF + 0x40 * uint32_t(set) + (time ? 0x20 : 0) + 4 * uint32_t(i); }
+uint32_t coef_address(int set, bool time, int i) { return time ? reg::of_coef_b(set, i) : reg::of_coef_a(set, i); }
+
+// Set, tap and kind (b for the time) of a coefficient address
+struct CoefSlot {
+  int set, tap;
+  bool time;
+};
+
+CoefSlot coef_slot(uint32_t address) {
+  const uint32_t offset = address - OF_COEF;
+  return {int(offset / 0x40), int(offset % 0x20 / 4), offset % 0x40 >= 0x20};
+}
 uint32_t window_value(int w, int offset, bool keep_all) { return uint32_t(w - 1) | uint32_t(offset) << 4 | uint32_t(keep_all) << 8; }
 std::string text(int64_t value) { return std::to_string(value); }
 
@@ -375,9 +389,9 @@ class OfRun {
       for (int j = 0; j < 16 && 16 * k + j < bench_.params.channels; j++) word |= uint32_t(state_.set_of[size_t(16 * k + j)]) << (2 * j);
       return word;
     }
-    const int s = int(address - OF_COEF) / 0x40, i = int(address - OF_COEF) % 0x20 / 4;
-    const bool time = (address - OF_COEF) % 0x40 >= 0x20;
-    return uint32_t(time ? state_.sets[s].b[i] : state_.sets[s].a[i]) & 0xFFFF;
+    const CoefSlot slot = coef_slot(address);
+    const CoefSet& set = state_.sets[slot.set];
+    return uint32_t(slot.time ? set.b[slot.tap] : set.a[slot.tap]) & 0xFFFF;
   }
 
   // Staged OF_CTRL and WINDOW, taken from B on; before lock from the start
@@ -565,10 +579,9 @@ class OfRun {
       const int k = int(address - OF_SET) / 4;
       for (int j = 0; j < 16 && 16 * k + j < channels; j++) state_.set_of[size_t(16 * k + j)] = int(data >> (2 * j) & 3);
     } else if (address >= OF_COEF && address < OF_COEF + 0x100) {
-      const int s = int(address - OF_COEF) / 0x40, i = int(address - OF_COEF) % 0x20 / 4;
+      const CoefSlot slot = coef_slot(address);
       const int value = int(int16_t(data & 0xFFFF));
-      if ((address - OF_COEF) % 0x40 >= 0x20) state_.sets[s].b[i] = value;
-      else state_.sets[s].a[i] = value;
+      (slot.time ? state_.sets[slot.set].b : state_.sets[slot.set].a)[slot.tap] = value;
     }
   }
 
