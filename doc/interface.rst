@@ -174,9 +174,9 @@ and idle. From then on every register has its reset value, the phase lock is los
 (the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
 contents are not reset and are never read before they are written. An APB access, a strobe and
 an L1A in the first cycle after reset ends are handled normally. An APB access phase that a
-master holds through a reset (``apb_psel`` and ``apb_penable`` high, with the same address,
-direction and data, into the first cycle after reset) is taken as an access whose setup phase is
-that first cycle. It is answered within the wait states of its class, with the result that the
+master holds through a reset (``apb_psel`` and ``apb_penable`` high, with the same address and
+direction, and for a write the same data and strobes, into the first cycle after reset) is taken
+as an access whose setup phase is that first cycle. It is answered within the wait states of its class, with the result that the
 register map gives. A strobe or fast command at the
 pins in the last cycle of reset, the cycle that the releasing edge ends, is not registered and
 is lost. One in the first cycle after reset is registered at the end of that cycle, so its
