@@ -25,11 +25,23 @@ module dky_apb_regs
   localparam int BYTE_ADDR_W = 2;
 
   reg_req_t request_q;
+  logic     first_cycle_q;  // first cycle after reset
   logic     setup_phase;
   logic     complete;
 
+  // FIRST CYCLE AFTER RESET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_cycle_q <= 1'b1;
+    end else if (first_cycle_q) begin
+      first_cycle_q <= 1'b0;
+    end
+  end
+
   // REQUEST
-  assign setup_phase = apb_psel && !apb_penable && !request_q.valid;
+  // Reset cuts the setup phase of an access that the master holds through it, so the first
+  // cycle after reset stands in for that setup phase
+  assign setup_phase = apb_psel && (!apb_penable || first_cycle_q) && !request_q.valid;
   assign complete = request_q.valid && cfg_apb_rsp.ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -30,17 +30,19 @@ module dky_apb_regs_checker
     (apb_psel && !apb_penable) |=> (apb_psel && apb_penable)
   );
 
+  // An access held through reset passes, since apb_pready is low in reset
   access_follows_setup: assert property (
     @(posedge clk) disable iff (!rst_n)
-    (apb_psel && apb_penable && $past(rst_n)) |->
+    (apb_psel && apb_penable) |->
         $past(apb_psel && !apb_penable) || $past(apb_psel && apb_penable && !apb_pready)
   );
 
+  // Write data and strobes are held only in a write
   access_held_while_waiting: assert property (
     @(posedge clk) disable iff (!rst_n)
     (apb_psel && apb_penable && !apb_pready) |=>
         (apb_psel && apb_penable && $stable(apb_pwrite) && $stable(apb_paddr)
-         && $stable(apb_pwdata) && $stable(apb_pstrb))
+         && (!apb_pwrite || ($stable(apb_pwdata) && $stable(apb_pstrb))))
   );
 
   // SLAVE RESPONSE
@@ -60,6 +62,11 @@ module dky_apb_regs_checker
   );
 
   // REQUEST HANDOFF
+  access_has_request: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (apb_psel && apb_penable && $past(rst_n)) |-> apb_cfg_req.valid
+  );
+
   request_held_until_ready: assert property (
     @(posedge clk) disable iff (!rst_n)
     (apb_cfg_req.valid && !cfg_apb_rsp.ready) |=> (apb_cfg_req.valid && $stable(apb_cfg_req))
