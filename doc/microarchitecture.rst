@@ -1151,6 +1151,22 @@ The expected words and the band are read at the verdict. A commit with ``B`` fro
 ``t_15 + 8`` suppresses the check, and any other commit changes them before ``P(t_0 + 8)`` or
 after the verdict, so the values read are those active for ``t_15`` whenever they count.
 
+APB requests
+------------
+
+``dky_apb_regs`` registers each access as one request on ``apb_cfg_req`` at the end of its
+setup phase. It holds the request until ``dky_cfg_regs`` raises ``cfg_apb_rsp.ready``, and that
+cycle is the last of the access phase (``apb_pready`` high). The request carries the word
+address, the direction, and the data and strobes of a write. A read carries zero data and
+strobes, so the write data that a master drives in the wait states of a read is never taken.
+
+Reset clears the request, so an access phase that the master holds through a reset has no
+request behind it. A flop that is set in reset marks the first cycle after it, and in that
+cycle an access phase starts a request just as a setup phase does. The access is then answered
+as one whose setup phase was that cycle. In every other cycle only a setup phase starts a
+request, so no access is taken twice. The checker asserts that every access phase after the
+first cycle has its request in flight.
+
 Configuration bus
 -----------------
 
