@@ -483,9 +483,11 @@ void Bench::reset(int cycles, bool access_in_reset) {
   edge_right_seen.clear();
   cal_seen.clear();
   top->rst_n = 0;
-  apb_sel_ = apb_enable_ = access_in_reset;
-  apb_write_ = false;
-  apb_address_ = reg::ID;
+  if (!apb_held_) {
+    apb_sel_ = apb_enable_ = access_in_reset;
+    apb_write_ = false;
+    apb_address_ = reg::ID;
+  }
   for (int i = 0; i < cycles; i++) {
     step();
     top->eval();
@@ -493,7 +495,7 @@ void Bench::reset(int cycles, bool access_in_reset) {
   }
   top->rst_n = 1;
   model.reset_release_cycle = cycle + 2;
-  apb_sel_ = apb_enable_ = false;
+  if (!apb_held_) apb_sel_ = apb_enable_ = false;
   for (int i = 0; i < 2; i++) {
     top->eval();
     assert_reset_outputs();
@@ -635,21 +637,38 @@ int Bench::wait_bound(uint32_t address, bool write) const {
   return 6;
 }
 
+static std::string access_name(bool write, uint32_t address) {
+  char text[32];
+  std::snprintf(text, sizeof text, "APB %s of 0x%04X", write ? "write" : "read", address);
+  return text;
+}
+
+// A read leaves apb_pwdata to the master, which may change it in any cycle
+static uint32_t moving_data(const Bench& bench, uint32_t previous) {
+  uint64_t x = bench.seed * 0x9E3779B97F4A7C15ull + bench.cycle;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  const uint32_t next = uint32_t(x ^ (x >> 31));
+  return next != previous ? next : ~next;
+}
+
 static ApbResult transfer(Bench& bench, bool write, uint32_t address, uint32_t data, uint32_t strobe,
                           bool& sel, bool& enable, bool& write_flag, uint32_t& address_out,
                           uint32_t& data_out, uint32_t& strobe_out, const bool& ready,
                           const bool& slverr, const uint32_t& rdata) {
   ApbResult result;
   int bound = bench.wait_bound(address, write);
+  const bool moving = !write && bench.read_data_moves;
   sel = true;
   enable = false;
   write_flag = write;
   address_out = address;
-  data_out = write ? data : 0;
+  data_out = write ? data : moving ? moving_data(bench, data_out) : 0;
   strobe_out = write ? strobe : 0;
   bench.step();
   enable = true;
   for (;;) {
+    if (moving) data_out = moving_data(bench, data_out);
     bench.step();
     if (ready) break;
 
@@ -657,9 +676,7 @@ static ApbResult transfer(Bench& bench, bool write, uint32_t address, uint32_t d
     if (bound > 6) bound = std::max(bound, bench.commit_bound());
     if (++result.waits > bound) {
       sel = enable = false;
-      throw Failure("APB " + std::string(write ? "write" : "read") + " of 0x" +
-                    [&] { char text[16]; std::snprintf(text, sizeof text, "%04X", address); return std::string(text); }() +
-                    " exceeded " + std::to_string(bound) + " wait states");
+      throw Failure(access_name(write, address) + " exceeded " + std::to_string(bound) + " wait states");
     }
   }
   result.data = rdata;
@@ -668,21 +685,67 @@ static ApbResult transfer(Bench& bench, bool write, uint32_t address, uint32_t d
   return result;
 }
 
-ApbResult Bench::write(uint32_t address, uint32_t data, uint32_t strobe) {
-  ApbResult result = transfer(*this, true, address, data, strobe, apb_sel_, apb_enable_, apb_write_,
-                              apb_address_, apb_data_, apb_strobe_, pready_, pslverr_, prdata_);
+void Bench::record_write(uint32_t address, uint32_t data, uint32_t strobe) {
   model.writes.push_back({cycle - 1, address, data, strobe});
   if ((address & 0xFFFC) == reg::COMMIT && (data & 1) && (strobe & 1)) {
     commit_written = true;
     commit_cycle = cycle - 1;
     bcid_set_since_commit = false;
   }
+}
+
+ApbResult Bench::write(uint32_t address, uint32_t data, uint32_t strobe) {
+  ApbResult result = transfer(*this, true, address, data, strobe, apb_sel_, apb_enable_, apb_write_,
+                              apb_address_, apb_data_, apb_strobe_, pready_, pslverr_, prdata_);
+  record_write(address, data, strobe);
   return result;
 }
 
 ApbResult Bench::read(uint32_t address) {
   return transfer(*this, false, address, 0, 0, apb_sel_, apb_enable_, apb_write_, apb_address_,
                   apb_data_, apb_strobe_, pready_, pslverr_, prdata_);
+}
+
+ApbResult Bench::held_through_reset(bool write, uint32_t address, uint32_t data, uint32_t strobe, int before,
+                                     int cycles) {
+  apb_sel_ = true;
+  apb_enable_ = false;
+  apb_write_ = write;
+  apb_address_ = address;
+  apb_data_ = write ? data : 0;
+  apb_strobe_ = write ? strobe : 0;
+  step();
+  apb_enable_ = true;
+  for (int i = 0; i < before; i++) {
+    step();
+    if (pready_) {
+      apb_sel_ = apb_enable_ = false;
+      throw Failure(access_name(write, address) + " ended before the reset");
+    }
+  }
+  apb_held_ = true;
+  reset(cycles);
+  apb_held_ = false;
+
+  // Setup phase, where PREADY would end the access with no access phase
+  ApbResult result;
+  step();
+  if (pready_) error(access_name(write, address) + " held through reset: PREADY in the first cycle after reset");
+
+  const int bound = wait_bound(address, write);
+  while (!pready_) {
+    step();
+    if (!pready_ && ++result.waits > bound) {
+      apb_sel_ = apb_enable_ = false;
+      throw Failure(access_name(write, address) + " held through reset exceeded " + std::to_string(bound) +
+                    " wait states after the first cycle after reset");
+    }
+  }
+  result.data = prdata_;
+  result.error = pslverr_;
+  apb_sel_ = apb_enable_ = false;
+  if (write) record_write(address, data, strobe);
+  return result;
 }
 
 void Bench::commit() {

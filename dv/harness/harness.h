@@ -179,12 +179,18 @@ class Bench {
   // APB master
   ApbResult write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
   ApbResult read(uint32_t address);
+  bool read_data_moves = false;  // reads put a new word on apb_pwdata in every cycle
   int wait_bound(uint32_t address, bool write) const;
   int commit_bound() const;  // wait states of a staged write behind the last COMMIT write
   uint64_t commit_cycle = 0;
   bool commit_written = false;
   bool bcid_set_since_commit = false;  // a BCR or RESYNC sent since the COMMIT write
   void commit();  // write COMMIT and wait until it reads back zero
+
+  // The master holds the access phase through a reset and on until apb_pready. rst_n goes low
+  // after the setup phase and `before` cycles of access phase, for `cycles` cycles. The first
+  // cycle after reset is the access's setup phase, so the wait states count from the next one.
+  ApbResult held_through_reset(bool write, uint32_t address, uint32_t data, uint32_t strobe, int before, int cycles);
 
   // Optimal filter. The direct OF registers (coefficients, set indices, OF_TIME_MIN) take a
   // write only while STATUS[9] reads 0, and each helper below that writes them reports a
@@ -239,6 +245,7 @@ class Bench {
   AdjacentChips adjacent_;
 
   bool apb_sel_ = false, apb_enable_ = false, apb_write_ = false;
+  bool apb_held_ = false;  // reset() leaves the APB inputs as they are
   uint32_t apb_address_ = 0, apb_data_ = 0, apb_strobe_ = 0;
   bool pready_ = false, pslverr_ = false;
   uint32_t prdata_ = 0;
@@ -269,6 +276,7 @@ class Bench {
   void decide_commands(CrossingInput& input, int64_t crossing);
   bool ready_now();
   void monitor();
+  void record_write(uint32_t address, uint32_t data, uint32_t strobe);
 };
 
 // Four sets, each baseline-free over the first W taps, of positive taps or arbitrary (0x8000 and
