@@ -209,6 +209,27 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        Points ``unmapped_access``, ``absent_channel_access``, ``neighbors_1_refused`` and
        ``run_mode_3_refused``. The test counts the four patterns on each byte lane, a sweep of
        values that it reads back against the model.
+   * - APB access phase held through a reset of 1 to 6 cycles
+     - ``apb_held_reset``
+     - written
+     - reads of ``PILEUP``, ``STATUS``, ``STICKY`` and ``CH_THRESHOLD``; writes of ``STICKY``, of
+       a plain RW global register and of a per-channel register, with all byte lanes or every
+       other one; a write to ``BUILD`` and a read of an absent channel. The reset starts in the
+       first cycle of the access phase, or the second for a channel register, with the register
+       away from its reset value and ``STICKY[0]`` set. Wait states are counted from the first
+       cycle after reset, data and PSLVERR are compared with the model's reset values, and the
+       register and ``ID`` are read back afterwards
+
+       The test counts the cases itself.
+   * - Reads with ``apb_pwdata`` changing in every cycle and ``apb_pstrb`` low
+     - ``apb_read_pwdata``
+     - written
+     - every read of a run with events: the configuration and its commit polls, ``STATUS``,
+       ``BCID``, ``EVENT_COUNT`` and ``OUTSTANDING`` back to back while running, the per-channel
+       registers of six channels, shadow channels included, and the lane-resident values of
+       every channel, against the model
+
+       The test counts the read cycles whose write data changed.
    * - APB wait-state bounds per register class
      - every test
      - written
