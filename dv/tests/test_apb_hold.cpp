@@ -96,6 +96,7 @@ DKY_TEST(apb_held_reset) {
       bench.start_strobes();
       bench.stray_strobes.insert(bench.capture_cycle(bench.captured() + 1) + 4);
       bench.run_crossings(3);
+      if (!(review::read(bench, reg::STICKY) & 1)) bench.error(what + ": STICKY[0] not set before the reset");
       if (info.access == dky::REG_RW) {
         const uint32_t away = held.address == reg::RUN_MODE ? dky::MODE_RUN : ~info.reset & info.mask;
         bench.write(held.address, away);
@@ -116,6 +117,8 @@ DKY_TEST(apb_held_reset) {
       }
       const uint64_t last = bench.cycle - 1;
       most_waits[channel] = std::max(most_waits[channel], result.waits);
+      std::printf("%s: %d wait states, data %s%s\n", what.c_str(), result.waits, review::hex(result.data).c_str(),
+                  result.error ? " with PSLVERR" : "");
       bench.model.run();
 
       const bool refused = info.access == dky::REG_NONE || (held.write && info.access == dky::REG_RO);
