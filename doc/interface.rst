@@ -220,7 +220,8 @@ taken in that cycle, and the period ``P(n)`` is the eleven cycles that follow, a
 - A realigning strobe at phase ``p`` of ``P(n)`` keeps only the slots whose processing was
   complete before it. Slots ``0`` to ``p - 1`` of crossing ``n`` and slots ``p + 2`` to 10 of
   crossing ``n - 1`` are dropped, and slots ``p`` to 10 of crossing ``n`` are never processed.
-  These slots are treated as masked for their crossing: they give no hit bit and no keep bit,
+  These slots count as masked for their crossing, but not as processed crossings of the slot in
+  the hit finder (see Hit finder). They give no hit bit and no keep bit,
   and their pedestal and noise do not update. In the steps of Acquisition the update of such a
   slot counts as skipped for a mask, so it is no fast update, does not load and starts the run
   of step 4 again. It does not count as a mask for the start of an acquisition, so the next
@@ -493,6 +494,10 @@ and ``RN`` keep their values) when any of these holds:
    crossing are not processed at all, see Pedestal runs);
 7. the run mode of crossing ``t`` is OFF (nothing is processed).
 
+Only positive excursions are gated, so the pedestal holds through large pulses only when ``a``,
+``b`` and ``g`` cancel their tail. An undershoot that the clamp holds at ``y = 0`` pulls ``A``
+down.
+
 Acquisition
 ~~~~~~~~~~~
 
@@ -514,8 +519,9 @@ crossing makes no update and counts in none of the steps below.
 4. When 16 updates in a row are skipped because of the slot's own ``over`` bit, the next update
    whose sample is unmasked and unsaturated loads again as in step 2, and the count of step 3
    restarts. An update skipped for the slot's own ``over`` bit (with the sample unmasked and
-   unsaturated) counts toward the 16. Any other update, applied or skipped for mask or
-   saturation, starts the run count again.
+   unsaturated) counts toward the 16. Before the 16th, any other update, applied or skipped
+   for mask or saturation, starts the run count again. A masked or saturated update after the
+   16th skip does not cancel the reload.
 
 A slot is *acquiring* for crossing ``t`` when its latest acquisition start ``c <= t`` is not
 followed by a 64th fast update that belongs to a crossing up to ``t - 8``. Updates of crossings
@@ -606,9 +612,12 @@ Then, with ``D`` from the previous section:
 - ``H(q, t) = hit(q, t)`` and the slot is not acquiring for ``t``.
 
 ``D(t-1)`` and ``tot(t-1)`` are the values of the previous processed crossing, and their reset
-values are zero. When the slot is not processed in crossing ``t + 1`` (its run mode is OFF, or
-it is skipped and the slot is a physics slot), ``hit(q, t)`` and ``peak(q, t)`` are 0, because
-the look-ahead sample does not exist. A skipped crossing has no ``over``, ``hit``, ``peak`` or
+values are zero. A crossing that a realignment drops or never processes in a slot is not a
+processed crossing of that slot. When the slot is not processed in crossing ``t + 1`` (its run
+mode is OFF, or it is skipped and the slot is a physics slot), ``hit(q, t)`` and ``peak(q, t)``
+are 0, because the look-ahead sample does not exist. A slot whose lane is gated for ``t + 1`` is
+processed in ``t + 1`` as a masked slot for this look-ahead: ``D(t + 1)`` is formed from its
+sample and ``over(q, t + 1)`` is 0. A skipped crossing has no ``over``, ``hit``, ``peak`` or
 ``H`` bit in its physics slots. The hit counter of the
 channel (16 bits, saturating) counts one for every ``peak(q, t)`` while the slot is not
 acquiring. For slot ``s`` of a lane, the count of ``peak(q, t)`` lands at the rising edge that
@@ -705,6 +714,7 @@ Fast commands of crossing ``n`` are applied in this order:
    a rejection before the RESYNC still goes to the next accepted event.
 2. BCR (ignored when RESYNC is present): ``BCID(n) = BCID_PRESET`` and ``orbit(n) =
    orbit(n-1) + 1`` (one increment, even when the natural count wraps at the same crossing).
+   A BCR at crossing 0 gives orbit 1.
    When the BCID that ``n`` would have had is not ``BCID_PRESET``, ``BCR_MISALIGNED`` counts and
    the sticky ``BCR_MISALIGNED`` bit is set.
 3. ECR: event counter cleared.
@@ -911,8 +921,8 @@ with gaps (``link_valid`` low between words).
 Run modes
 ---------
 
-``RUN_MODE`` selects OFF (0), PEDESTAL (1) or RUN (2), and a write of 3 is refused with
-``PSLVERR``. The mode of a crossing is the register value in its capture cycle. A write that
+``RUN_MODE`` selects OFF (0), PEDESTAL (1) or RUN (2), and a write of 3 is refused (see APB
+behaviour). The mode of a crossing is the register value in its capture cycle. A write that
 completes in cycle ``w`` changes the register at the edge before ``w``, so it acts on a capture
 in cycle ``w`` and on every later one.
 
@@ -946,7 +956,9 @@ and the frame is flagged partial if the lane wrote ``T - 7``. A window that reac
 whose crossings were all written ships as usual. Leaving OFF starts an acquisition in every slot
 of every lane that is not gated.
 
-Lanes whose used slots are all masked, and unused slots, are clock-gated and do nothing.
+Lanes whose used slots are all masked, and unused slots, are clock-gated. A lane that is gated
+for a crossing forms no hit bit, pedestal update or buffer write for it. Only the look-ahead of
+the crossing before takes a sample from the lane (see Hit finder).
 
 Pedestal runs
 -------------
@@ -1020,8 +1032,8 @@ restarts nothing. When the update of ``t_r`` belongs to an acquisition (one is i
 it, from the acquisition's start, through any wait for its load, to its 64th fast update), it
 follows Acquisition, whose load sets the noise anyway, and the noise restart does not take
 place. A later acquisition start ends a noise restart in progress,
-and a later return starts it again from its first update. A slot of a gated lane processes
-nothing and does not return, so a lane that is gated at the crossing that would be a return
+and a later return starts it again from its first update. A slot of a gated lane does not
+return, so a lane that is gated at the crossing that would be a return
 loses the return. The slot is still presented in those crossings (its pile-up state advances,
 see Capture), so the crossing that ungates the lane is no return either. A return whose sample a realignment drops (slots 0 to ``p - 1`` of crossing
 ``n`` and slots ``p + 2`` to 10 of crossing ``n - 1``, see Phase lock) is taken by the slot's
@@ -1437,8 +1449,8 @@ APB behaviour
 ~~~~~~~~~~~~~
 
 APB4 with 32-bit data. Byte lanes with ``apb_pstrb`` low keep their old value. A write to
-``COUNTER_CLEAR`` or ``CH_HIT_COUNT`` clears whatever its strobes, and a write to ``RUN_MODE``
-or ``COMMIT`` acts only with ``apb_pstrb[0]`` high.
+``COUNTER_CLEAR`` or ``CH_HIT_COUNT`` clears whatever its strobes. A write to ``RUN_MODE`` or
+``COMMIT`` with ``apb_pstrb[0]`` low changes nothing and raises no error, whatever its data.
 
 Let cycle ``c`` be the last cycle of an access phase, the cycle with ``apb_pready`` high. A read
 of a global register (below 0x1000) returns the value that the register holds in cycle
@@ -1449,7 +1461,7 @@ of a global register (below 0x1000) returns the value that the register holds in
 - an address that maps no register (including the per-channel registers of channels that the
   build does not have, and ``CH_NEIGHBORS_1`` when ``NUM_NEIGHBORS = 4``);
 - a write to a read-only register;
-- a write of 3 to ``RUN_MODE``;
+- a write of 3 to ``RUN_MODE`` with ``apb_pstrb[0]`` high;
 - a write to a direct OF register (``OF_TIME_MIN``, ``OF_COEF``, ``OF_SET_k``) while the optimal
   filter is busy (see Optimal filter, Busy and refused writes).
 
@@ -1871,6 +1883,36 @@ Reads of staged registers, global and per-channel, return the staged value.
 Lane-resident values are read from the slot storage directly, so a read needs neither a strobe
 nor a running lane. It completes within the channel wait-state bound in the first cycle after
 reset and for a channel of a gated lane.
+
+A lane-resident value of slot ``s`` takes an event at the rising edge that ends the cycle given
+below, counted from the first cycle (cycle 0) of the period named, and a read returns the new
+value when its cycle ``c - 2`` comes after that edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Event
+     - Edge ends cycle
+   * - ``CH_PEDESTAL``
+     - update of crossing ``t``
+     - ``s + 9`` of ``P(t + 7)``
+   * - ``CH_NOISE``
+     - update of crossing ``t``
+     - ``s + 10`` of ``P(t + 7)``
+   * - ``CH_STATUS[0]``
+     - start of an acquisition at crossing ``t``
+     - ``s + 1`` of ``P(t)``
+   * - ``CH_STATUS[0]``
+     - end of an acquisition, by the 64th fast update, that of crossing ``t``
+     - ``s + 6`` of ``P(t + 7)``
+   * - ``CH_STATUS[1]``
+     - commit of ``MASK``
+     - 0 of ``P(B)``
+
+The update edges are 4, 5 and 1 cycles after the cycle in which the update is prepared (see
+Updates around a realignment), also where a realignment moves that cycle. A commit made while
+unlocked changes ``CH_STATUS[1]`` at the edge at which it copies (see Staging and commit).
 
 A write to ``CH_HIT_COUNT`` clears the counter at the rising edge that ends cycle ``c - 2`` of
 its access. A count that lands at the same edge is lost to the clear, and a count that lands
