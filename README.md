@@ -644,9 +644,9 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Prime of slot 10 at a cut at phase 0 | The history takes the prime of a record that arrives in the realigning cycle from that record, not from the entry it shares with the crossing eight back. At phase p that record is slot p - 1 of n, tested by `realign_acquire`. At phase 0 it is slot 10 of n - 1, tested on the three shipped builds by `realign_prime_phase0` with an acquisition prime at n - 9. |
 | Hit counter clear | A write of `CH_HIT_COUNT` clears the channel's hit counter at the edge that ends cycle c - 2 of its access, and a count that lands at the same edge is lost. `hit_count_clear` clears counters of every lane, of the shadow channels and of absent channels while every channel hits, and reads every counter against the model, on the minimum and partial builds. It also places a clear with its edge one edge before, on and one edge after the edge of a count, and reads that sample the cycles either side of that edge, on slots at phases 0, 1 and 7 and on the shadow slots at phase 10. `edges_hit_clear_realign` places a clear one edge before, at and one edge after the count that a realigning strobe at phase 2 or 6 keeps. A clear of a saturated counter on a count edge is not tested. Saturation at 0xFFFF takes 131,110 crossings (1,444,909 cycles), so `hit_count_saturation` runs in `make long` only. On the release tree (`bf09741`) and the minimum build it passed in `make long` in the simulator (581 s of processor time) and in plain Verilator (96 s, `make test-plain TEST_LIST=dv/tests/long.list`), with all 32 physics counters at 0xFFFF and every read equal to the model's. |
 | Pedestal-run cases not tested | Read from the specification and the tests, not driven: a return whose update falls while an acquisition still waits for its load; a slot masked at its return; acquisition starts on a cut crossing at phases other than 3, 4 and 5; the edge inputs of a chip that realigns while both chips are decimated. A return taken late after a realignment was driven only at the phases of `pedrun_realign` and `pedrun_skipped_cut`. |
-| Lane values in pedestal runs | The specification gives `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` no edge at which they change, so the pedestal-run tests read them only between processed crossings or while samples saturate, and fail when a read runs past an update. |
+| Lane values in pedestal runs | The pedestal-run tests read `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` only between processed crossings or while samples saturate, and fail when a read runs past an update. The interface specification gives the edges at which these values change (Register map), and no test places a read at those edges. |
 | Drift lag of pedestal runs | `ped_run_lag` (k = 12, `DECIM` 3 against 0) runs in `make long` only, because it takes several time constants of 2^15 crossings (2.4 million cycles). It was run once, in the simulator on the minimum build, and not in plain Verilator. At `DECIM` 3 the pedestal lags a drift by 2^15 crossings, eight times as long as in RUN. |
-| Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of per-channel registers other than `CH_HIT_COUNT`, because the specification gives no edge at which `CH_PEDESTAL`, `CH_NOISE` or `CH_STATUS` change; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
+| Model readings not driven by a test | The interface specification states the outcome wherever two requests meet on one register or resource, and the `meeting_*`, `edges_*`, `status_bits`, `hit_count_clear`, `edge_mode_change` and `commit_fallback` tests drive those rules at their boundary cycles, most on the minimum build. Left undriven: the `c - 2` read timing of `CH_PEDESTAL`, `CH_NOISE` and `CH_STATUS` at the edges at which the specification has them change, because no test places a read on those edges; `DR_HIGH_WATER` after a clear while the occupancy changes, because the specification gives no cycle at which a lane's part of an event completes or an item is prefetched, so the model follows the mark only for a standing occupancy (`edges_high_water`, `high_water_clear`); a locked commit in the cycle of a scrub, which `tmr_scrub` places and checks by the copies but not by `TMR_CORRECTED`; the edge at which `STATUS[3]` rises for a memory error, which no port shows; and a nonzero `H(m')` in the first period after a return from OFF, which cannot occur because every slot acquires then. |
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
 | Limits of the pin-timing tests | The harness drives the strobe and fast commands one cycle before the capture cycle that the model counts. A command that a test scripts for a crossing whose pins have already gone out, its own capture cycle included, is ignored without a check, so tests place commands through the harness's next-crossing helpers. In `reset_first_cycle_strobe` the `RUN_MODE` write that starts in the first cycle after reset never ended in the capture cycle, so an L1A accepted at crossing 0 behind such a write is not driven. |
 | Edge inputs around a cut | `realign_edge_lead` checks the leading-chip rule of the interface specification (Phase lock) at cut phases 5 to 8 through the pedestal gating of the edge channels and every frame. No window that reaches the cut crossing is covered, so the keep of crossings `n - 4` to `n - 2` never reaches the link, and the scoreboard's check that every hit's neighbours are kept reads the recorded edge bits rather than those taken. Its adjacent chips may send any bits for `H(n - 2)` and `H(n - 1)`, where a real neighbour that realigns sends zeros for some of them. |
