@@ -22,8 +22,12 @@ module dky_link_packer
   input  logic                      link_ready
 );
 
-  localparam int PACK_W = 3 * LINK_W;
-  localparam int PACK_FILL_W = 7;
+  // Chunks are taken up to three held words, so the cycles in which the serializer is not
+  // ready fill the fourth and the ready cycles after them do not wait for the framer
+  localparam int PACK_WORDS = 4;
+  localparam int ROOM_WORDS = 3;
+  localparam int PACK_W = PACK_WORDS * LINK_W;
+  localparam int PACK_FILL_W = $clog2(PACK_W + 1);
   localparam int WORD_OFFSET = $clog2(LINK_W);
   localparam logic [LINK_W-1:0] CRC_INIT = '1;
 
@@ -45,7 +49,7 @@ module dky_link_packer
   logic [LINK_W-1:0]       crc_next;
   logic [WORD_COUNT_W-1:0] word_count_q;
 
-  assign packer_room = (fill_q < PACK_FILL_W'(2 * LINK_W));
+  assign packer_room = (fill_q < PACK_FILL_W'(ROOM_WORDS * LINK_W));
   assign packer_empty = (fill_q == '0);
   assign packer_word_count = word_count_q;
 

@@ -2,7 +2,10 @@
 module dky_link_packer_checker
   import dky_pkg::*;
 #(
-  localparam int CHUNK_LENGTH_W = 6
+  localparam int CHUNK_LENGTH_W = 6,
+  localparam int PACK_WORDS = 4,
+  localparam int ROOM_WORDS = 3,
+  localparam int PACK_FILL_W = $clog2(PACK_WORDS * LINK_W + 1)
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -13,7 +16,8 @@ module dky_link_packer_checker
   input logic                      link_valid,
   input logic                      link_last,
   input logic                      link_ready,
-  input logic [6:0]                fill_q,
+  input logic [PACK_FILL_W-1:0]    fill_q,
+  input logic                      emit_word,
   input logic                      crc_pending_q,
   input logic                      main_valid_q,
   input logic                      skid_valid_q
@@ -30,9 +34,20 @@ module dky_link_packer_checker
     chunk_push |-> int'(chunk_length) <= LINK_W
   );
 
+  room_below_three_words: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    packer_room == (int'(fill_q) < ROOM_WORDS * LINK_W)
+  );
+
   fill_in_range: assert property (
     @(posedge clk) disable iff (!rst_n)
-    int'(fill_q) <= 3 * LINK_W
+    int'(fill_q) <= PACK_WORDS * LINK_W
+  );
+
+  // ACCUMULATOR TO OUTPUT
+  word_leaves_when_held: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    emit_word == (!crc_pending_q && !skid_valid_q && int'(fill_q) >= LINK_W)
   );
 
   // OUTPUT
