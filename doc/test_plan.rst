@@ -250,6 +250,16 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
 
        Points ``stall_inside_frame`` and ``stall_at_last_word``. The ready pattern is stimulus,
        and the frames are checked by the scoreboard.
+   * - Link rate with ready on 8 of 11 cycles and every item of the event stored
+     - ``link_rate``
+     - written
+     - one keep-all event at a time with ``LATENCY`` 16 and ``W`` from 2 to 8, first without
+       and then with OF records after the samples, held in the derandomizer by a stalled link
+       for 60 crossings before ready turns on in cycles 0 to 7 of every 11; every ready cycle
+       from H0 to the last payload word of the model's frame carries a word, and every frame
+       equals the model. Default, minimum and partial builds
+
+       The test counts the ready cycles and those without a word, per frame and per build.
    * - Readout windows W = 1 to 8 with every offset
      - ``windows``
      - written
