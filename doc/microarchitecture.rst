@@ -587,10 +587,10 @@ Readout
   takes a chunk while it holds fewer than three words. A whole word leaves for the output buffer
   (a main and a skid register) in every cycle in which the skid register is empty, and the CRC
   word takes the first such cycle after the trailer. No word leaves in the cycle in which the
-  skid word moves to the main register. While ``link_ready`` is
-  low both registers fill and the accumulator goes on taking chunks into its fourth word. With
-  ready on 8 of 11 cycles and the event's items stored, the framer's 28 bits a cycle therefore
-  keep a word on the link in every ready cycle up to the last payload word.
+  skid word moves to the main register. While ``link_ready`` is low both registers fill and the
+  accumulator goes on taking chunks into its fourth word. With ready on 8 of 11 cycles this
+  keeps a word on the link in every ready cycle for as long as the framer pushes 28 bits a
+  cycle, as it does with two stored items a cycle in the payload.
 - The framer, walker, packer and CRC share one gated clock, running while a descriptor waits,
   the sequencer is not idle, or the packer holds a word (up to the link taking the CRC word).
 - Status bit 4 is taken from ``cfg_lf_selftest_alarm`` when the link takes H0. The trailer is
