@@ -912,9 +912,11 @@ and 900:
 The link framer takes up to two items per cycle (28 bits of payload) from the prefetch
 queues, so with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not
 the framer, sets the rate while the queues hold the items. When ``link_ready`` is high in 8
-fixed cycles of every 11, every item of an event is stored before its H0 is sent and no other
-event is written to the derandomizer meanwhile, every cycle with ``link_ready`` high from H0 to
-the last payload word carries a word. Builder writes have priority over prefetch reads in each
+fixed cycles of every 11, every item of an event taken with ``WINDOW.KEEP_ALL`` is stored before
+its H0 is sent and no other event is written to the derandomizer meanwhile, every cycle with
+``link_ready`` high from H0 to the last payload word carries a word. The flag section is formed
+from one group of 16 channels a cycle, so in an event that ships fewer channels some ready cycles
+between the bitmap and the payload can carry no word. Builder writes have priority over prefetch reads in each
 lane's single-port memory, so under a sustained burst of events the words of a frame can come
 with gaps (``link_valid`` low between words).
 
