@@ -75,7 +75,7 @@ module dky_input_capture_checker
   );
 
   localparam int NUM_SLOTS = num_slots(NUM_CHANNELS);
-  localparam int PIPELINE_CYCLES = 16;  // lane entry to the last tracker write
+  localparam int DRAIN_CYCLES = 10;  // last load to the last write of the lane pipeline
 
   function automatic logic slot_used(input int lane, input int slot);
     return slot * NUM_LANES + lane < NUM_CHANNELS || slot * NUM_LANES + lane >= NUM_SLOTS - NUM_SHADOW;
@@ -174,22 +174,44 @@ module dky_input_capture_checker
         == ($past(select_mode_q) == MODE_PEDESTAL && PHYSICS[$past(ic_lane_sample[lane].slot)])
     );
 
-    // The clock stops only after the pipeline has emptied
-    logic [4:0] since_feed_q;
+    // CLOCK STOP
+    // A valid sample loads the lane pipeline, and so does a capture while the
+    // feed is high, because a crossing with work among the last seven still has
+    // updates to make. The clock must run DRAIN_CYCLES past the last load, and
+    // through a whole period after it, in which every slot clears its written flag.
+    logic       lane_loaded;
+    logic [4:0] since_load_q;
+    logic       period_closed_q;  // a capture at phase 10 since the last load
+
+    assign lane_loaded = ic_lane_sample[lane].valid || (ic_lane_feed[lane] && pl_ic_capture);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        since_feed_q <= '1;
-      end else if (ic_lane_feed[lane]) begin
-        since_feed_q <= '0;
-      end else if (since_feed_q != '1) begin
-        since_feed_q <= since_feed_q + 1'b1;
+        since_load_q <= '1;
+      end else if (lane_loaded) begin
+        since_load_q <= '0;
+      end else if (since_load_q != '1) begin
+        since_load_q <= since_load_q + 1'b1;
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        period_closed_q <= 1'b1;
+      end else if (lane_loaded) begin
+        period_closed_q <= 1'b0;
+      end else if (pl_ic_capture && pl_ic_phase == PHASE_W'(PHASE_LAST)) begin
+        period_closed_q <= 1'b1;
+      end
+    end
+
+    // A realigning strobe at phase p of either period after the feed stops ends
+    // that period early, so the clock stops p + 12 cycles after the feed and not
+    // 22. The strobe drops the updates prepared from it on, and the others have
+    // written by then.
     clock_stops_when_empty: assert property (
       @(posedge clk) disable iff (!rst_n)
-      $fell(ic_lane_enable[lane]) |-> since_feed_q >= 5'(PIPELINE_CYCLES)
+      $fell(ic_lane_enable[lane]) |-> since_load_q >= 5'(DRAIN_CYCLES) && period_closed_q
     );
 
     fed_lane_is_clocked: assert property (
