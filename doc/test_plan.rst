@@ -490,6 +490,22 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        ``n - 1`` dropped; a spike at the first live crossing of each slot (``n + 65`` in slots
        0 and 1, ``n + 66`` in the others) counted once in ``CH_HIT_COUNT``; ``CH_PEDESTAL``,
        ``CH_NOISE``, ``CH_HIT_COUNT`` and ``CH_STATUS`` of every channel against the model
+   * - Realignment while the lanes are OFF, around the last updates of RUN
+     - ``realign_off``, ``realign_off_sweep``
+     - written
+     - RUN with seeds, L1As, edge inputs and trigger primitives, and ``RUN_MODE`` written to
+       OFF in the capture cycle of ``m``; a realigning strobe at phase 0 to 3 of ``P(m + 7)``,
+       which leaves the updates of ``m - 1`` in slots ``p + 6`` to 10 unmade
+       (``realign_off``), and at phase 0 to 9 of ``P(m + 5)`` to ``P(m + 9)``, with the
+       ordinary strobe at phase 10 besides (``realign_off_sweep``, minimum build); after each
+       cut, ``CH_PEDESTAL``, ``CH_NOISE``, ``CH_HIT_COUNT`` and ``CH_STATUS`` of every channel
+       against the model while the lanes are still OFF, then RUN again with L1As until the
+       acquisition has ended; frames, counters, edge outputs, trigger primitives,
+       ``PHASE_REALIGNS`` and ``STROBE_PHASE_ERRORS`` against the model
+
+       The cuts are counted by the test, because only the phase lock's checker sees them. The
+       test also fails when the model makes an update of a RUN crossing that the table of
+       Updates around a realignment leaves unmade.
    * - Peak-only hits leave the pulse tails out of the pedestal
      - ``peak_only_gate``
      - written

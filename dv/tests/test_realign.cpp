@@ -357,6 +357,93 @@ std::vector<EdgeCut> edge_cuts() {
   return cuts;
 }
 
+// REALIGNMENT WHILE THE LANES ARE OFF
+// The lanes leave RUN at m, so the updates of m - 1 are the last they make, and the strobe
+// then moves at phase p of P(m + lead). Phase 10 is the ordinary strobe, with nothing cut.
+// The lane values are read while the lanes stand still in OFF, and the lanes then go back to
+// RUN for long enough that their acquisition ends and the frames ship hits again. Seeds and
+// L1As run throughout.
+constexpr int OFF_RUN_CROSSINGS = 100;
+
+struct OffCut {
+  int lead, phase;
+};
+
+// The cut leaves the updates of n - 8 in slots p + 6 to 10 and of n - 7 in slots
+// max(p - 5, 0) to 5 unmade, so where those crossings ran the model must make none of them
+int cut_updates_made(Bench& bench, int64_t n, int phase) {
+  const Params& params = bench.params;
+  const Model& model = bench.model;
+  int made = 0;
+  for (int64_t t : {n - 8, n - 7}) {
+    if (model.mode[size_t(t)] == MODE_OFF) continue;
+    for (int q = 0; q < params.slots(); q++) {
+      const int s = q / params.lanes();
+      const bool unmade = t == n - 8 ? s >= phase + 6 : s >= std::max(phase - 5, 0) && s <= 5;
+      if (unmade && params.index_of_slot(q) >= 0 && model.updated[size_t(t)][size_t(q)]) made++;
+    }
+  }
+  return made;
+}
+
+void off_cut(Bench& bench, const OffCut& cut_case, int& mode_waits) {
+  const int64_t m = bench.captured() + 14;
+  mode_waits = review::access_in_cycle(bench, bench.capture_cycle(m), reg::RUN_MODE, true, MODE_OFF, MODE_RUN,
+                                       mode_waits).waits;
+  const int64_t n = m + cut_case.lead;
+  review::run_to(bench, n - 3);
+  if (cut_case.phase < 10 && cut(bench, cut_case.phase) != n + 1) throw Failure("the cut missed its crossing");
+  review::run_to(bench, std::max(n + 1, m + 10));
+
+  const std::string when = "OFF at m, " + std::string(cut_case.phase < 10 ? "cut" : "no cut") + " at phase " +
+                           std::to_string(cut_case.phase) + " of P(m + " + std::to_string(cut_case.lead) + ")";
+  const int mismatches = compare_slots(bench, when, readback_channels(bench.params));
+  const Model& model = bench.model;
+  if (model.mode[size_t(m - 1)] != MODE_RUN || model.mode[size_t(m)] != MODE_OFF)
+    bench.error(when + ": crossings m - 1 and m have run modes " + std::to_string(model.mode[size_t(m - 1)]) +
+                " and " + std::to_string(model.mode[size_t(m)]) + ", aimed at RUN and OFF");
+  const int wrong = cut_case.phase < 10 ? cut_updates_made(bench, n, cut_case.phase) : 0;
+  if (wrong > 0) bench.error(when + ": the model makes " + std::to_string(wrong) + " updates that the cut leaves unmade");
+  std::printf("%s: %d lane values differ from the model\n", when.c_str(), mismatches);
+
+  set_mode(bench, MODE_RUN);
+  bench.run_crossings(OFF_RUN_CROSSINGS);
+}
+
+// RUN with seeds and L1As, the cases in turn, then frames, counters, lane values and the
+// phase-lock counters against the model
+void off_cuts(Bench& bench, const std::vector<OffCut>& cases) {
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  with_edges_and_pileup(bench, setup);
+  bench.adc.seed_probability = 0.005;
+  bench.ready_pattern = READY_EIGHT_OF_ELEVEN;
+  bench.reset();
+  bench.write(reg::TP_CTRL, 1);
+  review::lock(bench, setup);
+  bench.l1a_rate = 1.0 / 6;
+  bench.run_crossings(OFF_RUN_CROSSINGS);
+
+  int mode_waits = -1, cuts = 0;
+  for (const OffCut& cut_case : cases) {
+    off_cut(bench, cut_case, mode_waits);
+    cuts += cut_case.phase < 10;
+  }
+
+  drain_and_stop(bench, setup.latency);
+  const ScoreboardResult result = check_against_model(bench);
+  check_counters(bench);
+  compare_slots(bench, "end of the run", readback_channels(bench.params));
+  review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
+  review::expect_register(bench, review::STROBE_PHASE_ERRORS, uint32_t(3 * cuts), "STROBE_PHASE_ERRORS");
+  int shipped = 0;
+  for (const Event& event : bench.model.events) shipped += int(event.shipped.size());
+  std::printf("%zu cases, %d cuts, %d frames checked, %d channels shipped, %llu trigger-primitive frames\n",
+              cases.size(), cuts, result.frames_checked, shipped, (unsigned long long)bench.tp_frames_checked());
+  if (shipped == 0) bench.error("no frame shipped a channel");
+}
+
 }  // namespace realign
 }  // namespace dky
 
@@ -533,4 +620,23 @@ DKY_TEST(realign_edge_lead) {
   std::printf("%zu cuts, %zu frames, %d frames checked, %d channels shipped\n", cuts.size(), bench.frames.size(),
               result.frames_checked, kept);
   if (kept == 0) bench.error("no frame shipped a channel");
+}
+
+// REALIGNMENT IN OFF AFTER THE LAST UPDATES OF RUN
+// The strobe moves at phases 0 to 3 of P(m + 7), m the first OFF crossing, which cuts the
+// updates of m - 1 in slots p + 6 to 10.
+DKY_TEST(realign_off) {
+  bench.budget = 200000;
+  std::vector<dky::realign::OffCut> cases;
+  for (int phase = 0; phase <= 3; phase++) cases.push_back({7, phase});
+  dky::realign::off_cuts(bench, cases);
+}
+
+// The same from P(m + 5) to P(m + 9) at every phase, and without a cut
+DKY_TEST(realign_off_sweep) {
+  std::vector<dky::realign::OffCut> cases;
+  for (int lead = 5; lead <= 9; lead++)
+    for (int phase = 0; phase <= 10; phase++) cases.push_back({lead, phase});
+  bench.budget = 20000 + 4000 * uint64_t(bench.params.channels / 8) * cases.size();
+  dky::realign::off_cuts(bench, cases);
 }
