@@ -188,7 +188,7 @@ Lane pipeline
 
 ``dky_input_capture`` presents slot ``s`` of crossing ``t`` to lane ``l`` in the cycle at phase
 ``s + 1`` of ``P(t)`` (slot 10 at phase 0 of ``P(t+1)``). Call that cycle ``L0``. A lane takes samples while some used slot was unmasked in
-the current or the last 7 crossings, and keeps its clock for 2 crossings more, so its pipeline
+the current or the last 7 crossings, and keeps its clock for two captures more, so its pipeline
 is empty whenever the clock stops. The physics slots of a skipped crossing are not presented at
 all, so no stage of the lane ever holds them.
 
@@ -239,6 +239,22 @@ cycle with the update of the same slot (the update rule above). The read gives t
 anywhere from ``L0 + 1`` to ``L0 + 5``, since a slot's accumulator, noise and acquisition phase
 change only at its own update. ``D_KEEP`` and ``D_GATE`` do not depend on the filter depth: the
 hit bits still leave at ``L0 + 9``.
+
+When the samples stop at phase 0 of ``P(k)``, the last writes of the pipeline are at the edge
+that ends phase 9 of ``P(k)``. There the hit bit of the last sample, presented in the cycle
+before, leaves ``lane_nk_hit``, and the update of slot 10 of crossing ``k - 8``, the last crossing
+with work, writes its noise four cycles after its update cycle. The two captures that the clock
+waits for normally take 22 cycles. A realigning strobe at phase ``p`` of ``P(k)`` or ``P(k + 1)``
+shortens them to ``p + 12``:
+
+- A strobe in ``P(k)`` drops the updates prepared from phase ``p`` on, so the last update made
+  writes its noise at phase ``p + 4``, and the cut loads reach the tracker in the cycle after the
+  strobe.
+- A strobe in ``P(k + 1)`` finds the pipeline empty. Its flush clears the hit finder's over run at
+  the next lane clock edge, which comes at the latest when the lane starts again, before any new
+  sample reaches the hit finder.
+
+Either way a whole period without samples passes before the clock stops.
 
 Filter stages
 ~~~~~~~~~~~~~
