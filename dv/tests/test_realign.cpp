@@ -437,11 +437,13 @@ void off_cuts(Bench& bench, const std::vector<OffCut>& cases) {
   compare_slots(bench, "end of the run", readback_channels(bench.params));
   review::expect_register(bench, review::PHASE_REALIGNS, uint32_t(cuts), "PHASE_REALIGNS");
   review::expect_register(bench, review::STROBE_PHASE_ERRORS, uint32_t(3 * cuts), "STROBE_PHASE_ERRORS");
+  bench.check_trigger_primitives();
   int shipped = 0;
   for (const Event& event : bench.model.events) shipped += int(event.shipped.size());
-  std::printf("%zu cases, %d cuts, %d frames checked, %d channels shipped, %llu trigger-primitive frames\n",
+  std::printf("%zu cases, %d cuts, %d frames checked, %d channels shipped, %llu trigger-primitive frames checked\n",
               cases.size(), cuts, result.frames_checked, shipped, (unsigned long long)bench.tp_frames_checked());
   if (shipped == 0) bench.error("no frame shipped a channel");
+  if (bench.tp_frames_checked() == 0) bench.error("no trigger-primitive frame checked");
 }
 
 }  // namespace realign
