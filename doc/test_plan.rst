@@ -723,6 +723,16 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        of the crossings it aims at, the model against the values of Edge bits, and the outputs
        against the model. A slot that leaves OFF acquires, so ``H(m')`` is zero and no run
        shows a hit bit of ``m'`` itself.
+   * - A lane masked whole by the commit whose ``B`` is the first RUN crossing after OFF
+     - ``lane_mask_at_run``
+     - written
+     - nine or more OFF crossings, then one commit at ``B`` that masks every used slot of a lane
+       with RUN written in the capture cycle of ``B``, so the lane is gated from ``B`` on while
+       the other lanes start their acquisition. RUN with hits and L1As, then a commit that
+       unmasks the lane. Lane 0 straight from lock and the last lane after a pause in OFF. The
+       gated lane's pedestal, noise and status and a neighbouring lane's status are read while
+       it is masked, and frames, counters, edge outputs and every channel's readback are
+       compared with the model at the end.
    * - Calibration settings taken around a commit, and a pulse inside an earlier window
      - ``meeting_cal``
      - written

@@ -1,7 +1,9 @@
-// Directed tests of the edge outputs across run-mode changes.
+// Directed tests of the edge outputs and of lane gating across run-mode changes.
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "review_util.h"
@@ -100,6 +102,28 @@ uint32_t select_word(const std::vector<int>& channels) {
   uint32_t word = 0;
   for (size_t i = 0; i < channels.size(); i++) word |= uint32_t(0x80 | channels[i]) << (8 * i);
   return word;
+}
+
+// Values of a gated lane, which hold still, and the status of a neighbouring lane in acquisition
+void expect_gated_values(Bench& bench, int lane, int neighbour) {
+  const dky::Params& params = bench.params;
+  const dky::Model model = review::model_now(bench);
+  const dky::Config last = model.config_at(int64_t(model.crossings.size()) - 1);
+  auto status = [&](int slot) {
+    return uint32_t(model.acquiring_now[size_t(slot)]) | uint32_t(last.of_slot(params, slot).mask) << 1;
+  };
+  for (int c : review::lane_slots(params, lane)) {
+    const int slot = params.slot_of_index(c);
+    const std::string what = "gated lane " + std::to_string(lane) + ", channel " + std::to_string(c);
+    review::expect_register(bench, reg::lane_value(c, reg::CH_PEDESTAL),
+                            uint32_t(model.pedestal[size_t(slot)].accumulator) & 0xFFFFFF, what + " CH_PEDESTAL");
+    review::expect_register(bench, reg::lane_value(c, reg::CH_NOISE),
+                            uint32_t(model.pedestal[size_t(slot)].noise) & 0xFFFF, what + " CH_NOISE");
+    review::expect_register(bench, reg::lane_value(c, reg::CH_STATUS), status(slot), what + " CH_STATUS");
+  }
+  for (int c : review::lane_slots(params, neighbour))
+    review::expect_register(bench, reg::lane_value(c, reg::CH_STATUS), status(params.slot_of_index(c)),
+                            "lane " + std::to_string(neighbour) + ", channel " + std::to_string(c) + " CH_STATUS");
 }
 
 }  // namespace
@@ -209,4 +233,83 @@ DKY_TEST(edge_mode_change) {
 
   edges.check();
   review::finish(bench, setup.latency);
+}
+
+// LANE MASKED FROM THE FIRST RUN CROSSING
+// After at least nine OFF crossings, one commit at B masks every used slot of a lane whose slots
+// were all unmasked, and RUN is written in the capture cycle of B. B starts the acquisition of
+// every other lane, while this lane is gated from B on. Some tens of crossings of RUN with
+// traffic and L1As follow, then a second commit unmasks the lane. Lane 0 goes first, straight
+// from lock, and the last lane after a pause in OFF.
+DKY_TEST(lane_mask_at_run) {
+  constexpr int OFF_CROSSINGS = 9;
+  bench.budget = 60000;
+  const dky::Params& params = bench.params;
+  RunSetup setup;
+  setup.latency = 20;
+  setup.orbit_length = 64;
+  bench.reset();
+  dky::configure(bench, setup);
+  bench.start_strobes();
+
+  struct Round {
+    int lane;
+    int64_t last_on, masked_at, unmasked_at;
+  };
+  std::vector<Round> rounds;
+  int waits = -1;
+  for (int lane : {0, params.lanes() - 1}) {
+    bench.adc.seed_probability = 0;
+    const int64_t last_on = bench.captured();
+    for (int c : review::lane_slots(params, lane)) bench.write(reg::channel(c, reg::CH_CTRL), 1);
+    const int64_t b = review::commit_ahead(bench, 14);
+    if (b - 1 - last_on < OFF_CROSSINGS)
+      throw dky::Failure("only " + std::to_string(b - 1 - last_on) + " OFF crossings before B");
+
+    // RUN from B on, with traffic
+    const dky::ApbResult result = review::access_in_cycle(bench, bench.capture_cycle(b), reg::RUN_MODE, true,
+                                                          dky::MODE_RUN, dky::MODE_OFF, waits);
+    waits = result.waits;
+    bench.adc.seed_probability = 0.01;
+    for (int64_t t = b + 3; t < b + 60; t += 4) review::l1a_at(bench, t);
+    review::wait_commit(bench);
+    review::run_to(bench, b + 40);
+    expect_gated_values(bench, lane, lane == 0 ? 1 : lane - 1);
+
+    for (int c : review::lane_slots(params, lane)) bench.write(reg::channel(c, reg::CH_CTRL), 0);
+    const int64_t unmasked_at = review::commit_ahead(bench, 2);
+    for (int64_t t = unmasked_at + 2; t < unmasked_at + 40; t += 4) review::l1a_at(bench, t);
+    review::wait_commit(bench);
+    review::run_to(bench, unmasked_at + 60);
+    rounds.push_back({lane, last_on, b, unmasked_at});
+
+    bench.adc.seed_probability = 0;
+    review::drain(bench);
+    dky::set_mode(bench, dky::MODE_OFF);
+  }
+  review::finish(bench, setup.latency);
+  dky::check_readback(bench);
+
+  // The record against the case
+  const dky::Model& model = bench.model;
+  const std::vector<int64_t> commits = model.commit_crossings();
+  for (const Round& round : rounds) {
+    const std::string what = "lane " + std::to_string(round.lane);
+    for (int64_t b : {round.masked_at, round.unmasked_at})
+      if (std::find(commits.begin(), commits.end(), b) == commits.end())
+        bench.error(what + ": the model has no commit at crossing " + std::to_string(b));
+    for (int64_t t = round.masked_at - OFF_CROSSINGS; t < round.masked_at; t++)
+      if (model.mode[size_t(t)] != dky::MODE_OFF) bench.error(what + ": crossing " + std::to_string(t) + " not OFF");
+    if (model.mode[size_t(round.masked_at)] != dky::MODE_RUN)
+      bench.error(what + ": B = " + std::to_string(round.masked_at) + " not RUN");
+    const dky::Config before = model.config_at(round.masked_at - 1), at = model.config_at(round.masked_at);
+    for (int c : review::lane_slots(params, round.lane)) {
+      const int slot = params.slot_of_index(c);
+      if (before.of_slot(params, slot).mask || !at.of_slot(params, slot).mask)
+        bench.error(what + ": channel " + std::to_string(c) + " not masked from B alone");
+    }
+    std::printf("%s masked at crossing %lld after %lld OFF crossings, unmasked at %lld\n", what.c_str(),
+                (long long)round.masked_at, (long long)(round.masked_at - 1 - round.last_on),
+                (long long)round.unmasked_at);
+  }
 }
