@@ -249,6 +249,7 @@ the long runs among them. The layout tables name the RTL of each row.
 | The same over 1,049 frames | 0 truncated in the measured window, peak derandomizer fill 123 items, and of the 1,007 L1As of the measured part 1,007 accepted and none rejected. The run's first frames, before its counters are cleared, are not counted, and 21 of them were truncated. The simulator (605 s of processor time) and plain Verilator (131 s) gave the same figures on the release tree (`bf09741`, RTL `290a1ce`) | none truncated | `throughput_long` in `make long` (simulator) and in `make test-plain TEST_LIST=dv/tests/long.list` (plain Verilator) |
 | Optimal-filter records within one LSB of a double-precision computation from their own shipped samples (`A = sum a x / 4096`, `tau = 256 F / A`), 20% occupancy, amplitudes 10 to 6,000 counts with saturating pile-up, four sets on random channels | energy: 5,901 of 5,901 records (100%), largest error 0.500 LSB; time: 2,850 of 2,850 valid and unclamped times (100%), largest error 0.500 LSB, and 42 valid times clamped; every record also equal to the model's, bit for bit, on `560a37a` | at least 99.9% of records within one LSB of each field | `of_precision` |
 | Truncated events with the optimal filter on (samples and records), Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of the 120 frames of the measured part, every one with its OF section, peak derandomizer fill 102 items of 256, and of its 120 L1As 120 accepted and none rejected; as in `throughput`, the run's first 20 frames, before its counters are cleared, are not counted and were truncated | none truncated | `of_throughput` |
+| Ready cycles without a word from H0 to the last payload word, keep-all events stored whole before H0, ready on 8 of 11 cycles, `W` = 2 to 8 without and with OF records | 0 of 4,130 on the default build, 0 of 1,064 on the minimum build and 0 of 3,264 on the partial build, 14 frames each, every frame equal to the model's. | none (interface specification, Frame format) | `link_rate` |
 | Frame volume with the optimal filter, 20% occupancy, `W` = 5, against the unsuppressed readout (every channel, every sample) | records-only 39.3 words an event, 13.2% of the 297 words of unsuppressed readout; OF with samples 102.4 words (34.5%); OF off 78.8 words (26.5%). On the minimum build 18.2%, 33.5% and 26.4% of 78 words | report | `of_volume` |
 | Bias and RMS of the optimal-filter energy and time against the injected amplitude and phase, baseline-free sets derived by the harness, baselines drifting by 20 counts | at phase 0, `A` within 0.14 counts of the amplitude with 1.52 to 1.59 counts RMS (1.573 expected from the noise), `tau` RMS 1.234 ns at 50 counts, 0.321 ns at 200 and 0.063 ns at 1,000; away from phase 0 the first-order filter is biased (table below) | report | `of_resolution` |
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
@@ -256,8 +257,8 @@ the long runs among them. The layout tables name the RTL of each row.
 | Cover points of the test plan, counted from the coverage data | 232 of 232 hit, none listed as not hit, the 27 of the optimal filter among them | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the RTL before the optimal filter (`a394e41`), not run since; synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.730 mW with trigger primitives off, 67.101 mW with them on and 69.078 mW with them and the optimal filter on (9.730, 9.958 and 10.240 mW of it clock trees); 76.106, 78.915 and 80.896 mW with the estimated top-level wiring and clock. Activity simulated and every unit laid out on the final RTL (`560a37a`), by unit in the routed power table. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
-| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.150 mW, 29.6% of the run with trigger primitives off (29.1% with the estimates), same activity and layouts. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.977 mW with trigger primitives off, 67.033 mW with them on and 68.987 mW with them and the optimal filter on (9.739, 9.950 and 10.230 mW of it clock trees); 76.353, 78.847 and 80.805 mW with the estimated top-level wiring and clock. Every unit laid out on its final RTL; the APB block and the link framer with activity simulated on the final RTL, the other units with that of `560a37a`, which differs only in those two units, by unit in the routed power table. 64.730, 67.101 and 69.078 mW on `560a37a`. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.151 mW, 29.5% of the run with trigger primitives off (29.0% with the estimates), same activity and layouts. 19.150 mW (29.6%) on `560a37a`. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
 | Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass on the netlist of the final RTL (`560a37a`, 1,027,152 cells) with the testbench of `90e565c`: 118 frames and 69,277 cycles, no error. Before it, pass: 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the RTL before the optimal filter (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass on the netlist of the final RTL (`560a37a`), 0 errors. Before it, pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on the final RTL (`560a37a`), with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
@@ -342,10 +343,15 @@ the later testbench changes (adjacent chips, routed power mapping) were not run 
 ### Routed power by unit
 
 Power of the routed units from `make pnr-power`, with the activity of the four runs of
-`dv/tests/power.list` simulated on the final RTL (`560a37a`) and the layouts of the layout tables
-below (last column: the last RTL commit of each unit's layout run, every one the final RTL of its
-unit). `PNR_POWER_FROM` named the five layout folders of the final RTL, and the run took 60
-minutes beside the CI run, of which 16 for the four simulations. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
+`dv/tests/power.list` and the layouts of the layout tables below (last column: the last RTL
+commit of each unit's layout run, every one the final RTL of its unit). The rows of the APB
+block and the link framer are from a run with their layouts of `37cbe88` and `fdf06a8` and the
+activity simulated on the final RTL. That run read no other layout, so it reported only these two
+units and failed for the others, as it must. The other rows are from the run with the activity
+simulated on `560a37a`, whose RTL differs from the final one only in the APB block and the link
+packer. `PNR_POWER_FROM` named the five layout folders of that RTL, and the run took 60
+minutes beside the CI run, of which 16 for the four simulations. The sums below add the rows of
+the two runs. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
 tree included, and its power is reported once for every instance of the unit in the top, with
 that instance's activity from each run. Rows are summed over the instances. The clock tree
 columns are OpenSTA's clock group of each unit. The lane's units were laid out for lane 0, and
@@ -362,7 +368,7 @@ was not measured.
 |---|---|---|---|---|---|---|---|---|---|---|
 | phase lock | 1 | 0.016 | 0.003 | 0.016 | 0.003 | 0.016 | 0.003 | 0.016 | 0.003 | `5be5df1` |
 | trigger timing | 1 | 0.526 | 0.147 | 0.529 | 0.147 | 0.529 | 0.147 | 0.522 | 0.146 | `25d68d9` |
-| APB block | 1 | 0.031 | 0.008 | 0.031 | 0.008 | 0.031 | 0.008 | 0.031 | 0.008 | `b9016e3` |
+| APB block | 1 | 0.032 | 0.008 | 0.032 | 0.008 | 0.032 | 0.008 | 0.032 | 0.008 | `37cbe88` |
 | configuration registers with their submodules | 1 | 0.364 | 0.133 | 0.364 | 0.133 | 0.365 | 0.133 | 0.364 | 0.132 | `25d68d9` |
 | input capture | 1 | 2.515 | 0.327 | 2.514 | 0.327 | 2.514 | 0.327 | 1.411 | 0.242 | `5be5df1` |
 | lane, own logic | 12 | 3.049 | 0.554 | 3.085 | 0.554 | 3.085 | 0.554 | 1.070 | 0.312 | `b9016e3` |
@@ -376,15 +382,15 @@ was not measured.
 | latency buffer with macros | 1 | 13.424 | 0.420 | 13.847 | 0.432 | 13.845 | 0.432 | 3.327 | 0.117 | `b9016e3` |
 | event builder with its lanes | 1 | 0.414 | 0.099 | 0.609 | 0.152 | 0.609 | 0.152 | 0.067 | 0.003 | `25d68d9` |
 | derandomizer with macros | 1 | 2.603 | 0.090 | 3.157 | 0.113 | 3.153 | 0.113 | 1.675 | 0.048 | `25d68d9` |
-| link framer with walker and packer | 1 | 0.652 | 0.040 | 1.050 | 0.062 | 1.412 | 0.083 | 0.017 | 0.001 | `25d68d9` |
+| link framer with walker and packer | 1 | 0.898 | 0.049 | 0.981 | 0.054 | 1.320 | 0.073 | 0.017 | 0.001 | `fdf06a8` |
 | trigger primitives | 1 | 0.015 | 0.003 | 0.740 | 0.129 | 0.740 | 0.129 | 0.015 | 0.003 | `b9016e3` |
 | optimal filter | 1 | 0.126 | 0.014 | 0.127 | 0.014 | 1.747 | 0.275 | 0.124 | 0.014 | `560a37a` |
-| sum of the routed instances | | 64.730 | 9.730 | 67.101 | 9.958 | 69.078 | 10.240 | 19.150 | 3.895 | |
+| sum of the routed instances | | 64.977 | 9.739 | 67.033 | 9.950 | 68.987 | 10.230 | 19.151 | 3.895 | |
 
-Over the routed instances every 20%-occupancy run is within 120 mW: 64.730 mW with trigger
-primitives off, 67.101 mW with them on and 69.078 mW with them and the optimal filter on, of
-which the filter draws 1.747 mW and the link framer 0.362 mW more. The idle filter, clock-gated,
-draws 0.126 mW. The PEDESTAL-mode run draws 29.6% of the run with trigger primitives off, against
+Over the routed instances every 20%-occupancy run is within 120 mW: 64.977 mW with trigger
+primitives off, 67.033 mW with them on and 68.987 mW with them and the optimal filter on, of
+which the filter draws 1.747 mW and the link framer 0.339 mW more. The idle filter, clock-gated,
+draws 0.126 mW. The PEDESTAL-mode run draws 29.5% of the run with trigger primitives off, against
 at most 45%. Every flop, clock gate, macro read port and input bit of every instance was
 annotated in all four runs. In the optimal filter the layout removed 157 flops that the
 register record keeps, bits of the products, segment sums and divider steps that are constant
@@ -401,9 +407,11 @@ From the routed units' own wires (0.158 fF/um, 587,047 um2 of dies) we take each
 every instance as one net half the side of a square holding every die long (383 um). That gives
 10.479 mW of top-level wiring in the run with trigger primitives off (1,988 input toggles a
 cycle), 10.917 mW with them on (2,071), 10.922 mW with them and the optimal filter on (2,072)
-and 2.077 mW in PEDESTAL mode (394). The clock between units, one such branch for each of the 85
-instances, gives 0.896 mW of wire, buffers not counted. With these estimates the runs come to
-76.106, 78.915, 80.896 and 22.123 mW (29.1%). On the layouts and activity of `a394e41`, before the
+and 2.077 mW in PEDESTAL mode (394), from the run on `560a37a`. The clock between units, one such
+branch for each of the 85 instances, gives 0.896 mW of wire, buffers not counted. With these
+estimates and the earlier rows of the APB block and the link framer the runs came to 76.106,
+78.915, 80.896 and 22.123 mW (29.1%); with the present rows they come to 76.353, 78.847, 80.805
+and 22.124 mW (29.0%). On the layouts and activity of `a394e41`, before the
 optimal filter, the same target gave 64.510, 66.894 and 18.911 mW (29.3%), and 75.490, 78.292
 and 21.775 mW with the estimates.
 
@@ -491,8 +499,11 @@ below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
 each unit. Every unit was laid out again on the final RTL of its files and the package, so that
-no layout or equivalence check is of an older package. The optimal filter was laid out on
-`560a37a`. The units whose files or package types changed with it (the link framer and walker,
+no layout or equivalence check is of an older package. The link packer and the link framer that
+holds it were laid out on `fdf06a8`, after the packer's accumulator grew to four words, and the
+APB block on `37cbe88`, after it took an access phase held through reset. Each of these commits
+differs from the final RTL only in the other unit's file, and each closed on its first layout.
+The optimal filter was laid out on `560a37a`. The units whose files or package types changed with it (the link framer and walker,
 trigger timing, event builder, derandomizer, configuration registers, global registers and
 monitor) were laid out on `25d68d9`, whose RTL differs from the final one only in the optimal
 filter. Each closed on its first layout, and the optimal filter also on its layout of
@@ -509,15 +520,15 @@ stopped 19 ps short on its estimated wires and the routed lane missed by 0.6 ps 
 | unit | cells | macros | area (um2) | util. (%) | setup WC | hold WC | setup BC | hold BC | hold buffers | unrouted | DRC | slew/cap | gates / worst slew (ps) | power (mW) | equivalence | closed | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `dky_phase_lock` | 138 | 0 | 14 | 58.8 | 248.9 | 35.3 | 516.5 | 5.6 | 12 (8.7%) | 0 | 0 | 0 | 0 / 0 | 0.022 | pass | yes | 5be5df1 |
-| `dky_apb_regs` | 501 | 0 | 52 | 67.8 | 583.0 | 34.9 | 670.3 | 2.6 | 53 (10.6%) | 0 | 0 | 0 | 0 / 0 | 0.041 | pass | yes | b9016e3 |
+| `dky_apb_regs` | 499 | 0 | 51 | 67.2 | 579.1 | 31.3 | 667.3 | 1.3 | 51 (10.2%) | 0 | 0 | 0 | 0 / 0 | 0.049 | pass | yes | 37cbe88 |
 | `dky_commit_ctrl` | 205 | 0 | 21 | 53.2 | 88.7 | 39.0 | 263.7 | 19.0 | 0 (0.0%) | 0 | 0 | 0 | 0 / 0 | 0.015 | pass | yes | b9016e3 |
 | `dky_cfg_staged` | 297 | 0 | 31 | 61.0 | 1104.1 | 12.3 | 1217.4 | 16.1 | 4 (1.3%) | 0 | 0 | 0 | 0 / 0 | 0.028 | pass | yes | b9016e3 |
 | `dky_link_walker` | 2476 | 0 | 284 | 44.0 | 810.3 | 34.9 | 1082.0 | 25.2 | 2 (0.1%) | 0 | 0 | 0 | 0 / 0 | 0.773 | pass | yes | 25d68d9 |
-| `dky_link_packer` | 1624 | 0 | 218 | 45.0 | 760.1 | 57.6 | 1053.6 | 20.4 | 14 (0.9%) | 0 | 0 | 0 | 0 / 0 | 4.740 | pass | yes | b9016e3 |
+| `dky_link_packer` | 1740 | 0 | 240 | 44.4 | 778.9 | 22.5 | 1066.1 | 17.8 | 13 (0.7%) | 0 | 0 | 0 | 0 / 0 | 4.993 | pass | yes | fdf06a8 |
 | `dky_self_test` | 3516 | 0 | 394 | 56.9 | 467.7 | 43.1 | 664.8 | 15.2 | 12 (0.3%) | 0 | 0 | 0 | 1 / 24 | 0.095 | pass | yes | 5be5df1 |
 | `dky_monitor` | 4100 | 0 | 509 | 46.8 | 513.3 | 13.1 | 936.7 | 17.2 | 42 (1.0%) | 0 | 0 | 0 | 21 / 31 | 0.461 | pass | yes | 25d68d9 |
 | `dky_cfg_global` | 7585 | 0 | 989 | 43.6 | 328.3 | 34.5 | 551.8 | 20.0 | 14 (0.2%) | 0 | 0 | 0 | 5 / 36 | 0.390 | pass | yes | 25d68d9 |
-| `dky_link_framer` | 8629 | 0 | 1091 | 45.1 | 59.1 | 36.9 | 247.2 | 19.0 | 4 (0.0%) | 0 | 0 | 0 | 1 / 18 | 6.927 | pass | yes | 25d68d9 |
+| `dky_link_framer` | 8850 | 0 | 1119 | 45.2 | 83.0 | 23.9 | 259.9 | 18.7 | 5 (0.1%) | 0 | 0 | 0 | 1 / 20 | 6.186 | pass | yes | fdf06a8 |
 | `dky_trigger_timing` | 9487 | 0 | 1449 | 43.6 | 336.0 | 38.0 | 545.3 | 10.6 | 78 (0.8%) | 0 | 0 | 0 | 1 / 22 | 1.495 | pass | yes | 25d68d9 |
 | `dky_neighbor_keep` | 22108 | 0 | 2633 | 44.4 | 421.8 | 43.3 | 756.3 | 11.1 | 220 (1.0%) | 0 | 0 | 0 | 31 / 38 | 1.203 | pass | yes | a394e41 |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | b9016e3 |
@@ -539,7 +550,7 @@ stopped 19 ps short on its estimated wires and the routed lane missed by 0.6 ps 
   share of the routed cells. Four units are over a tenth, the lane's own logic among them. The input capture's 1,792 sample
   bits, strobe and fast commands come from the chip's pins with a minimum delay of 0, so each
   needs the hold time of its flop and the uncertainty, about 34 ps at BC, which is two buffers a
-  bit. The APB block's inputs are chip pins too, in a unit of 501 cells. The latency buffer has
+  bit. The APB block's inputs are chip pins too, in a unit of 499 cells. The latency buffer has
   the longest tree (263 to 298 ps at BC), and the write-data flops that take its 804 lane write
   bits see the clock up to 35 ps after its earliest register, from which its inputs count. Its
   repair keeps 50 ps of hold in hand (`syn/units/dky_latency_buffer.mk`), because detailed
@@ -660,8 +671,11 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | ECC errors with the optimal filter | The model predicts no ECC error in a run with the optimal filter on. A frame with OF whose derandomizer item is uncorrectable would be mispredicted, since the model forms the record from the stored sample, not from the item as read. The rule that the items of a records-only frame set its ECC status bits is not modelled or driven by a test. |
 | Optimal filter in the random tests | The optimal filter is on in 7 of the 20 `random_config` seeds of each build, drawn by a generator of its own so that the other seeds keep their stimulus; some of them send few OF frames (default seed 6 none, because OF is switched off early). `random_pedestal_run` has no L1A and is unchanged, and `e2e_of` is the only traffic test with OF besides the directed `of_*` tests. |
 | Waiting for records | The OF section waits for each record without a bound. The link framer's progress assertion pauses while no record is valid, so a filter that never delivered one would hold the link without that assertion firing; the filter's checker asserts instead that every record is written 19 cycles after its channel's last item. That checker holds the latency as a constant and must change with the pipeline. |
-| Item path to the optimal filter | The items, `lf_of_frame_start` and `lf_of_active` leave the framer combinationally from the derandomizer's items, beside the existing pop path, and the record read mux of the filter (one of `NUM_CHANNELS` entries) is not registered before the framer. Both closed in the units' layouts (the framer with 59.1 ps at WC), which time the ports at their classes' share of the period; no layout of the two units together was made. |
+| Item path to the optimal filter | The items, `lf_of_frame_start` and `lf_of_active` leave the framer combinationally from the derandomizer's items, beside the existing pop path, and the record read mux of the filter (one of `NUM_CHANNELS` entries) is not registered before the framer. Both closed in the units' layouts (the framer with 83.0 ps at WC), which time the ports at their classes' share of the period; no layout of the two units together was made. |
 | Limits of the optimal-filter tests | `of_scrub` shows that a single upset in a coefficient, index or `OF_TIME_MIN` changes no record and is repaired within 256 cycles, not that a read without the vote would have changed one; the repairs took 11 to 72 cycles. `of_refused_writes` places writes at phases 0 and 1 of P(B) and one and two cycles after a frame's last word, not at every cycle. `of_baseline_drift` uses a linear drift, which adds the same to every pulse of one window length. `of_energy_edges` and `of_time_clamp` force full-range samples and rely on keep-all. The directed tests ran on seed 1 only. |
 | Proof of m98 | m98 is proved equivalent on the trigger timing with its twelve lanes, 128 crossings of latency and an accept queue of two entries, not the default 16; the argument does not depend on the depth. A proof at fewer lanes fails for a reason of its own: the queue storage has no reset, and synthesis ties the storage bits of absent lanes to 0 while the reference leaves them free (`dv/mutants/README.rst`). |
 | Synthesis of the configuration registers alone | `make pnr-synth UNIT=dky_cfg_regs` reports -206.8 ps before layout on the final RTL (-345.6 ps on the RTL before the optimal filter), from ports that the unit constraints take at 0.4 of the period through the group loads and the sum of corrections. The routed unit meets setup with 132.5 ps at WC, and the whole-chip synthesis has no failing end. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
+| Link rate in the flag section of sparse events | The flag section is formed from one group of 16 channels a cycle, whether or not the group ships a channel, so with ready on 8 of 11 cycles an event that ships few channels leaves some ready cycles without a word between its bitmap and its payload, as the interface specification states (Frame format). A probe outside the suite on the default build saw 4 of 32 ready cycles without a word at `W` = 5 and 5% occupancy, 3 of 20 at `W` = 1 and 15%, and 3 of 110 at `W` = 8 and 20%. The minimum build was not probed. `link_rate` uses keep-all events only, at one alignment of the ready pattern to the crossing period and with `W` = 2 to 8; the same probe found no ready cycle without a word for keep-all events at every `W` from 1 to 8 and each of the 11 alignments on the minimum build, and at some of them on the default build. |
+| Limits of the APB tests | `apb_held_reset` starts the reset in the first access cycle of a global register and the second of a channel register, with `test_mode` low, and in the first cycle after reset checks only that `apb_pready` is low. The APB checker holds `apb_pwrite`, `apb_paddr` and, in a write, `apb_pwdata` and `apb_pstrb` through wait states, but not `apb_pprot`, which the block ignores and the checker does not take. |
+| Lane clock after a cut | The input capture checker asks the lane clock to run 10 cycles past the lane's last load and through a whole period after it, from a cycle-by-cycle reading of the lane pipeline that a probe outside the suite confirmed at every phase of the five periods after the feed stops. After a realigning strobe in the second period after the feed stops, the hit finder's clear of its over run, set up by the strobe's flush, waits for the next lane clock edge; that no sample reaches the finder before that edge is argued in the microarchitecture notes and not asserted by a checker. `realign_off` and `realign_off_sweep` check the updates that the cut leaves unmade against the specification's table, but not the rule for the second of two close updates at phases 1 and 2. |
