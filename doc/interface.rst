@@ -170,17 +170,17 @@ The release is synchronised by two flops, so the block leaves reset on the secon
 after ``rst_n`` rises. With ``test_mode`` high the release is not synchronised, and every result
 is the same as with ``test_mode`` low, since the clock gates save power and hold no state that a
 result depends on. ``test_mode`` is changed only while ``rst_n`` is low or the block is unlocked
-and idle. From then on every register has its reset value, the phase lock is lost
-(the next strobe locks it again), every counter is zero, and the run mode is OFF. Memory
-contents are not reset and are never read before they are written. An APB access, a strobe and
-an L1A in the first cycle after reset ends are handled normally. An APB access phase that a
-master holds through a reset (``apb_psel`` and ``apb_penable`` high, with the same address and
-direction, and for a write the same data and strobes, into the first cycle after reset) is taken
-as an access whose setup phase is that first cycle. It is answered within the wait states of its class, with the result that the
-register map gives. A strobe or fast command at the
-pins in the last cycle of reset, the cycle that the releasing edge ends, is not registered and
-is lost. One in the first cycle after reset is registered at the end of that cycle, so its
-capture cycle (see Phase lock) is the second cycle after reset.
+and idle. From then on every register has its reset value, the phase lock is lost (the next
+strobe locks it again), every counter is zero, and the run mode is OFF. Memory contents are not
+reset and are never read before they are written. An APB access, a strobe and an L1A in the
+first cycle after reset ends are handled normally. An APB access phase that a master holds
+through a reset (``apb_psel`` and ``apb_penable`` high, with the same address and direction, and
+for a write the same data and strobes, into the first cycle after reset) is taken as an access
+whose setup phase is that first cycle. It is answered within the wait states of its class, with
+the result that the register map gives. A strobe or fast command at the pins in the last cycle
+of reset, the cycle that the releasing edge ends, is not registered and is lost. One in the
+first cycle after reset is registered at the end of that cycle, so its capture cycle (see Phase
+lock) is the second cycle after reset.
 
 Crossing timing
 ---------------
@@ -909,16 +909,16 @@ and 900:
     payload 0x0FA04B0F 0xFFC38400
     T0  0x000C0000      T1  0xEA087530
 
-The link framer takes up to two items per cycle (28 bits of payload) from the prefetch
-queues, so with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not
-the framer, sets the rate while the queues hold the items. When ``link_ready`` is high in 8
-fixed cycles of every 11, every item of an event taken with ``WINDOW.KEEP_ALL`` is stored before
-its H0 is sent and no other event is written to the derandomizer meanwhile, every cycle with
-``link_ready`` high from H0 to the last payload word carries a word. The flag section is formed
-from one group of 16 channels a cycle, so in an event that ships fewer channels some ready cycles
-between the bitmap and the payload can carry no word. Builder writes have priority over prefetch reads in each
-lane's single-port memory, so under a sustained burst of events the words of a frame can come
-with gaps (``link_valid`` low between words).
+The link framer takes up to two items per cycle (28 bits of payload) from the prefetch queues,
+so with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not the framer,
+sets the rate while the queues hold the items. When ``link_ready`` is high in 8 fixed cycles of
+every 11, every item of an event taken with ``WINDOW.KEEP_ALL`` is stored before its H0 is sent
+and no other event is written to the derandomizer meanwhile, every cycle with ``link_ready``
+high from H0 to the last payload word carries a word. The flag section is formed from one group
+of 16 channels a cycle, so in an event that ships fewer channels some ready cycles between the
+bitmap and the payload can carry no word. Builder writes have priority over prefetch reads in
+each lane's single-port memory, so under a sustained burst of events the words of a frame can
+come with gaps (``link_valid`` low between words).
 
 Run modes
 ---------
