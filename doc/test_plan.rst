@@ -1364,8 +1364,8 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-The table below is from the CI run on the tree with the optimal filter (``f687491``), over the
-340 top-level runs of the four builds in the test list and the seven unit runs. Earlier runs
+The table below is from the CI run on the final tree (``f1e0369``), over the 353 top-level runs
+of the four builds in the test list and the seven unit runs. Earlier runs
 are described after the table. The release's CI run, over 201 top-level runs, hit 2,719 of
 2,730 lines (99.6%) and 781 of 796 branches (98.1%), with the lines of the excluded functions
 left out, and every one of the 167 cover points. All 207 unit and top-level runs passed but the
@@ -1378,8 +1378,8 @@ two listed known issues.
      - Lines
      - Branches
    * - ``dky_apb_regs``
-     - 19 of 19 (100.0%)
-     - 10 of 10 (100.0%)
+     - 24 of 24 (100.0%)
+     - 12 of 12 (100.0%)
    * - ``dky_cfg_global``
      - 80 of 80 (100.0%)
      - 4 of 4 (100.0%)
@@ -1574,6 +1574,11 @@ branches (99.2%), and all 232 cover points. ``dky_optimal_filter`` hit every lin
 are the body of ``set_word_width``, a constant function that sizes the ``OF_SET`` groups at
 elaboration and is not yet named in ``dv/coverage_exclusions.list``, so it counts as missed.
 The lowest file by branches is ``dky_lane_history`` at 96.0%.
+
+In the CI run on ``f1e0369`` (358 top-level and unit runs passed, the two listed known issues
+failing as listed) ``make coverage`` hit 3,584 of 3,608 lines (99.3%) and 1,002 of 1,010
+branches (99.2%), and all 232 cover points, with the same lowest files. The APB block's first
+cycle after reset and the link packer's four-word accumulator are hit in every line and branch.
 
 Netlist tests
 -------------
