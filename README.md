@@ -196,8 +196,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are seven unit runs of six benches (the pedestal
-bench runs twice) and 340 top-level runs of 131 tests (125 on the default build, 133 on the
-minimum build, 74 on the partial build and 8 on the fault-injection build), 347 runs in all. The target
+bench runs twice) and 353 top-level runs of 137 tests (130 on the default build, 139 on the
+minimum build, 76 on the partial build and 8 on the fault-injection build), 360 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
