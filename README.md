@@ -661,7 +661,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Limits of the testbench | `stress_mix` checks `TRUNCATED_EVENTS` as a range, because the cycle of the builder's report is not seen at the ports, and does not read `DR_HIGH_WATER`. The specification gives no bound on readout time, so its drain allows twice the words of 16 full frames plus 400 cycles. `review::l1a_at` does nothing for a crossing already captured, and no test checks that it was called in time; every L1A that the tests place relative to a commit is ahead of it. The harness widens its wait bound for a staged write once any BCR or RESYNC follows the `COMMIT` write, even one after `B`, which is lenient by up to an orbit. The TMR checker checks the vote and the repair at the falling edge after each rising edge, so it relies on the harness injecting upsets only while the clock is low, as every harness here does. That one stray BCR or RESYNC leaves the commit's `B` where it was is reasoned from the rule; `commit_fallback` places aligned BCRs between the first candidate and `B`, not a misaligned one. |
 | Limits of the pin-timing tests | The harness drives the strobe and fast commands one cycle before the capture cycle that the model counts. A command that a test scripts for a crossing whose pins have already gone out, its own capture cycle included, is ignored without a check, so tests place commands through the harness's next-crossing helpers. In `reset_first_cycle_strobe` the `RUN_MODE` write that starts in the first cycle after reset never ended in the capture cycle, so an L1A accepted at crossing 0 behind such a write is not driven. |
 | Edge inputs around a cut | `realign_edge_lead` checks the leading-chip rule of the interface specification (Phase lock) at cut phases 5 to 8 through the pedestal gating of the edge channels and every frame. No window that reaches the cut crossing is covered, so the keep of crossings `n - 4` to `n - 2` never reaches the link, and the scoreboard's check that every hit's neighbours are kept reads the recorded edge bits rather than those taken. Its adjacent chips may send any bits for `H(n - 2)` and `H(n - 1)`, where a real neighbour that realigns sends zeros for some of them. |
-| Plain Verilator runs without assertions | `make coverage` and `make test-plain` build the harness without the concurrent assertions, so in CI the bound checkers run in the simulator of `make test` only. Outside CI, `make test` with plain Verilator in place of the simulator and its assertions on (`make test BUILD_DIR=build/plainassert RESULTS=build/plainassert/results 'SIM_VERILATE=$(VERILATOR)' 'OPT_FLAGS=$(PLAIN_OPT_FLAGS)'`) ran every run of the four builds on `ab969f8`: 288 passed, 0 failed, and the 2 listed known issues failed as listed, in 12 minutes on 8 idle cores. With the optimal filter, the same command with `TEST_LIST` holding the `of_*`, `e2e_of`, `random_config`, register and reset runs of the four builds (125 top-level runs) and the unit benches passed 131 runs on `f687491`, the listed `pedestal_k12` failing as listed; the other runs were not repeated that way. |
+| Plain Verilator runs without assertions | `make coverage` and `make test-plain` build the harness without the concurrent assertions, so in CI the bound checkers run in the simulator of `make test` only. Outside CI, `make test` with plain Verilator in place of the simulator and its assertions on (`make test BUILD_DIR=build/plainassert RESULTS=build/plainassert/results 'SIM_VERILATE=$(VERILATOR)' 'OPT_FLAGS=$(PLAIN_OPT_FLAGS)'`) ran every run of the four builds on `ab969f8`: 288 passed, 0 failed, and the 2 listed known issues failed as listed, in 12 minutes on 8 idle cores. With the optimal filter, the same command with `TEST_LIST` holding the `of_*`, `e2e_of`, `random_config`, register and reset runs of the four builds (125 top-level runs) and the unit benches passed 131 runs on `f687491`, the listed `pedestal_k12` failing as listed. On `f1e0369` the same command over the whole test list ran every run of the four builds: 358 passed, 0 failed, and the 2 listed known issues failed as listed, in 9.2 minutes of wall time on the 8-core machine (2,817 s of processor time in the runs). |
 | Counter saturation test | `counter_saturation` sets `ACCEPTED` near its limit through the fault-injection build in the third cycle of reset, because a set while running trips the monitor checker. It keeps the value only because the simulated asynchronous reset acts on its falling edge. The model's counters do not saturate, so the test applies the register map's saturation rule itself. |
 | Pile-up state of a gated lane | By the interface specification the slots of a gated lane are still presented, so their pile-up state advances, and the model does so. No test reads a pile-up flag on the first crossing after a lane is ungated. |
 | Layouts read by the routed power | `make pnr-power` prints the RTL commit of each layout it reads, but does not compare it with the unit's present RTL, and it takes each unit from the first folder of `PNR_POWER_FROM` that holds one, so a stale layout in an earlier folder would be reported as usual. The layouts of this release were checked against the RTL by hand: for every unit the diff from its layout commit over its files, submodules, packages and wrappers is empty. Its activity mapping infers the bit offset of a register declared from a bit above 0 from the bit counts, and the order of an unpacked input port from its declaration, which is ascending for the one such port. |
