@@ -206,9 +206,7 @@ void Model::timing_pass() {
   const uint64_t first_strobe = count > 0 ? crossings[0].capture_cycle : UINT64_MAX;
   auto apply = [&](const ApbWrite& write) {
     const RegInfo info = reg_info(params_, write.address);
-    uint32_t lanes_mask = 0;
-    for (int b = 0; b < 4; b++)
-      if (write.strobe >> b & 1) lanes_mask |= 0xFFu << (8 * b);
+    const uint32_t lanes_mask = strobe_lanes(write.strobe);
     const uint32_t address = write.address & 0xFFFC;
     if (address == reg::RUN_MODE) {
       const uint32_t value = ((uint32_t(run_mode) & ~lanes_mask) | (write.data & lanes_mask)) & 3;

@@ -43,6 +43,7 @@ struct RegInfo {
 };
 
 RegInfo reg_info(const Params& params, uint32_t address);
+uint32_t strobe_lanes(uint32_t strobe);  // bits of the byte lanes that a write's strobes enable
 
 namespace reg {
 constexpr uint32_t ID = 0x0000, BUILD = 0x0004, RUN_MODE = 0x0008, COMMIT = 0x000C;

@@ -38,6 +38,13 @@ static bool channel_exists(const Params& params, int index) {
   return (index >= 0 && index < params.channels) || (index >= 128 && index < 132);
 }
 
+uint32_t strobe_lanes(uint32_t strobe) {
+  uint32_t lanes = 0;
+  for (int b = 0; b < 4; b++)
+    if (strobe >> b & 1) lanes |= 0xFFu << (8 * b);
+  return lanes;
+}
+
 RegInfo reg_info(const Params& params, uint32_t address) {
   address &= 0xFFFC;
   const uint32_t build = uint32_t(params.channels) | uint32_t(params.neighbors) << 8 |
@@ -163,9 +170,7 @@ void of_table_write(const Params& params, OfTable& table, uint32_t address, uint
   address &= 0xFFFC;
   const RegInfo info = reg_info(params, address);
   if (!info.direct) return;
-  uint32_t lanes = 0;
-  for (int b = 0; b < 4; b++)
-    if (strobe >> b & 1) lanes |= 0xFFu << (8 * b);
+  const uint32_t lanes = strobe_lanes(strobe);
   const uint32_t value = ((of_table_read(params, table, address) & ~lanes) | (data & lanes)) & info.mask;
   if (address == reg::OF_TIME_MIN) {
     table.time_min = int(value);

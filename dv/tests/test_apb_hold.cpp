@@ -23,9 +23,7 @@ uint32_t after_writes(const Bench& bench, uint32_t address) {
   uint32_t value = info.access == dky::REG_WO ? 0 : info.reset;
   for (const dky::ApbWrite& write : bench.model.writes) {
     if ((write.address & 0xFFFC) != (address & 0xFFFC)) continue;
-    uint32_t lanes = 0;
-    for (int b = 0; b < 4; b++)
-      if (write.strobe >> b & 1) lanes |= 0xFFu << (8 * b);
+    const uint32_t lanes = dky::strobe_lanes(write.strobe);
     if (info.access == dky::REG_RW) value = ((value & ~lanes) | (write.data & lanes)) & info.mask;
     if (info.access == dky::REG_W1C) value &= ~(write.data & lanes);
   }

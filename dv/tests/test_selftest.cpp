@@ -110,9 +110,7 @@ std::map<uint32_t, uint32_t> staged_registers(const Bench& bench) {
   for (const dky::ApbWrite& write : bench.model.writes) {
     const dky::RegInfo info = dky::reg_info(bench.params, write.address);
     if (info.access != dky::REG_RW || !info.staged) continue;
-    uint32_t lanes = 0;
-    for (int b = 0; b < 4; b++)
-      if (write.strobe >> b & 1) lanes |= 0xFFu << (8 * b);
+    const uint32_t lanes = dky::strobe_lanes(write.strobe);
     const uint32_t address = write.address & 0xFFFC;
     const uint32_t old = staged.count(address) ? staged[address] : info.reset;
     staged[address] = ((old & ~lanes) | (write.data & lanes)) & info.mask;

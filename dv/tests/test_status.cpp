@@ -68,10 +68,7 @@ struct LastWordHold {
 
 // Clears each bit whose byte lane is enabled and whose data bit is 1
 uint32_t after_w1c(uint32_t value, uint32_t data, uint32_t strobe) {
-  uint32_t lanes = 0;
-  for (int b = 0; b < 4; b++)
-    if (strobe >> b & 1) lanes |= 0xFFu << (8 * b);
-  return value & ~(data & lanes);
+  return value & ~(data & dky::strobe_lanes(strobe));
 }
 
 }  // namespace
