@@ -227,8 +227,10 @@ The tools behind each step are listed in the tools notes in `tools/`.
 
 Only what was measured is listed, with the target or test that measured it. Each row names the
 RTL or the run that measured it. The coverage, formal and mutant rows and the run counts are
-from one run of `.ci/run` on a clean clone of `f1e0369`, the final RTL and testbench; the
-commits after it change documents only. The
+from one run of `.ci/run` on a clean clone of `f1e0369`, the final RTL. The commits after it
+change documents only, but for `a0c286f`, which replaces five copies of the byte-lane mask of a
+write in the model and tests by one helper and was run in the tests that use it, not in
+`.ci/run`. The
 simulation figures come from `make test` (the test named in the last column); the synthesis
 figures from `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). Rows
 that name the release RTL (`290a1ce`) or the pedestal-run RTL (`397fd81`, `495430c`) were not
