@@ -909,14 +909,16 @@ and 900:
     payload 0x0FA04B0F 0xFFC38400
     T0  0x000C0000      T1  0xEA087530
 
-The link framer takes up to two items per cycle (28 bits of payload) from the prefetch queues,
-so with the serializer's ready on at most 8 of 11 cycles (10.24 Gb/s) the link, not the framer,
-sets the rate while the queues hold the items. When ``link_ready`` is high in 8 fixed cycles of
-every 11, every item of an event taken with ``WINDOW.KEEP_ALL`` is stored before its H0 is sent
-and no other event is written to the derandomizer meanwhile, every cycle with ``link_ready``
-high from H0 to the last payload word carries a word. The flag section is formed from one group
-of 16 channels a cycle, so in an event that ships fewer channels some ready cycles between the
-bitmap and the payload can carry no word. Builder writes have priority over prefetch reads in
+The link framer takes up to two items per cycle (28 bits of payload) from the prefetch queues
+and forms the flag section while the header and bitmap are sent, so with the serializer's ready
+on at most 8 of 11 cycles (10.24 Gb/s) the link, not the framer, sets the rate while the queues
+hold the items. When ``link_ready`` is high in 8 fixed cycles of every 11, every item of an event
+is stored before its H0 is sent and no other event is written to the derandomizer meanwhile,
+every cycle with ``link_ready`` high from H0 to the last payload word carries a word, whatever
+channels the event ships and whatever its window. In a frame without a payload (``n = 0`` or
+``H0[9]`` set) the same holds from H0 to the last word of the bitmap or flag section. Ready
+cycles after the last payload word, before the OF records (which wait for the optimal filter's
+latency) and before T0, can carry no word. Builder writes have priority over prefetch reads in
 each lane's single-port memory, so under a sustained burst of events the words of a frame can
 come with gaps (``link_valid`` low between words).
 
