@@ -44,7 +44,7 @@ module dky_optimal_filter
   localparam logic [OF_TIME_W-1:0] TAU_MIN = {1'b1, {(OF_TIME_W - 1) {1'b0}}};
 
   typedef struct packed {
-    logic [OF_SET_W-1:0] set;
+    logic [CHAN_W-2:0]   channel;
     logic [WINDOW_W-1:0] index;
     logic                last;
     logic                saturated;
@@ -55,7 +55,8 @@ module dky_optimal_filter
     logic                 first;
     logic                 last;
     logic                 saturated;
-    logic [SAMPLE_W-1:0]  sample;
+    logic [SAMPLE_W-1:0]  sample_a;  // a copy for each product, to halve the load
+    logic [SAMPLE_W-1:0]  sample_b;
     logic [OF_COEF_W-1:0] coef_a;
     logic [OF_COEF_W-1:0] coef_b;
   } tap_t;
@@ -161,28 +162,10 @@ module dky_optimal_filter
     .gated_clk (unit_clk)
   );
 
-  // SET LOOKUP
-  // The items arrive late in their cycle, so the channel's set is found in the cycle
-  // they are taken and the coefficients in the next
-  item_t [SLOTS-1:0] item_next;
+  // ITEMS
+  // The items arrive late in their cycle, so they go straight into flops and both lookups
+  // follow in the next cycle
   item_t [SLOTS-1:0] item_q;
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      item_next[slot] = '{
-        set: '0,
-        index: lf_of_item[slot].index,
-        last: lf_of_item[slot].last,
-        saturated: lf_of_item[slot].saturated,
-        sample: lf_of_item[slot].sample
-      };
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (lf_of_item[slot].channel == (CHAN_W - 1)'(channel)) begin
-          item_next[slot].set = cfg_of_set[channel];
-        end
-      end
-    end
-  end
 
   always_ff @(posedge unit_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,13 +180,39 @@ module dky_optimal_filter
   always_ff @(posedge unit_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (lf_of_item[slot].valid) begin
-        item_q[slot] <= item_next[slot];
+        item_q[slot] <= '{
+          channel: lf_of_item[slot].channel,
+          index: lf_of_item[slot].index,
+          last: lf_of_item[slot].last,
+          saturated: lf_of_item[slot].saturated,
+          sample: lf_of_item[slot].sample
+        };
       end
     end
   end
 
   // COEFFICIENT LOOKUP
-  tap_t [SLOTS-1:0] tap_q;
+  // The index picks the tap of every set while the channel's set is found, and the set
+  // picks last
+  logic [SLOTS-1:0][OF_SET_W-1:0]               item_set;
+  logic [SLOTS-1:0][OF_SETS-1:0][OF_COEF_W-1:0] set_coef_a;  // the item's tap in each set
+  logic [SLOTS-1:0][OF_SETS-1:0][OF_COEF_W-1:0] set_coef_b;
+  tap_t [SLOTS-1:0]                             tap_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      item_set[slot] = '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (item_q[slot].channel == (CHAN_W - 1)'(channel)) begin
+          item_set[slot] = cfg_of_set[channel];
+        end
+      end
+      for (int set = 0; set < OF_SETS; set++) begin
+        set_coef_a[slot][set] = cfg_of_coef[set].a[item_q[slot].index];
+        set_coef_b[slot][set] = cfg_of_coef[set].b[item_q[slot].index];
+      end
+    end
+  end
 
   always_ff @(posedge unit_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,9 +229,10 @@ module dky_optimal_filter
           first: item_q[slot].index == '0,
           last: item_q[slot].last,
           saturated: item_q[slot].saturated,
-          sample: item_q[slot].sample,
-          coef_a: cfg_of_coef[item_q[slot].set].a[item_q[slot].index],
-          coef_b: cfg_of_coef[item_q[slot].set].b[item_q[slot].index]
+          sample_a: item_q[slot].sample,
+          sample_b: item_q[slot].sample,
+          coef_a: set_coef_a[slot][item_set[slot]],
+          coef_b: set_coef_b[slot][item_set[slot]]
         };
       end
     end
@@ -232,6 +242,14 @@ module dky_optimal_filter
   // A product is kept as a sum and a carry vector, whose total modulo 2^PAIR_W is the
   // product, and the segment stage adds them. The synthesized multiplier's own final
   // adder did not fit the period after the row tree.
+  //
+  // A row holds the low coefficient bits and the inverted sign bit, and one constant row
+  // stands for the sign extension of every row, so no row reaches past its own 16 bits.
+  // The 15 rows meet in a tree of 3:2 compressors, six deep, because a chain of one
+  // compressor a row left the stage too little room.
+  localparam int ROWS = SAMPLE_W + 1;
+  localparam logic [PAIR_W-1:0] SIGN_ROW = -(PAIR_W'((1 << SAMPLE_W) - 1) << (OF_COEF_W - 1));
+
   function automatic carry_save_t compress(input logic [PAIR_W-1:0] first_term,
                                            input logic [PAIR_W-1:0] second_term,
                                            input logic [PAIR_W-1:0] third_term);
@@ -242,20 +260,48 @@ module dky_optimal_filter
 
   function automatic carry_save_t carry_save_product(input logic [SAMPLE_W-1:0] sample,
                                                      input logic [OF_COEF_W-1:0] coef);
-    carry_save_t result;
-    result = '0;
+    logic [ROWS-1:0][PAIR_W-1:0] rows;
+    logic [ROWS-1:0][PAIR_W-1:0] next;
+    carry_save_t                 compressed;
+    int                          count;
+    int                          grouped;
+
+    // Rows
     for (int row = 0; row < SAMPLE_W; row++) begin
-      result = compress(result.sum, result.carry,
-                        sample[row] ? PAIR_W'($signed(coef)) << row : '0);
+      rows[row] = PAIR_W'({~(sample[row] & coef[OF_COEF_W-1]),
+                           sample[row] ? coef[OF_COEF_W-2:0] : (OF_COEF_W - 1)'(0)}) << row;
     end
-    return result;
+    rows[SAMPLE_W] = SIGN_ROW;
+
+    // Tree, whole groups of three rows a level
+    count = ROWS;
+    for (int level = 0; level < ROWS; level++) begin
+      if (count > 2) begin
+        grouped = count / 3 * 3;
+        next = '0;
+        for (int group = 0; group < ROWS / 3; group++) begin
+          if (3 * group < grouped) begin
+            compressed = compress(rows[3*group], rows[3*group+1], rows[3*group+2]);
+            next[2*group] = compressed.sum;
+            next[2*group+1] = compressed.carry;
+          end
+        end
+        for (int row = 0; row < ROWS; row++) begin
+          if (row >= grouped && row < count) begin
+            next[row-grouped/3] = rows[row];
+          end
+        end
+        rows = next;
+        count = count - count / 3;
+      end
+    end
+    return '{sum: rows[0], carry: rows[1]};
   endfunction
 
   product_t [SLOTS-1:0] product_q;
   logic                 pair_q;  // both products are of one channel, decided from the taps
 
-  // The pair decision selects every bit of the segment add, so it leaves a flop of its own
-  // rather than three
+  // The pair decision leaves a flop of its own rather than three
   always_ff @(posedge unit_clk or negedge rst_n) begin
     if (!rst_n) begin
       product_valid_q <= '0;
@@ -272,8 +318,8 @@ module dky_optimal_filter
         product_q[slot].first <= tap_q[slot].first;
         product_q[slot].last <= tap_q[slot].last;
         product_q[slot].saturated <= tap_q[slot].saturated;
-        product_q[slot].product_a <= carry_save_product(tap_q[slot].sample, tap_q[slot].coef_a);
-        product_q[slot].product_b <= carry_save_product(tap_q[slot].sample, tap_q[slot].coef_b);
+        product_q[slot].product_a <= carry_save_product(tap_q[slot].sample_a, tap_q[slot].coef_a);
+        product_q[slot].product_b <= carry_save_product(tap_q[slot].sample_b, tap_q[slot].coef_b);
       end
     end
   end
@@ -281,33 +327,42 @@ module dky_optimal_filter
   // SEGMENTS
   // Item 1 joins item 0 when both are of one channel. Otherwise it starts the next
   // channel, so segment 1 is always a first item and never adds to the accumulator.
-  logic                 pair;
-  segment_t             segment_alone;
-  logic [SLOTS-1:0]     segment_valid;
-  segment_t [SLOTS-1:0] segment_next;
-  segment_t [SLOTS-1:0] segment_q;
+  logic                         pair;
+  logic [SLOTS-1:0][PAIR_W-1:0] alone_a;  // each slot's products alone
+  logic [SLOTS-1:0][PAIR_W-1:0] alone_b;
+  segment_t                     segment_alone;
+  logic [SLOTS-1:0]             segment_valid;
+  segment_t [SLOTS-1:0]         segment_next;
+  segment_t [SLOTS-1:0]         segment_q;
 
   // Both products of a pair in one carry-propagate add
   function automatic logic [PAIR_W-1:0] pair_total(input carry_save_t first_product,
-                                                   input carry_save_t second_product,
-                                                   input logic        joined);
+                                                   input carry_save_t second_product);
     carry_save_t partial;
     carry_save_t total;
-    partial = compress(first_product.sum, first_product.carry,
-                       joined ? second_product.sum : '0);
-    total = compress(partial.sum, partial.carry, joined ? second_product.carry : '0);
+    partial = compress(first_product.sum, first_product.carry, second_product.sum);
+    total = compress(partial.sum, partial.carry, second_product.carry);
     return PAIR_W'(split_add(ADD_W'(total.sum), ADD_W'(total.carry), 1'b0));
   endfunction
 
+  // The pair decision picks one of two finished totals rather than gating the terms of the
+  // add, so that its fan-out to every bit stays off the adds' paths
   assign pair = pair_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      alone_a[slot] = product_q[slot].product_a.sum + product_q[slot].product_a.carry;
+      alone_b[slot] = product_q[slot].product_b.sum + product_q[slot].product_b.carry;
+    end
+  end
 
   always_comb begin
     segment_alone = '{
       first: product_q[1].first,
       last: product_q[1].last,
       saturated: product_q[1].saturated,
-      sum_a: product_q[1].product_a.sum + product_q[1].product_a.carry,
-      sum_b: product_q[1].product_b.sum + product_q[1].product_b.carry
+      sum_a: alone_a[1],
+      sum_b: alone_b[1]
     };
     segment_valid = '0;
     segment_next = '0;
@@ -318,8 +373,8 @@ module dky_optimal_filter
         first: product_q[0].first,
         last: pair ? product_q[1].last : product_q[0].last,
         saturated: product_q[0].saturated,
-        sum_a: pair_total(product_q[0].product_a, product_q[1].product_a, pair),
-        sum_b: pair_total(product_q[0].product_b, product_q[1].product_b, pair)
+        sum_a: pair ? pair_total(product_q[0].product_a, product_q[1].product_a) : alone_a[0],
+        sum_b: pair ? pair_total(product_q[0].product_b, product_q[1].product_b) : alone_b[0]
       };
       segment_next[1] = segment_alone;
     end else begin
