@@ -167,6 +167,12 @@ module dky_link_framer_formal
     @(posedge clk) !rst_n || !tracked_done || lf_tt_frame_of == tracked_of_q
   );
 
+  // FLAG BUFFER
+  // Every block is closed up before the flag section starts, so the section never waits
+  flags_formed_in_section: assert property (
+    @(posedge clk) !rst_n || !u_lf.frame_in_flags || u_lf.flag_formed_q
+  );
+
   // FRAME CLOCK GATE
   // The gate is held open here. In a cycle with its enable low no flop behind
   // it loads: the data flops have their enables low, and the control flops
@@ -183,10 +189,15 @@ module dky_link_framer_formal
     u_lf.frame_uncorrectable_q,
     u_lf.frame_corrected_q,
     u_lf.head_remaining_q,
-    u_lf.flag_group_q,
-    u_lf.pick_ready_q,
+    u_lf.pick_block_q,
     u_lf.pick_done_q,
-    u_lf.flag_ready_q,
+    u_lf.pick_valid_q,
+    u_lf.pick_last_q,
+    u_lf.closed_valid_q,
+    u_lf.closed_last_q,
+    u_lf.flag_offset_q,
+    u_lf.flag_formed_q,
+    u_lf.flag_last_word_q,
     u_lf.link_first_q,
     u_lf.selftest_at_h0_q,
     u_lf.records_left_q,
@@ -207,7 +218,7 @@ module dky_link_framer_formal
 
   assign closed_data_held = !u_lf.frame_load && !u_lf.chunk_push && !u_lf.u_packer.emit
       && !link_valid && !u_lf.u_walker.walk_push && u_lf.lf_walk_pop == '0
-      && (u_lf.pick_done_q || u_lf.pick_ready_q) && !u_lf.pick_consume && !u_lf.take_first;
+      && u_lf.pick_done_q && !u_lf.pick_valid_q && !u_lf.closed_valid_q && !u_lf.take_first;
 
   always_ff @(posedge clk) begin
     closed_q <= rst_n && !u_lf.frame_clock_enable;

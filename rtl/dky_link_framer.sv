@@ -34,9 +34,16 @@ module dky_link_framer
   localparam int HEADER_WORDS = 3;
   localparam int SECTION_W = 3;
   localparam int SECTION_WORDS = 2 ** SECTION_W;
-  localparam int FLAG_GROUP = 16;
-  localparam int FLAG_GROUPS = (NUM_CHANNELS + FLAG_GROUP - 1) / FLAG_GROUP;
-  localparam int FLAG_COUNT_W = $clog2(FLAG_GROUP + 1);
+  localparam int FLAG_BLOCK = 32;
+  localparam int FLAG_BLOCKS = (NUM_CHANNELS + FLAG_BLOCK - 1) / FLAG_BLOCK;
+  localparam int BLOCK_INDEX_W = $clog2(MAX_CHANNELS / FLAG_BLOCK);
+  localparam int BLOCK_SLOTS = 2 ** BLOCK_INDEX_W;
+  localparam int FLAG_STAGES = $clog2(FLAG_BLOCK);
+  localparam int FLAG_COUNT_W = $clog2(FLAG_BLOCK + 1);
+  localparam int FLAG_WORDS = (2 * NUM_CHANNELS + LINK_W - 1) / LINK_W;
+  localparam int FLAG_OFFSET_W = $clog2(2 * MAX_CHANNELS + 1);
+  localparam int BIT_INDEX_W = $clog2(LINK_W);
+  localparam int FLAG_BASE_W = FLAG_OFFSET_W - BIT_INDEX_W;
   localparam int WINDOW_COUNT_W = WINDOW_W + 1;
   localparam int CHUNK_LENGTH_W = 6;
   localparam int WORD_COUNT_W = 16;
@@ -104,9 +111,6 @@ module dky_link_framer
   logic [LINK_W-1:0]                        header_word;
   logic [LINK_W-1:0]                        bitmap_word;
   logic [SECTION_WORDS-1:0][LINK_W-1:0]     bitmap_all;
-  logic [SECTION_WORDS-1:0][FLAG_GROUP-1:0] shipped_groups;
-  logic [SECTION_WORDS-1:0][FLAG_GROUP-1:0] saturated_groups;
-  logic [SECTION_WORDS-1:0][FLAG_GROUP-1:0] pileup_groups;
 
   always_ff @(posedge frame_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,100 +217,232 @@ module dky_link_framer
   logic [LINK_W-1:0]         trailer_word;
 
   // FLAG SECTION
-  // Sixteen channels a cycle, the shipped ones closed up by their rank in the group. A
-  // group is picked from the masks a cycle before it is closed up, and the closed-up
-  // group is registered ahead of the packer, so neither the group select nor the rank
-  // meets the packer paths.
-  logic [SECTION_W-1:0]       flag_group_q;
-  logic                       pick_ready_q;
-  logic                       pick_done_q;
-  logic [FLAG_GROUP-1:0]      pick_shipped_q;
-  logic [FLAG_GROUP-1:0][1:0] pick_flags_q;
-  logic                       pick_consume;
-  logic                       flag_ready_q;
-  logic [LINK_W-1:0]          flag_word_q;
-  logic [FLAG_COUNT_W-1:0]    flag_count_q;
-  logic                       flag_consume;
-  logic [FLAG_GROUP-1:0]      group_shipped;
-  logic [FLAG_GROUP-1:0][1:0] group_flags;
-  logic [FLAG_GROUP-1:0][1:0] group_packed;
-  logic [FLAG_COUNT_W-1:0]    group_count;
-  logic [LINK_W-1:0]          flag_word;
+  // The flags are formed into a buffer of whole words while the header and bitmap are sent,
+  // one block of 32 channels a cycle, so the section then leaves at a word a cycle whatever
+  // the event ships. A block is picked from the masks, closed up and placed in three cycles,
+  // with a register after each step, and the buffer stands between them and the packer.
+  typedef struct packed {
+    logic                   shipped;
+    logic [1:0]             flags;
+    logic [FLAG_STAGES-1:0] distance;  // unshipped channels below
+  } flag_slot_t;
 
-  assign shipped_groups = (SECTION_WORDS * FLAG_GROUP)'(shipped_mask);
-  assign saturated_groups = (SECTION_WORDS * FLAG_GROUP)'(saturated_mask);
-  assign pileup_groups = (SECTION_WORDS * FLAG_GROUP)'(pileup_mask);
+  logic [BLOCK_SLOTS-1:0][FLAG_BLOCK-1:0] shipped_blocks;
+  logic [BLOCK_SLOTS-1:0][FLAG_BLOCK-1:0] saturated_blocks;
+  logic [BLOCK_SLOTS-1:0][FLAG_BLOCK-1:0] pileup_blocks;
+  logic [FLAG_BLOCK-1:0][1:0]             block_flags;
+  logic                                   block_last;
+  logic [BLOCK_INDEX_W-1:0]               pick_block_q;
+  logic                                   pick_done_q;
+  logic                                   pick_valid_q;
+  logic                                   pick_last_q;
+  logic [FLAG_BLOCK-1:0]                  pick_shipped_q;
+  logic [FLAG_BLOCK-1:0][1:0]             pick_flags_q;
+  logic [FLAG_COUNT_W-1:0]                pick_count_q;
+
+  assign shipped_blocks = (BLOCK_SLOTS * FLAG_BLOCK)'(shipped_mask);
+  assign saturated_blocks = (BLOCK_SLOTS * FLAG_BLOCK)'(saturated_mask);
+  assign pileup_blocks = (BLOCK_SLOTS * FLAG_BLOCK)'(pileup_mask);
+  assign block_last = (pick_block_q == BLOCK_INDEX_W'(FLAG_BLOCKS - 1));
 
   always_comb begin
-    for (int channel = 0; channel < FLAG_GROUP; channel++) begin
-      group_shipped[channel] = shipped_groups[flag_group_q][channel];
-      group_flags[channel] = {
-        saturated_groups[flag_group_q][channel],
-        pileup_groups[flag_group_q][channel]
+    for (int channel = 0; channel < FLAG_BLOCK; channel++) begin
+      block_flags[channel] = {
+        saturated_blocks[pick_block_q][channel],
+        pileup_blocks[pick_block_q][channel]
       };
     end
   end
 
-  assign flag_consume = (frame_state_q == FRAME_FLAGS) && packer_room && flag_ready_q;
-  assign pick_consume = pick_ready_q && (!flag_ready_q || flag_consume);
-
+  // BLOCK PICK
   always_ff @(posedge frame_clk or negedge rst_n) begin
     if (!rst_n) begin
-      flag_group_q <= '0;
-      pick_ready_q <= 1'b0;
+      pick_block_q <= '0;
       pick_done_q <= 1'b1;
-      pick_shipped_q <= '0;
-      pick_flags_q <= '0;
+      pick_valid_q <= 1'b0;
+      pick_last_q <= 1'b0;
     end else if (frame_load) begin
-      flag_group_q <= '0;
-      pick_ready_q <= 1'b0;
+      pick_block_q <= '0;
       pick_done_q <= 1'b0;
-    end else if (!pick_done_q && (!pick_ready_q || pick_consume)) begin
-      flag_group_q <= flag_group_q + 1'b1;
-      pick_ready_q <= 1'b1;
-      pick_done_q <= (flag_group_q == SECTION_W'(FLAG_GROUPS - 1));
-      pick_shipped_q <= group_shipped;
-      pick_flags_q <= group_flags;
-    end else if (pick_consume) begin
-      pick_ready_q <= 1'b0;
+      pick_valid_q <= 1'b0;
+      pick_last_q <= 1'b0;
+    end else if (!pick_done_q) begin
+      pick_block_q <= pick_block_q + 1'b1;
+      pick_done_q <= block_last;
+      pick_valid_q <= 1'b1;
+      pick_last_q <= block_last;
+    end else if (pick_valid_q) begin
+      pick_valid_q <= 1'b0;
+      pick_last_q <= 1'b0;
     end
   end
 
+  always_ff @(posedge frame_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_shipped_q <= '0;
+      pick_flags_q <= '0;
+      pick_count_q <= '0;
+    end else if (!frame_load && !pick_done_q) begin
+      pick_shipped_q <= shipped_blocks[pick_block_q];
+      pick_flags_q <= block_flags;
+      pick_count_q <= FLAG_COUNT_W'($countones(shipped_blocks[pick_block_q]));
+    end
+  end
+
+  // CLOSE-UP
+  // Each shipped channel moves down by the unshipped channels below it, one bit of that
+  // distance a stage from the lowest. Shipped channels keep their order at every stage, so no
+  // two meet on one slot.
+  logic [FLAG_STAGES-1:0]  unshipped_below [FLAG_STAGES+1][FLAG_BLOCK];
+  flag_slot_t              close_stage [FLAG_STAGES+1][FLAG_BLOCK];
+  logic [2*FLAG_BLOCK-1:0] block_closed;
+  logic                    closed_valid_q;
+  logic                    closed_last_q;
+  logic [2*FLAG_BLOCK-1:0] closed_flags_q;
+  logic [FLAG_COUNT_W-1:0] closed_count_q;
+
   always_comb begin
-    group_packed = '0;
-    for (int channel = 0; channel < FLAG_GROUP; channel++) begin
-      logic [FLAG_COUNT_W-1:0] rank;
-      rank = FLAG_COUNT_W'($countones(pick_shipped_q & FLAG_GROUP'((1 << channel) - 1)));
-      for (int slot = 0; slot < FLAG_GROUP; slot++) begin
-        if (pick_shipped_q[channel] && (rank == FLAG_COUNT_W'(slot))) begin
-          group_packed[slot] = group_packed[slot] | pick_flags_q[channel];
+    unshipped_below[0][0] = '0;
+    for (int channel = 1; channel < FLAG_BLOCK; channel++) begin
+      unshipped_below[0][channel] = FLAG_STAGES'(!pick_shipped_q[channel-1]);
+    end
+    for (int stage = 0; stage < FLAG_STAGES; stage++) begin
+      for (int channel = 0; channel < FLAG_BLOCK; channel++) begin
+        unshipped_below[stage+1][channel] = unshipped_below[stage][channel];
+        if (channel >= 2 ** stage) begin
+          unshipped_below[stage+1][channel] = unshipped_below[stage][channel]
+                                            + unshipped_below[stage][channel-2**stage];
         end
       end
     end
-    group_count = FLAG_COUNT_W'($countones(pick_shipped_q));
   end
 
   always_comb begin
-    for (int slot = 0; slot < FLAG_GROUP; slot++) begin
-      flag_word[LINK_W-1-2*slot-:2] = group_packed[slot];
+    for (int channel = 0; channel < FLAG_BLOCK; channel++) begin
+      close_stage[0][channel] = '{
+        shipped: pick_shipped_q[channel],
+        flags: pick_flags_q[channel],
+        distance: unshipped_below[FLAG_STAGES][channel]
+      };
+    end
+    for (int stage = 0; stage < FLAG_STAGES; stage++) begin
+      for (int slot = 0; slot < FLAG_BLOCK; slot++) begin
+        flag_slot_t stay;
+        flag_slot_t move;
+        stay = close_stage[stage][slot];
+        move = '0;
+        if (slot + 2 ** stage < FLAG_BLOCK) begin
+          move = close_stage[stage][slot+2**stage];
+        end
+        if (move.shipped && move.distance[stage]) begin
+          close_stage[stage+1][slot] = move;
+        end else if (stay.shipped && !stay.distance[stage]) begin
+          close_stage[stage+1][slot] = stay;
+        end else begin
+          close_stage[stage+1][slot] = '0;
+        end
+      end
+    end
+    for (int slot = 0; slot < FLAG_BLOCK; slot++) begin
+      block_closed[2*FLAG_BLOCK-1-2*slot-:2] = close_stage[FLAG_STAGES][slot].flags;
     end
   end
 
   always_ff @(posedge frame_clk or negedge rst_n) begin
     if (!rst_n) begin
-      flag_ready_q <= 1'b0;
-      flag_word_q <= '0;
-      flag_count_q <= '0;
+      closed_valid_q <= 1'b0;
+      closed_last_q <= 1'b0;
     end else if (frame_load) begin
-      flag_ready_q <= 1'b0;
-    end else if (pick_consume) begin
-      flag_ready_q <= 1'b1;
-      flag_word_q <= flag_word;
-      flag_count_q <= group_count;
-    end else if (flag_consume) begin
-      flag_ready_q <= 1'b0;
+      closed_valid_q <= 1'b0;
+      closed_last_q <= 1'b0;
+    end else if (pick_valid_q || closed_valid_q) begin
+      closed_valid_q <= pick_valid_q;
+      closed_last_q <= pick_last_q;
     end
   end
+
+  always_ff @(posedge frame_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_flags_q <= '0;
+      closed_count_q <= '0;
+    end else if (pick_valid_q) begin
+      closed_flags_q <= block_closed;
+      closed_count_q <= pick_count_q;
+    end
+  end
+
+  // FLAG BUFFER
+  // A block lands at the running bit offset. A word is written whole when the offset first
+  // reaches it and later blocks OR into it, so its padding needs no clear.
+  logic [FLAG_OFFSET_W-1:0]             flag_offset_q;
+  logic                                 flag_formed_q;
+  logic [SECTION_W-1:0]                 flag_last_word_q;
+  logic [FLAG_WORDS-1:0][LINK_W-1:0]    flag_buffer_q;
+  logic [FLAG_OFFSET_W-1:0]             flag_end;
+  logic [FLAG_BASE_W-1:0]               place_first_word;
+  logic [FLAG_BASE_W-1:0]               place_word_limit;
+  logic [3*LINK_W-1:0]                  place_window;
+  logic                                 frame_in_flags;
+  logic                                 flag_push;
+  logic [SECTION_WORDS-1:0][LINK_W-1:0] flag_all;
+
+  assign flag_end = flag_offset_q + FLAG_OFFSET_W'({closed_count_q, 1'b0});
+  assign place_first_word = flag_offset_q[FLAG_OFFSET_W-1:BIT_INDEX_W];
+  assign place_word_limit = FLAG_BASE_W'((flag_end + FLAG_OFFSET_W'(LINK_W - 1)) >> BIT_INDEX_W);
+  assign place_window = {closed_flags_q, LINK_W'(0)} >> flag_offset_q[BIT_INDEX_W-1:0];
+
+  always_ff @(posedge frame_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_offset_q <= '0;
+      flag_formed_q <= 1'b1;
+      flag_last_word_q <= '0;
+    end else if (frame_load) begin
+      flag_offset_q <= '0;
+      flag_formed_q <= 1'b0;
+    end else if (closed_valid_q) begin
+      flag_offset_q <= flag_end;
+      flag_formed_q <= closed_last_q;
+      if (closed_last_q) begin
+        flag_last_word_q <= SECTION_W'(place_word_limit - 1'b1);
+      end
+    end
+  end
+
+  for (genvar word = 0; word < FLAG_WORDS; word++) begin : g_flag_word
+    logic              write;
+    logic              fresh;
+    logic [LINK_W-1:0] part;
+
+    assign write = closed_valid_q
+                && (closed_count_q != '0)
+                && (FLAG_BASE_W'(word) >= place_first_word)
+                && (FLAG_BASE_W'(word) < place_word_limit);
+    assign fresh = (FLAG_BASE_W'(word) != place_first_word)
+                || (flag_offset_q[BIT_INDEX_W-1:0] == '0);
+
+    always_comb begin
+      if (FLAG_BASE_W'(word) == place_first_word) begin
+        part = place_window[3*LINK_W-1-:LINK_W];
+      end else if (FLAG_BASE_W'(word) == place_first_word + 1'b1) begin
+        part = place_window[2*LINK_W-1-:LINK_W];
+      end else begin
+        part = place_window[LINK_W-1:0];
+      end
+    end
+
+    always_ff @(posedge frame_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flag_buffer_q[word] <= '0;
+      end else if (write) begin
+        flag_buffer_q[word] <= (fresh ? '0 : flag_buffer_q[word]) | part;
+      end
+    end
+  end
+
+  assign flag_all = (SECTION_WORDS * LINK_W)'(flag_buffer_q);
+  // The buffer is formed before the section starts, and the wait for it only guards that
+  assign frame_in_flags = (frame_state_q == FRAME_FLAGS);
+  assign flag_push = frame_in_flags && packer_room && flag_formed_q;
 
   // PAYLOAD SECTION
   dr_item_t item_head_first;
@@ -452,10 +588,10 @@ module dky_link_framer
         chunk_length = CHUNK_LENGTH_W'(LINK_W);
       end
       FRAME_FLAGS: begin
-        chunk_push = flag_consume;
-        chunk_data = flag_word_q;
-        chunk_length = CHUNK_LENGTH_W'({flag_count_q, 1'b0});
-        chunk_pad = (section_word_q == SECTION_W'(FLAG_GROUPS - 1));
+        chunk_push = flag_push;
+        chunk_data = flag_all[section_word_q];
+        chunk_length = CHUNK_LENGTH_W'(LINK_W);
+        chunk_pad = (section_word_q == flag_last_word_q);
       end
       FRAME_PAYLOAD: begin
         chunk_push = take_first && !frame_desc_q.of_records_only;
@@ -530,10 +666,10 @@ module dky_link_framer
           end
         end
         FRAME_FLAGS: begin
-          if (flag_consume && chunk_pad) begin
+          if (flag_push && chunk_pad) begin
             frame_state_q <= FRAME_PAYLOAD;
             section_word_q <= '0;
-          end else if (flag_consume) begin
+          end else if (flag_push) begin
             section_word_q <= section_word_q + 1'b1;
           end
         end

@@ -3,7 +3,8 @@ module dky_link_framer_checker
   import dky_pkg::*;
 #(
   parameter int NUM_CHANNELS = 128,
-  localparam int NUM_LANES = num_lanes(NUM_CHANNELS)
+  localparam int NUM_LANES = num_lanes(NUM_CHANNELS),
+  localparam int FLAG_OFFSET_W = $clog2(2 * MAX_CHANNELS + 1)
 ) (
   input logic                          clk,
   input logic                          rst_n,
@@ -50,14 +51,18 @@ module dky_link_framer_checker
   input logic                          frame_of,
   input logic                          frame_records_only,
   input logic [7:0]                    frame_shipped_count,
-  input logic [WINDOW_W-1:0]           frame_window_m1
+  input logic [WINDOW_W-1:0]           frame_window_m1,
+  input logic                          frame_in_flags,
+  input logic                          flag_push,
+  input logic                          flag_formed,
+  input logic [FLAG_OFFSET_W-1:0]      flag_offset
 );
 
   localparam int MAX_FRAMES = 4;
   localparam int PENDING_LIMIT = 3;
-  localparam int FLAG_GROUPS = (NUM_CHANNELS + 15) / 16;
+  localparam int FLAG_WORDS = (2 * NUM_CHANNELS + LINK_W - 1) / LINK_W;
   // Eight samples a channel at two a cycle, the header, bitmap and flag words, and the tail
-  localparam int PROGRESS_BOUND = 4 * NUM_CHANNELS + bitmap_words(NUM_CHANNELS) + FLAG_GROUPS
+  localparam int PROGRESS_BOUND = 4 * NUM_CHANNELS + bitmap_words(NUM_CHANNELS) + FLAG_WORDS
                                  + 32;
   // and one record word a channel when a frame with OF is in flight
   localparam int PROGRESS_BOUND_OF = PROGRESS_BOUND + NUM_CHANNELS;
@@ -100,6 +105,18 @@ module dky_link_framer_checker
     @(posedge clk) disable iff (!rst_n)
     !frame_clock_enable && !test_mode |=>
       $stable({frame_idle, link_first_q, selftest_at_h0_q, link_data, link_last})
+  );
+
+  // FLAG BUFFER
+  // The flags of every shipped channel are in the buffer before the section starts
+  flags_formed_in_section: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    frame_in_flags |-> flag_formed && int'(flag_offset) == 2 * int'(frame_shipped_count)
+  );
+
+  flag_push_when_formed: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    flag_push |-> frame_in_flags && flag_formed && chunk_push
   );
 
   // DESCRIPTORS AND ITEMS
@@ -504,6 +521,8 @@ bind dky_link_framer dky_link_framer_checker #(
   .frame_records_only  (frame_desc_q.of_records_only),
   .frame_shipped_count (frame_desc_q.shipped_count),
   .frame_window_m1     (frame_desc_q.window_m1),
+  .flag_formed         (flag_formed_q),
+  .flag_offset         (flag_offset_q),
   .head_item_valid     (item_head_first.valid),
   .second_item_valid   (item_second.valid),
   .packer_trailer_held (u_packer.trailer_in_acc_q),
