@@ -916,7 +916,11 @@ hold the items. When ``link_ready`` is high in 8 fixed cycles of every 11, every
 is stored before its H0 is sent and no other event is written to the derandomizer meanwhile,
 every cycle with ``link_ready`` high from H0 to the last payload word carries a word, whatever
 channels the event ships and whatever its window. In a frame without a payload (``n = 0`` or
-``H0[9]`` set) the same holds from H0 to the last word of the bitmap or flag section. Ready
+``H0[9]`` set) the same holds from H0 to the last word of the bitmap or flag section. The
+prefetcher reads one item a cycle from a lane's memory, so where two shipped channels that
+follow each other in the payload sit in one lane (``c`` and ``c + k * NUM_LANES`` with no
+shipped channel between them), the payload can fall to one item a cycle there and a ready cycle
+can carry no word. Ready
 cycles after the last payload word, before the OF records (which wait for the optimal filter's
 latency) and before T0, can carry no word. Builder writes have priority over prefetch reads in
 each lane's single-port memory, so under a sustained burst of events the words of a frame can
