@@ -599,6 +599,16 @@ Readout
   16-leaf tree. A group with an odd count leaves a cycle with one channel, at most one such
   cycle per group, and the walk starts at the frame start, ahead of the payload by the header,
   bitmap and flag words, which the queue keeps.
+- The flag section is formed while the header and bitmap are sent, one block of 32 channels a
+  cycle from the frame load. A block is picked from the descriptor copy, closed up (each shipped
+  channel moves down by the unshipped channels below it, one bit of that distance a stage) and
+  placed at the running bit offset of a buffer of ``ceil(2 * NUM_CHANNELS / 32)`` words, with a
+  register after each step. A word is written whole when the offset first reaches it and later
+  blocks OR into it, so its padding needs no clear. The buffer is whole in cycle ``3 +
+  FLAG_BLOCKS`` after the load, and the first flag word can be pushed in cycle ``4 +
+  BITMAP_WORDS`` at the earliest. The two counts are equal at every size, so the section pushes a
+  word in every cycle in which the packer has room. At 16 channels a cycle the buffer would be
+  whole only in cycle 11 at 128 channels, and the first flag word can be due in cycle 8.
 - The packer shifts each chunk in below the bits it holds, in an accumulator of four words, and
   takes a chunk while it holds fewer than three words. A whole word leaves for the output buffer
   (a main and a skid register) in every cycle in which the skid register is empty, and the CRC
@@ -606,7 +616,9 @@ Readout
   skid word moves to the main register. While ``link_ready`` is low both registers fill and the
   accumulator goes on taking chunks into its fourth word. With ready on 8 of 11 cycles this
   keeps a word on the link in every ready cycle for as long as the framer pushes 28 bits a
-  cycle, as it does with two stored items a cycle in the payload.
+  cycle, as it does with two stored items a cycle in the payload. A lane's prefetcher reads one
+  item a cycle, so where shipped channels that follow each other sit in one lane the payload
+  can fall to one item a cycle.
 - The framer, walker, packer and CRC share one gated clock, running while a descriptor waits,
   the sequencer is not idle, or the packer holds a word (up to the link taking the CRC word).
 - Status bit 4 is taken from ``cfg_lf_selftest_alarm`` when the link takes H0. The trailer is
@@ -684,8 +696,9 @@ item after it in the same channel or, when item 0 is the head channel's last, th
 the next channel. The framer forms the window index from its count of the head channel's
 remaining items and takes the saturated flag from the descriptor's mask, which is the flag of
 the flag section. The items are valid exactly when the framer takes them and its descriptor has
-OF, so they are late in their cycle. The filter therefore looks up only the channel's set in
-that cycle and the coefficients in the next.
+OF, so they are late in their cycle. The filter therefore registers them as they come and
+looks up the set and the coefficients in the next cycle, the index picking each set's
+coefficient while the channel's set is found.
 
 Pipeline
 ~~~~~~~~
@@ -699,16 +712,18 @@ slot, except the accumulators.
    * - Cycle
      - Work
    * - ``I``
-     - set lookup, the channel's ``OF_SET`` field through a ``NUM_CHANNELS``-way select,
-       registered with the item
+     - the item registered
    * - ``I + 1``
-     - coefficient lookup, ``a_i`` and ``b_i`` of the set at the item's index, and a first flag
-       at index 0
+     - set and coefficient lookup, the channel's ``OF_SET`` field through a ``NUM_CHANNELS``-way
+       select and ``a_i`` and ``b_i`` of each set at the item's index, a first flag at index 0,
+       and the sample held twice, one copy for each product
    * - ``I + 2``
-     - ``a_i * x_i`` and ``b_i * x_i``, each a tree of 14 rows kept as a sum and a carry vector
+     - ``a_i * x_i`` and ``b_i * x_i``, each 14 rows and a constant row for their sign
+       extension in a balanced tree of 3:2 compressors (six levels), kept as a sum and a carry
+       vector
    * - ``I + 3``
      - segment adds: the vectors of two items of one channel added in one carry-propagate add,
-       or one item's vectors alone
+       and one item's vectors alone, the pair decision picking between the two totals
    * - ``I + 4``
      - channel sums with the accumulators, giving the 33-bit ``S_A`` and ``S_F`` at the
        channel's last item
@@ -727,7 +742,11 @@ be popped from ``I + 20``. Each stage has a valid bit per slot on reset flops, a
 registers load only for a valid slot.
 
 We keep each product as a sum and a carry vector, because the final adder of a whole
-multiplier did not fit the period after its row tree. The segment stage resolves them. Item 1
+multiplier did not fit the period after its row tree. Each row holds the 15 low coefficient bits
+and the inverted sign bit, and one constant row stands for the sign extension of every row, so a
+row is 16 bits wide. The rows meet in a tree rather than a chain, and each sample bit drives the
+rows of one product only, because a chain of 14 rows behind one sample register driving both
+products left the stage's slack to the buffer tree that a synthesis run happened to build. The segment stage resolves them. Item 1
 joins item 0 when both are valid and item 0 is not its channel's last, so both products of the
 pair are compressed into one add. Otherwise item 1 starts the next channel, so segment 1 is
 always a first item and never adds to the accumulator. It ends its channel only at ``W = 1``,
