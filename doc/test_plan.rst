@@ -281,6 +281,32 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        equals the model. Default, minimum and partial builds
 
        The test counts the ready cycles and those without a word, per frame and per build.
+   * - Link rate with ready on 8 of 11 cycles for sparse events
+     - ``link_rate_sparse``
+     - written
+     - one event at a time with ``LATENCY`` 16, a map of the left and right channel and the
+       channels four away, and pulses of 100 to 2000 counts on 0.2% to 5% of the channels in
+       every crossing; ``W`` from 1 to 8 without keep-all, first without and then with OF
+       records after the samples. Each event is held in the derandomizer by a stalled link for
+       60 crossings, then read out with ready low in cycles 8 to 10, 3, 7 and 10, 1, 5 and 8, or
+       0, 1 and 6 of every 11, the frame starting at each of the eight ready cycles of a
+       pattern in turn. Every ready cycle from H0 to the last payload word of the model's frame
+       carries a word (to the last bitmap word when no channel is shipped), and every frame
+       equals the model. Default, minimum and partial builds
+
+       The test counts the ready cycles and those without a word, per frame and per build.
+   * - Link rate with ready on 8 of 11 cycles for chosen channel sets
+     - ``link_rate_shapes``
+     - written
+     - the readout of ``link_rate_sparse`` with an empty map, so that exactly the pulsed
+       channels ship: one channel in each group of 16 with half of them saturated, the first
+       or the last channel alone, the last group of 16, every channel without keep-all, and no
+       channel, each at ``W`` = 1, 2 and 8; keep-all at ``W`` = 1; records-only frames of four
+       of these sets, measured from H0 to the last flag word (the last bitmap word with no
+       channel). The model's shipped set must be the pulsed set. Default, minimum and partial
+       builds
+
+       The test counts the ready cycles and those without a word, per frame and per build.
    * - Readout windows W = 1 to 8 with every offset
      - ``windows``
      - written
