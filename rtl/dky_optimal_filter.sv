@@ -244,9 +244,8 @@ module dky_optimal_filter
   // adder did not fit the period after the row tree.
   //
   // A row holds the low coefficient bits and the inverted sign bit, and one constant row
-  // stands for the sign extension of every row, so no row reaches past its own 16 bits.
-  // The 15 rows meet in a tree of 3:2 compressors, six deep, because a chain of one
-  // compressor a row left the stage too little room.
+  // stands for the sign extension of every row, so a row is OF_COEF_W bits wide. The rows
+  // meet in a balanced tree of 3:2 compressors to keep the stage shallow.
   localparam int ROWS = SAMPLE_W + 1;
   localparam logic [PAIR_W-1:0] SIGN_ROW = -(PAIR_W'((1 << SAMPLE_W) - 1) << (OF_COEF_W - 1));
 
@@ -301,7 +300,7 @@ module dky_optimal_filter
   product_t [SLOTS-1:0] product_q;
   logic                 pair_q;  // both products are of one channel, decided from the taps
 
-  // The pair decision leaves a flop of its own rather than three
+  // Pair decision taken from the taps
   always_ff @(posedge unit_clk or negedge rst_n) begin
     if (!rst_n) begin
       product_valid_q <= '0;
@@ -345,8 +344,8 @@ module dky_optimal_filter
     return PAIR_W'(split_add(ADD_W'(total.sum), ADD_W'(total.carry), 1'b0));
   endfunction
 
-  // The pair decision picks one of two finished totals rather than gating the terms of the
-  // add, so that its fan-out to every bit stays off the adds' paths
+  // The pair decision picks one of two finished totals, which keeps its load on every bit
+  // off the adds' paths
   assign pair = pair_q;
 
   always_comb begin
