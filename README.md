@@ -259,12 +259,12 @@ the long runs among them. The layout tables name the RTL of each row.
 | Cover points of the test plan, counted from the coverage data | 232 of 232 hit, none listed as not hit, the 27 of the optimal filter among them | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the RTL before the optimal filter (`a394e41`), not run since; synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
-| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.977 mW with trigger primitives off, 67.033 mW with them on and 68.987 mW with them and the optimal filter on (9.739, 9.950 and 10.230 mW of it clock trees); 76.353, 78.847 and 80.805 mW with the estimated top-level wiring and clock. Every unit laid out on its final RTL; the APB block and the link framer with activity simulated on the final RTL, the other units with that of `560a37a`, which differs only in those two units, by unit in the routed power table. 64.730, 67.101 and 69.078 mW on `560a37a`. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
-| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.151 mW, 29.5% of the run with trigger primitives off (29.0% with the estimates), same activity and layouts. 19.150 mW (29.6%) on `560a37a`. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
-| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass on the netlist of the final RTL (1,002,972 cells) with the final testbench: 118 frames and 69,277 cycles, no error. Before it, pass on the netlist of `560a37a` (1,027,152 cells) with the testbench of `90e565c`, 118 frames, and 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the RTL before the optimal filter (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
+| Routed power, 20%-occupancy run, every routed unit and instance, slow corner, clock trees of the units | 64.956 mW with trigger primitives off, 67.359 mW with them on and 69.158 mW with them and the optimal filter on (9.750, 9.981 and 10.267 mW of it clock trees); 76.332, 79.173 and 80.976 mW with the estimated top-level wiring and clock. Every unit laid out on its final RTL; the link framer and the optimal filter with activity simulated on `ec5129b`, the APB block with that of the RTL before them, the other units with that of `560a37a`, by unit in the routed power table. 64.977, 67.033 and 68.987 mW before the present framer and filter. 64.730, 67.101 and 69.078 mW on `560a37a`. 64.510 and 66.894 mW on `a394e41`. 63.808 mW on the layouts of the decimated pedestal run, 68.453 mW on the release layouts | at most 120 mW | `make pnr-power` |
+| Routed power, PEDESTAL mode, a pedestal run at `DECIM` 3 | 19.166 mW, 29.5% of the run with trigger primitives off (29.0% with the estimates), same activity and layouts. 19.151 mW (29.5%) before the present framer and filter, 19.150 mW (29.6%) on `560a37a`. 18.911 mW (29.3%) on `a394e41`. 81.2% on the release | at most 45% of the run figure | `make pnr-power` |
+| Synthesized netlist, `e2e_basic` seed 1 against the model, random start state | pass on the netlist of the final RTL (1,008,746 cells) with the final testbench: 118 frames and 69,277 cycles, no error; also on the netlist of 1,002,972 cells before the present framer and filter. Before it, pass on the netlist of `560a37a` (1,027,152 cells) with the testbench of `90e565c`, 118 frames, and 118 frames and the counters and lane values checked, 69,277 cycles, no error; netlist of 947,209 cells of the RTL before the optimal filter (`a394e41`), run with the testbench of `e5d731a` and again with that of `854f98b`. 120 frames and 69,210 cycles on the release RTL | passes one top-level test | `make netlist-test` |
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass on the netlist of the final RTL, 0 errors, and on that of `560a37a`. Before it, pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
-| Cells, registers, area | 1,002,972 cells, 213,267 registers, 1,707 clock gates, 241,132 um2 on the final RTL; 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on `560a37a`, with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
-| Worst setup slack in the synthesized netlist's timing check | -37.4 ps on the final RTL, 5 failing ends, all in the optimal filter's product stage, from the tap registers `tap_q[32]` and `tap_q[33]` (each driving 31 loads through one inverter) through the carry-save adders to `product_q`; the synthesis tool's estimate of the layout meets 2272 ps with 22 ps. The filter's RTL did not change after `560a37a`, and its routed unit meets setup with 270.0 ps at WC (layout table). 11.9 ps on `560a37a`, no failing end; the synthesis tool's estimate of the layout meets 2272 ps with 46 ps, its latest path from a latency-buffer macro's read data to the buffer's uncorrectable flag. The first synthesis with the optimal filter (`25d68d9`) missed by 59.0 ps at 5 ends, all in the filter's segment add, from the valid and last flops through the pair decision that selects every bit of the add; the decision now leaves a flop of its own (`560a37a`). The unit's own synthesis had met 2272 ps with 67.7 ps on `25d68d9`, so the figure depends on the whole-chip run. 51.7 ps on `a394e41`, no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
+| Cells, registers, area | 1,008,746 cells, 213,706 registers, 1,707 clock gates, 241,801 um2 on the final RTL; 1,002,972 cells, 213,267 registers, 241,132 um2 before the present framer and filter; 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on `560a37a`, with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
+| Worst setup slack in the synthesized netlist's timing check | 35.6 ps on the final RTL, no failing end, worst path 26 cells from the link walker's queue read pointer to the packer's fill count; the synthesis tool's estimate of the layout meets 2272 ps with 7 ps. 118.4 ps with the present optimal filter and the earlier framer. -37.4 ps at 5 ends in the optimal filter's product stage before it. 11.9 ps on `560a37a`, no failing end; the synthesis tool's estimate of the layout meets 2272 ps with 46 ps, its latest path from a latency-buffer macro's read data to the buffer's uncorrectable flag. The first synthesis with the optimal filter (`25d68d9`) missed by 59.0 ps at 5 ends, all in the filter's segment add, from the valid and last flops through the pair decision that selects every bit of the add; the decision now leaves a flop of its own (`560a37a`). The unit's own synthesis had met 2272 ps with 67.7 ps on `25d68d9`, so the figure depends on the whole-chip run. 51.7 ps on `a394e41`, no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
 | Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 51 s of processor time and 31 s of wall time in the CI run on `f1e0369`; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 100 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs, m76 to m85 from that of the trigger primitives and m86 to m104 from that of the optimal filter (six in the filter, five in its registers, eight on the changed lines of other units). The CI run on `f1e0369` gave 86 killed, 12 proved equivalent (m98 among them, on the trigger timing at reduced queue depth) and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 1,133 s of processor time and 170 s of wall time. Rows m09 and m19 follow their lines of the link packer and the APB block to their new places. On `ab969f8`, 81 rows: 68 killed, 11 proved, 2 waived. Lines that moved with the registered boundary inputs and the history's written flags are followed in the table, and m67, m69 and m75 are now killed first by the history checker's new assertion. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
@@ -346,14 +346,17 @@ the later testbench changes (adjacent chips, routed power mapping) were not run 
 
 Power of the routed units from `make pnr-power`, with the activity of the four runs of
 `dv/tests/power.list` and the layouts of the layout tables below (last column: the last RTL
-commit of each unit's layout run, every one the final RTL of its unit). The rows of the APB
-block and the link framer are from a run with their layouts of `37cbe88` and `fdf06a8` and the
-activity simulated on the final RTL. That run read no other layout, so it reported only these two
-units and failed for the others, as it must. The other rows are from the run with the activity
-simulated on `560a37a`, whose RTL differs from the final one only in the APB block and the link
-packer. `PNR_POWER_FROM` named the five layout folders of that RTL, and the run took 60
-minutes beside the CI run, of which 16 for the four simulations. The sums below add the rows of
-the two runs. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
+commit of each unit's layout run, every one the final RTL of its unit). The rows of the link
+framer and the optimal filter are from a run with their layouts of `ec5129b` and `b3e44a4` (the
+filter's RTL is the same in both) and the activity simulated on `ec5129b`. The APB block's row is
+from the earlier run with its layout of `37cbe88` and the activity of the RTL before these
+two units changed. Each of these two runs read
+only its own layouts, so it reported those units and failed for the others, as it must. The
+other rows are from the run with the activity simulated on `560a37a`, whose RTL differs from the
+final one only in the APB block, the link framer and packer and the optimal filter.
+`PNR_POWER_FROM` named the five layout folders of that RTL, and the run took 60 minutes beside
+the CI run, of which 16 for the four simulations. The sums below add the rows of the three
+runs. Each unit's routed netlist is read with its parasitics at the slow corner, its own clock
 tree included, and its power is reported once for every instance of the unit in the top, with
 that instance's activity from each run. Rows are summed over the instances. The clock tree
 columns are OpenSTA's clock group of each unit. The lane's units were laid out for lane 0, and
@@ -384,20 +387,20 @@ was not measured.
 | latency buffer with macros | 1 | 13.424 | 0.420 | 13.847 | 0.432 | 13.845 | 0.432 | 3.327 | 0.117 | `b9016e3` |
 | event builder with its lanes | 1 | 0.414 | 0.099 | 0.609 | 0.152 | 0.609 | 0.152 | 0.067 | 0.003 | `25d68d9` |
 | derandomizer with macros | 1 | 2.603 | 0.090 | 3.157 | 0.113 | 3.153 | 0.113 | 1.675 | 0.048 | `25d68d9` |
-| link framer with walker and packer | 1 | 0.898 | 0.049 | 0.981 | 0.054 | 1.320 | 0.073 | 0.017 | 0.001 | `fdf06a8` |
+| link framer with walker and packer | 1 | 0.871 | 0.053 | 1.301 | 0.078 | 1.746 | 0.107 | 0.024 | 0.001 | `ec5129b` |
 | trigger primitives | 1 | 0.015 | 0.003 | 0.740 | 0.129 | 0.740 | 0.129 | 0.015 | 0.003 | `b9016e3` |
-| optimal filter | 1 | 0.126 | 0.014 | 0.127 | 0.014 | 1.747 | 0.275 | 0.124 | 0.014 | `560a37a` |
-| sum of the routed instances | | 64.977 | 9.739 | 67.033 | 9.950 | 68.987 | 10.230 | 19.151 | 3.895 | |
+| optimal filter | 1 | 0.132 | 0.021 | 0.133 | 0.021 | 1.492 | 0.278 | 0.132 | 0.021 | `b3e44a4` |
+| sum of the routed instances | | 64.956 | 9.750 | 67.359 | 9.981 | 69.158 | 10.267 | 19.166 | 3.902 | |
 
-Over the routed instances every 20%-occupancy run is within 120 mW: 64.977 mW with trigger
-primitives off, 67.033 mW with them on and 68.987 mW with them and the optimal filter on, of
-which the filter draws 1.747 mW and the link framer 0.339 mW more. The idle filter, clock-gated,
-draws 0.126 mW. The PEDESTAL-mode run draws 29.5% of the run with trigger primitives off, against
+Over the routed instances every 20%-occupancy run is within 120 mW: 64.956 mW with trigger
+primitives off, 67.359 mW with them on and 69.158 mW with them and the optimal filter on, of
+which the filter draws 1.492 mW and the link framer 0.445 mW more. The idle filter, clock-gated,
+draws 0.132 mW. The PEDESTAL-mode run draws 29.5% of the run with trigger primitives off, against
 at most 45%. Every flop, clock gate, macro read port and input bit of every instance was
-annotated in all four runs. In the optimal filter the layout removed 157 flops that the
-register record keeps, bits of the products, segment sums and divider steps that are constant
-or reach no output; they are named in its mapping reports and draw no power, and removing them
-from the RTL was not done. In the event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
+annotated in all four runs. In the optimal filter the layout removed 156 flops that the
+register record keeps, bits of the divider's step registers from which no path reaches an
+output; they are named in its mapping reports and draw no power, and removing them from the RTL
+was not done. In the event builder the layout removed 8 flops that the register record keeps, `pileup_q[10]` and
 `saturated_q[10]` of builder lanes 8 to 11 (the shadow slots): each feeds only its own next
 state, so the synthesized netlist has no path from it to an output, and the layout's floorplan
 step deleted them with their gates. They are named in the event builder's mapping reports and
@@ -411,55 +414,53 @@ every instance as one net half the side of a square holding every die long (383 
 cycle), 10.917 mW with them on (2,071), 10.922 mW with them and the optimal filter on (2,072)
 and 2.077 mW in PEDESTAL mode (394), from the run on `560a37a`. The clock between units, one such
 branch for each of the 85 instances, gives 0.896 mW of wire, buffers not counted. With these
-estimates and the earlier rows of the APB block and the link framer the runs came to 76.106,
-78.915, 80.896 and 22.123 mW (29.1%); with the present rows they come to 76.353, 78.847, 80.805
-and 22.124 mW (29.0%). On the layouts and activity of `a394e41`, before the
+estimates the runs come to 76.332, 79.173, 80.976 and 22.139 mW (29.0%). On the layouts and activity of `a394e41`, before the
 optimal filter, the same target gave 64.510, 66.894 and 18.911 mW (29.3%), and 75.490, 78.292
 and 21.775 mW with the estimates.
 
 ### Size by unit
 
-Flops, cells and area of each unit from `make synth` on the final RTL (`560a37a`) (`units.txt`), summed over its copies;
-the lane units have twelve copies. The optimal filter adds 7,502 flops (4,096 of them its record
+Flops, cells and area of each unit from `make synth` on the final RTL (`ec5129b`, whose RTL differs from the last only in comments) (`units.txt`), summed over its copies;
+the lane units have twelve copies. The optimal filter adds 7,580 flops (4,096 of them its record
 buffer) and the direct OF registers 3,943, of them 3,891 in the three copies of their 1,297 bits.
 
 | Unit | Copies | Flops | Cells | Area (um2) |
 |---|---|---|---|---|
-| `top` | 1 | 0 | 23,200 | 1,880 |
-| `u_apb_regs` | 1 | 52 | 112 | 26 |
-| `u_cfg_regs` | 1 | 97 | 14,815 | 1,479 |
-| `u_cfg_regs.u_commit_ctrl` | 1 | 20 | 97 | 15 |
-| `u_cfg_regs.u_global` | 1 | 1,157 | 4,676 | 750 |
-| `u_cfg_regs.u_monitor` | 1 | 549 | 3,008 | 443 |
-| `u_cfg_regs.u_optimal_filter` | 1 | 3,943 | 16,226 | 2,606 |
-| `u_cfg_regs.u_selftest` | 1 | 4,482 | 18,251 | 2,885 |
-| `u_derandomizer` | 1 | 9,569 | 25,554 | 8,623 |
-| `u_event_builder` | 1 | 7,476 | 30,683 | 4,471 |
-| `u_input_capture` | 1 | 5,155 | 19,428 | 3,339 |
-| `u_lane` | 12 | 2,686 | 59,526 | 6,718 |
-| `u_lane.u_channel_bank` | 12 | 73,981 | 380,898 | 57,467 |
-| `u_lane.u_cut_gate` | 12 | 0 | 124 | 14 |
+| `top` | 1 | 0 | 23,778 | 1,890 |
+| `u_apb_regs` | 1 | 53 | 112 | 27 |
+| `u_cfg_regs` | 1 | 97 | 14,184 | 1,456 |
+| `u_cfg_regs.u_commit_ctrl` | 1 | 20 | 90 | 14 |
+| `u_cfg_regs.u_global` | 1 | 1,157 | 4,616 | 749 |
+| `u_cfg_regs.u_monitor` | 1 | 549 | 3,004 | 443 |
+| `u_cfg_regs.u_optimal_filter` | 1 | 3,943 | 15,986 | 2,596 |
+| `u_cfg_regs.u_selftest` | 1 | 4,482 | 18,099 | 2,877 |
+| `u_derandomizer` | 1 | 9,569 | 22,804 | 8,506 |
+| `u_event_builder` | 1 | 7,476 | 30,428 | 4,462 |
+| `u_input_capture` | 1 | 5,155 | 19,079 | 3,271 |
+| `u_lane` | 12 | 2,693 | 46,342 | 6,061 |
+| `u_lane.u_channel_bank` | 12 | 73,981 | 370,503 | 56,958 |
+| `u_lane.u_cut_gate` | 12 | 0 | 108 | 12 |
 | `u_lane.u_gate_held_gate` | 12 | 0 | 12 | 3 |
-| `u_lane.u_hit_finder` | 12 | 7,944 | 36,913 | 5,800 |
-| `u_lane.u_lane_history` | 12 | 47,568 | 152,775 | 27,463 |
-| `u_lane.u_pedestal_tracker` | 12 | 15,900 | 68,679 | 11,252 |
+| `u_lane.u_hit_finder` | 12 | 7,944 | 36,340 | 5,777 |
+| `u_lane.u_lane_history` | 12 | 47,568 | 160,482 | 27,805 |
+| `u_lane.u_pedestal_tracker` | 12 | 15,900 | 67,813 | 11,220 |
 | `u_lane.u_pending_gate` | 12 | 0 | 24 | 4 |
-| `u_lane.u_pz_filter` | 12 | 17,508 | 90,668 | 14,456 |
+| `u_lane.u_pz_filter` | 12 | 17,508 | 89,794 | 14,421 |
 | `u_lane.u_read_gate` | 12 | 0 | 12 | 3 |
 | `u_lane.u_update_gate` | 12 | 0 | 12 | 3 |
 | `u_lane.u_update_held_gate` | 12 | 0 | 12 | 3 |
-| `u_latency_buffer` | 1 | 1,863 | 10,994 | 82,095 |
-| `u_link_framer` | 1 | 577 | 5,913 | 908 |
-| `u_link_framer.u_packer` | 1 | 220 | 4,203 | 566 |
-| `u_link_framer.u_walker` | 1 | 226 | 2,178 | 270 |
-| `u_neighbor_keep` | 1 | 1,377 | 17,482 | 2,378 |
-| `u_optimal_filter` | 1 | 7,502 | 28,686 | 4,529 |
-| `u_phase_lock` | 1 | 18 | 43 | 9 |
+| `u_latency_buffer` | 1 | 1,863 | 11,163 | 82,100 |
+| `u_link_framer` | 1 | 933 | 9,020 | 1,319 |
+| `u_link_framer.u_packer` | 1 | 251 | 4,344 | 596 |
+| `u_link_framer.u_walker` | 1 | 226 | 2,179 | 267 |
+| `u_neighbor_keep` | 1 | 1,377 | 17,166 | 2,384 |
+| `u_optimal_filter` | 1 | 7,580 | 28,675 | 4,569 |
+| `u_phase_lock` | 1 | 18 | 35 | 9 |
 | `u_reset_sync` | 1 | 2 | 3 | 1 |
-| `u_self_test` | 1 | 224 | 1,805 | 284 |
-| `u_trigger_primitive` | 1 | 731 | 3,545 | 507 |
-| `u_trigger_timing` | 1 | 2,406 | 6,595 | 1,191 |
-| total | | 213,233 | 1,027,152 | 242,443 |
+| `u_self_test` | 1 | 224 | 1,778 | 278 |
+| `u_trigger_primitive` | 1 | 731 | 3,574 | 508 |
+| `u_trigger_timing` | 1 | 2,406 | 7,175 | 1,210 |
+| total | | 213,706 | 1,008,746 | 241,801 |
 
 ### Layout by unit
 
@@ -501,11 +502,13 @@ below.
 
 The table below is printed by `make pnr-report` from the reports of `make pnr UNIT=NAME` for
 each unit. Every unit was laid out again on the final RTL of its files and the package, so that
-no layout or equivalence check is of an older package. The link packer and the link framer that
-holds it were laid out on `fdf06a8`, after the packer's accumulator grew to four words, and the
-APB block on `37cbe88`, after it took an access phase held through reset. Each of these commits
-differs from the final RTL only in the other unit's file, and each closed on its first layout.
-The optimal filter was laid out on `560a37a`. The units whose files or package types changed with it (the link framer and walker,
+no layout or equivalence check is of an older package. The link framer, with its flag section
+formed ahead, was laid out on `ec5129b` and the optimal filter, with its product tree, on
+`b3e44a4`, whose filter file is the same. The link packer was laid out on `fdf06a8`, after its
+accumulator grew to four words, and the APB block on `37cbe88`, after it took an access phase
+held through reset. The final RTL differs from each of these commits only in the files of the
+other units laid out here and in comments of the optimal filter, and each closed on its first
+layout. The optimal filter was first laid out on `560a37a`. The units whose files or package types changed with it (the link framer and walker,
 trigger timing, event builder, derandomizer, configuration registers, global registers and
 monitor) were laid out on `25d68d9`, whose RTL differs from the final one only in the optimal
 filter. Each closed on its first layout, and the optimal filter also on its layout of
@@ -530,7 +533,7 @@ stopped 19 ps short on its estimated wires and the routed lane missed by 0.6 ps 
 | `dky_self_test` | 3516 | 0 | 394 | 56.9 | 467.7 | 43.1 | 664.8 | 15.2 | 12 (0.3%) | 0 | 0 | 0 | 1 / 24 | 0.095 | pass | yes | 5be5df1 |
 | `dky_monitor` | 4100 | 0 | 509 | 46.8 | 513.3 | 13.1 | 936.7 | 17.2 | 42 (1.0%) | 0 | 0 | 0 | 21 / 31 | 0.461 | pass | yes | 25d68d9 |
 | `dky_cfg_global` | 7585 | 0 | 989 | 43.6 | 328.3 | 34.5 | 551.8 | 20.0 | 14 (0.2%) | 0 | 0 | 0 | 5 / 36 | 0.390 | pass | yes | 25d68d9 |
-| `dky_link_framer` | 8850 | 0 | 1119 | 45.2 | 83.0 | 23.9 | 259.9 | 18.7 | 5 (0.1%) | 0 | 0 | 0 | 1 / 20 | 6.186 | pass | yes | fdf06a8 |
+| `dky_link_framer` | 12252 | 0 | 1552 | 44.2 | 90.5 | 35.9 | 264.2 | 13.7 | 5 (0.0%) | 0 | 0 | 0 | 1 / 19 | 7.465 | pass | yes | ec5129b |
 | `dky_trigger_timing` | 9487 | 0 | 1449 | 43.6 | 336.0 | 38.0 | 545.3 | 10.6 | 78 (0.8%) | 0 | 0 | 0 | 1 / 22 | 1.495 | pass | yes | 25d68d9 |
 | `dky_neighbor_keep` | 22108 | 0 | 2633 | 44.4 | 421.8 | 43.3 | 756.3 | 11.1 | 220 (1.0%) | 0 | 0 | 0 | 31 / 38 | 1.203 | pass | yes | a394e41 |
 | `dky_cfg_selftest` | 29009 | 0 | 3783 | 43.1 | 250.6 | 33.8 | 514.0 | 17.1 | 0 (0.0%) | 0 | 0 | 0 | 5 / 31 | 1.758 | pass | yes | b9016e3 |
@@ -541,7 +544,7 @@ stopped 19 ps short on its estimated wires and the routed lane missed by 0.6 ps 
 | `dky_latency_buffer` | 35209 | 24 | 84120 | 50.8 | 279.4 | 75.0 | 576.8 | 24.1 | 5464 (15.5%) | 0 | 0 | 0 | 15 / 23 | 12.179 | pass | yes | b9016e3 |
 | `dky_derandomizer` | 43289 | 12 | 10186 | 42.3 | 566.4 | 22.2 | 962.3 | 12.4 | 1134 (2.6%) | 0 | 0 | 0 | 14 / 27 | 25.607 | pass | yes | 25d68d9 |
 | `dky_trigger_primitive` | 4327 | 0 | 552 | 43.8 | 349.9 | 15.5 | 655.8 | 9.9 | 7 (0.2%) | 0 | 0 | 0 | 2 / 24 | 0.163 | pass | yes | b9016e3 |
-| `dky_optimal_filter` | 50839 | 0 | 6510 | 43.1 | 270.0 | 49.9 | 822.6 | 10.2 | 69 (0.1%) | 0 | 0 | 0 | 9 / 24 | 2.614 | pass | yes | 560a37a |
+| `dky_optimal_filter` | 51300 | 0 | 6571 | 43.1 | 258.6 | 32.9 | 820.3 | 9.8 | 69 (0.1%) | 0 | 0 | 0 | 9 / 27 | 3.320 | pass | yes | b3e44a4 |
 
 - Cells are the standard cells of the routed unit, with taps and the buffers added by layout,
   without fillers. Utilization is that of the core.
@@ -650,7 +653,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column was written as 167 cover points in the bound checkers and now names 232, and `make coverage` counts each from the coverage data; the optimal-filter checker holds four covergroups. `of_two_records` (two records closed in one cycle) is reached only at `W` = 1 with two adjacent shipped channels, by `of_windows` and the random configurations. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
 | Time of CI | `.ci/run` on a clean clone of `f1e0369` took 29.2 minutes of wall time on the 8-core build machine, beside the whole-chip synthesis and the netlist tests (load average 8 to 24), and about 12,630 s of processor time: the tests in the simulator with lint and elaboration 7,959 s (1,571 s of wall time), the coverage run 3,492 s (937 s), the mutants 1,133 s and the proofs 52 s. On a 2-core machine that is about 105 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `f687491`, with the optimal filter, took 47.7 minutes of wall time on the 8-core build machine, beside the routed power run and a plain Verilator run (load average about 20), and about 15,330 s of processor time: the tests in the simulator with lint and elaboration 10,263 s (2,614 s of wall time), the coverage run 3,786 s (1,267 s), the mutants 1,242 s and the proofs 39 s. On a 2-core machine that is about 128 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `ab969f8` took 43 minutes of wall time on the 8-core build machine, beside layout and power runs, and about 11,500 s of processor time in its four parts: the tests in the simulator with lint and elaboration 6,972 s (2,284 s of wall time), the coverage run 3,163 s, the mutants 1,316 s and the proofs 37 s. On a 2-core machine that is about 96 minutes, estimated from the processor time and not measured. Earlier: `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
-| Synthesis and power of the synthesized netlist | `make synth` on the final RTL misses setup by 37.4 ps at 5 ends in the optimal filter's product stage, whose tap registers each drive 31 loads through one inverter; the synthesis tool's estimate of the layout meets with 22 ps. On `560a37a`, whose RTL differs only in the APB block and the link packer, the same target met with 11.9 ps and 24,180 more cells, so the miss comes from the synthesis of an unchanged unit. The routed filter meets setup with 270.0 ps at WC. Splitting the fan-out of the tap registers in the RTL would mend it and needs the filter laid out again, which was not done. `make netlist-test` passed on the netlist of the final RTL (`e2e_basic` seed 1 with 118 frames, and the reset bench). `make power` (power of the synthesized netlist) was not run with the optimal filter; its last run is of `a394e41`. The routed power of every unit is measured on its final RTL (`make pnr-power`). On `a394e41`, `make synth`, `make power` and `make netlist-test` were run. The synthesized netlist meets setup before repair with 51.7 ps, and the synthesis tool's own estimate of the layout only with 6 ps. One commit earlier, with two one-line enables fewer, the same target gave 119.7 ps with its worst end elsewhere, so the figure moves by tens of picoseconds from one synthesis to the next. These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
+| Synthesis and power of the synthesized netlist | `make synth` on the final RTL meets 2272 ps with 35.6 ps and no failing end, and the synthesis tool's own estimate of the layout only with 7 ps, on a path from the link walker's queue read pointer to the packer's fill count. The figure moves by tens of picoseconds from one synthesis to the next (118.4 ps with the present optimal filter and the earlier framer, 51.7 ps and 119.7 ps on two commits before the optimal filter that differ in two one-line enables). `make netlist-test` passed on the netlist of the final RTL (`e2e_basic` seed 1 with 118 frames, and the reset bench). `make power` (power of the synthesized netlist) was not run with the optimal filter; its last run is of `a394e41`. The routed power of every unit is measured on its final RTL (`make pnr-power`). These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
 | Edge selects at a commit met by a cut | When a realigning strobe falls at phase 0 of P(B + 2) of a commit, H(B) goes out on the edge outputs with the edge selects active for crossing B - 1, because the copy of the new selects lands after the cycle that reads them. This is a rule of the design, tested on the three shipped builds by `realign_edge_commit` with a commit to selects of slot-0 channels and one back to the tower map's. |
@@ -678,6 +681,6 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Proof of m98 | m98 is proved equivalent on the trigger timing with its twelve lanes, 128 crossings of latency and an accept queue of two entries, not the default 16; the argument does not depend on the depth. A proof at fewer lanes fails for a reason of its own: the queue storage has no reset, and synthesis ties the storage bits of absent lanes to 0 while the reference leaves them free (`dv/mutants/README.rst`). |
 | Synthesis of the configuration registers alone | `make pnr-synth UNIT=dky_cfg_regs` reports -206.8 ps before layout on the final RTL (-345.6 ps on the RTL before the optimal filter), from ports that the unit constraints take at 0.4 of the period through the group loads and the sum of corrections. The routed unit meets setup with 132.5 ps at WC, and the whole-chip synthesis has no failing end. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
-| Link rate in the flag section of sparse events | The flag section is formed from one group of 16 channels a cycle, whether or not the group ships a channel, so with ready on 8 of 11 cycles an event that ships few channels leaves some ready cycles without a word between its bitmap and its payload, as the interface specification states (Frame format). A probe outside the suite on the default build saw 4 of 32 ready cycles without a word at `W` = 5 and 5% occupancy, 3 of 20 at `W` = 1 and 15%, and 3 of 110 at `W` = 8 and 20%. The minimum build was not probed. `link_rate` uses keep-all events only, at one alignment of the ready pattern to the crossing period and with `W` = 2 to 8; the same probe found no ready cycle without a word for keep-all events at every `W` from 1 to 8 and each of the 11 alignments on the minimum build, and at some of them on the default build. |
+| Link rate where shipped channels share a lane | A lane's prefetcher reads one item a cycle from its memory, so where two shipped channels that follow each other in the payload sit in one lane the payload can fall to one item (14 bits) a cycle, below the 23.3 bits a cycle of ready on 8 of 11, as the interface specification states (Frame format). The smallest case seen is an event stored whole on the default build with `W` = 8 and channels 0, 12 and 24 (all of lane 0): 1 of 20 ready cycles from H0 to the last payload word without a word. With `W` = 3 and the 11 channels of lane 0 it was 3 of 26. A probe outside the suite on the default build, with the tower map and pulses on 0.4% of the channels, saw 1 such cycle in 4,182, in the one frame of 80 whose shipped channels 52 and 64 (lane 4) follow each other. Raising the rate would need a derandomizer memory that gives two items a read. |
 | Limits of the APB tests | `apb_held_reset` starts the reset in the first access cycle of a global register and the second of a channel register, with `test_mode` low, and in the first cycle after reset checks only that `apb_pready` is low. The APB checker holds `apb_pwrite`, `apb_paddr` and, in a write, `apb_pwdata` and `apb_pstrb` through wait states, but not `apb_pprot`, which the block ignores and the checker does not take. |
 | Lane clock after a cut | The input capture checker asks the lane clock to run 10 cycles past the lane's last load and through a whole period after it, from a cycle-by-cycle reading of the lane pipeline that a probe outside the suite confirmed at every phase of the five periods after the feed stops. After a realigning strobe in the second period after the feed stops, the hit finder's clear of its over run, set up by the strobe's flush, waits for the next lane clock edge; that no sample reaches the finder before that edge is argued in the microarchitecture notes and not asserted by a checker. `realign_off` and `realign_off_sweep` check the updates that the cut leaves unmade against the specification's table, but not the rule for the second of two close updates at phases 1 and 2. |
