@@ -303,8 +303,13 @@ Status is "written" for a test in ``dv/tests/tests.list`` and "planned" otherwis
        or the last channel alone, the last group of 16, every channel without keep-all, and no
        channel, each at ``W`` = 1, 2 and 8; keep-all at ``W`` = 1; records-only frames of four
        of these sets, measured from H0 to the last flag word (the last bitmap word with no
-       channel). The model's shipped set must be the pulsed set. Default, minimum and partial
-       builds
+       channel). Then, without OF, 3, 5 or 7 channels in each block of 32, so that every block
+       after the first starts its flags inside a word: all saturated, every other one
+       saturated, and with ``PILEUP.WINDOW`` = 1 one in three saturated and piled up and one
+       in three piled up alone, each at ``W`` = 1, 2 and 8. No two of their channels follow each other in one lane.
+       The model's shipped set must be the pulsed set, and each of these frames must have a
+       set flag in every block, and pile-up exactly where it was drawn. Default, minimum and
+       partial builds
 
        The test counts the ready cycles and those without a word, per frame and per build.
    * - Readout windows W = 1 to 8 with every offset

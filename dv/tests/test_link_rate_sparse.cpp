@@ -19,6 +19,7 @@ constexpr int LATENCY = 16;
 constexpr int STORE_CROSSINGS = 60;      // link held not ready after the L1A
 constexpr int TRIGGER_LEAD = 18;         // crossings from the first undrawn one to the L1A
 constexpr uint64_t FRAME_LIMIT = 20000;  // cycles from the first ready cycle to the last word
+constexpr uint32_t PILEUP_STEP = 1000;
 constexpr uint16_t PATTERNS[] = {rate::LOW_8_9_10, rate::LOW_3_7_10, rate::LOW_1_5_8, rate::LOW_0_1_6};
 
 uint32_t window_value(int window, int offset, bool keep_all) {
@@ -93,6 +94,7 @@ struct Shape {
   std::string name;
   std::vector<int> channels;
   std::vector<int> saturating;
+  std::vector<int> piled;  // pile-up without saturation, once PILEUP.WINDOW is 1
 };
 
 std::vector<Shape> shapes(const dky::Params& params) {
@@ -111,12 +113,44 @@ std::vector<Shape> shapes(const dky::Params& params) {
           {"no channel", {}, {}}};
 }
 
+// FLAG SHAPES
+// An odd number of channels in each block of 32, so that every block after the first starts
+// its flags inside a word. Successive channels are 1 to 14 apart, never a multiple of 4, 10
+// or 12, so no two of them follow each other in one lane on any build.
+Shape block_shape(const dky::Params& params, const std::string& name, const std::vector<int>& offsets) {
+  Shape shape{name, {}, {}, {}};
+  for (int block = 0; 32 * block < params.channels; block++)
+    for (int offset : offsets)
+      if (32 * block + offset < params.channels) shape.channels.push_back(32 * block + offset);
+  return shape;
+}
+
+std::vector<Shape> flag_shapes(const dky::Params& params) {
+  Shape saturated = block_shape(params, "3 channels a block, all saturated", {0, 9, 18});
+  saturated.saturating = saturated.channels;
+
+  Shape alternate = block_shape(params, "5 channels a block, every other one saturated", {3, 10, 17, 24, 29});
+  for (size_t i = 1; i < alternate.channels.size(); i += 2) alternate.saturating.push_back(alternate.channels[i]);
+
+  Shape piled = block_shape(params, "7 channels a block, saturated, piled up or neither", {1, 6, 11, 16, 21, 26, 27});
+  for (size_t i = 0; i < piled.channels.size(); i++) {
+    if (i % 3 == 0) piled.saturating.push_back(piled.channels[i]);
+    if (i % 3 == 1) piled.piled.push_back(piled.channels[i]);
+  }
+  return {saturated, alternate, piled};
+}
+
+// A pulse of 4000 counts rises by more than PILEUP.STEP in both of its first two crossings,
+// so with PILEUP.WINDOW at 1 it flags pile-up at its peak. A saturating pulse does the same.
+double amplitude(const Shape& shape, int channel) {
+  auto has = [channel](const std::vector<int>& list) { return std::count(list.begin(), list.end(), channel) > 0; };
+  if (has(shape.saturating)) return 17000;
+  return has(shape.piled) ? 4000 : 300;
+}
+
 // A pulse peaks one crossing after its start, so the hits are at t0
 void pulse_shape(Bench& bench, const Shape& shape, int64_t t0) {
-  for (int channel : shape.channels) {
-    const bool saturating = std::count(shape.saturating.begin(), shape.saturating.end(), channel) > 0;
-    bench.adc.add_pulse(channel, t0 - 1, saturating ? 17000 : 300);
-  }
+  for (int channel : shape.channels) bench.adc.add_pulse(channel, t0 - 1, amplitude(shape, channel));
 }
 
 // With the map empty only the pulsed channels may ship, so a shape that the model does not
@@ -129,6 +163,26 @@ void check_shapes(Bench& bench, const std::vector<std::vector<int>>& drawn) {
     if (shipped != drawn[f])
       bench.error("stimulus: frame " + std::to_string(f) + " ships " + std::to_string(shipped.size()) +
                   " channels in the model, not the " + std::to_string(drawn[f].size()) + " of its shape");
+  }
+}
+
+// A flag shape whose model frame lacks a set flag in a block, or pile-up where it was drawn,
+// is a fault of the stimulus
+void check_flags(Bench& bench, const std::vector<const Shape*>& sent) {
+  const auto& events = bench.model.events;
+  for (size_t f = 0; f < sent.size() && f < events.size(); f++) {
+    if (!sent[f]) continue;
+    std::vector<bool> flagged(size_t(bench.params.bitmap_words()), false);
+    bool piled = false;
+    for (const auto& channel : events[f].shipped) {
+      if (channel.saturated || channel.pileup) flagged[size_t(channel.channel / 32)] = true;
+      piled = piled || channel.pileup;
+    }
+    const std::string frame = "stimulus: frame " + std::to_string(f) + " of " + sent[f]->name;
+    if (std::count(flagged.begin(), flagged.end(), false) > 0)
+      bench.error(frame + " has a block without a set flag in the model");
+    if (piled != !sent[f]->piled.empty())
+      bench.error(frame + (piled ? " has" : " has no") + " pile-up in the model");
   }
 }
 
@@ -178,8 +232,9 @@ DKY_TEST(link_rate_sparse) {
 // Shipped sets that load the flag section and payload at their edges: one channel in each group
 // of 16 (half of them saturated), the first or last channel alone, the last group of 16, every
 // channel without keep-all, and no channel, each at W = 1, 2 and 8. Then keep-all at W = 1, and
-// records-only frames, measured up to their last flag or bitmap word. The map is empty, so
-// exactly the pulsed channels ship.
+// records-only frames, measured up to their last flag or bitmap word. Last, without OF, shapes
+// with 3, 5 or 7 channels in each block of 32 whose flags are set in every block, the last one
+// with pile-up, at W = 1, 2 and 8. The map is empty, so exactly the pulsed channels ship.
 DKY_TEST(link_rate_shapes) {
   bench.budget = 300000;
   rate::RateLink link(bench);
@@ -189,14 +244,17 @@ DKY_TEST(link_rate_shapes) {
   const std::vector<Shape> all = shapes(bench.params);
   std::vector<std::string> labels;
   std::vector<std::vector<int>> drawn;
+  std::vector<const Shape*> flag_sent;
   int event = 0;
-  auto send = [&](const Shape& shape, int window, const std::string& mode, const std::vector<int>& shipped) {
+  auto send = [&](const Shape& shape, int window, const std::string& mode, const std::vector<int>& shipped,
+                  bool flags = false) {
     const int64_t trigger = place_trigger(bench);
     pulse_shape(bench, shape, trigger - LATENCY);
     const Readout out = readout(event++);
     read_event(bench, link, trigger, out);
     labels.push_back(shape.name + ", W = " + std::to_string(window) + mode + ", " + readout_name(out));
     drawn.push_back(shipped);
+    flag_sent.push_back(flags ? &shape : nullptr);
   };
 
   for (int window : {1, 2, 8}) {
@@ -216,8 +274,20 @@ DKY_TEST(link_rate_shapes) {
       send(all[s], window, ", records-only", all[s].channels);
   }
 
+  // FLAGS IN EVERY BLOCK
+  bench.of_control(false, false);
+  const std::vector<Shape> flagged = flag_shapes(bench.params);
+  for (const Shape& shape : flagged) {
+    if (!shape.piled.empty()) review::commit_value(bench, reg::PILEUP, PILEUP_STEP | 1 << 16);
+    for (int window : {1, 2, 8}) {
+      review::commit_value(bench, reg::WINDOW, window_value(window, window / 2, false));
+      for (int repeat = 0; repeat < 2; repeat++) send(shape, window, "", shape.channels, true);
+    }
+  }
+
   bench.ready_pattern = dky::READY_ALWAYS;
   review::finish(bench, LATENCY);
   check_shapes(bench, drawn);
+  check_flags(bench, flag_sent);
   rate::check_rate(bench, link, labels, "link rate shapes");
 }
