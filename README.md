@@ -196,8 +196,8 @@ channels, 8 neighbours, 256 crossings, with unused slots between the physics and
 clock gate, loops, and undriven or multiply driven nets. `make test` runs the unit testbenches
 under `dv/unit/` and the top-level tests of `dv/tests/tests.list` in the simulator, with
 assertions on and a random initial state. There are seven unit runs of six benches (the pedestal
-bench runs twice) and 353 top-level runs of 137 tests (130 on the default build, 139 on the
-minimum build, 76 on the partial build and 8 on the fault-injection build), 360 runs in all. The target
+bench runs twice) and 359 top-level runs of 139 tests (132 on the default build, 141 on the
+minimum build, 78 on the partial build and 8 on the fault-injection build), 366 runs in all. The target
 ends with a line `test: N passed, N failed`. The runs that fail for a listed reason are counted
 apart and named in `dv/tests/known_issues.list`. `make coverage` runs the same suite in plain
 Verilator, the second simulator, with line, branch and cover-point coverage. It fails below 90%
@@ -252,6 +252,8 @@ the long runs among them. The layout tables name the RTL of each row.
 | Optimal-filter records within one LSB of a double-precision computation from their own shipped samples (`A = sum a x / 4096`, `tau = 256 F / A`), 20% occupancy, amplitudes 10 to 6,000 counts with saturating pile-up, four sets on random channels | energy: 5,901 of 5,901 records (100%), largest error 0.500 LSB; time: 2,850 of 2,850 valid and unclamped times (100%), largest error 0.500 LSB, and 42 valid times clamped; every record also equal to the model's, bit for bit, on `560a37a` | at least 99.9% of records within one LSB of each field | `of_precision` |
 | Truncated events with the optimal filter on (samples and records), Poisson triggers at 1 MHz, 30% kept occupancy, ready on 8 of 11 cycles | 0 of the 120 frames of the measured part, every one with its OF section, peak derandomizer fill 102 items of 256, and of its 120 L1As 120 accepted and none rejected; as in `throughput`, the run's first 20 frames, before its counters are cleared, are not counted and were truncated | none truncated | `of_throughput` |
 | Ready cycles without a word from H0 to the last payload word, keep-all events stored whole before H0, ready on 8 of 11 cycles, `W` = 2 to 8 without and with OF records | 0 of 4,130 on the default build, 0 of 1,064 on the minimum build and 0 of 3,264 on the partial build, 14 frames each, every frame equal to the model's. | none (interface specification, Frame format) | `link_rate` |
+| Ready cycles without a word from H0 to the last payload word (to the last bitmap or flag word without a payload), events that ship some of the channels, stored whole before H0, left, right and plus or minus 4 neighbours, pulses on 0.2% to 5% of the channels, `W` = 1 to 8 without and with OF records and records-only, four fixed sets of eight ready cycles in 11 at each alignment | 0 of 2,915 on the default build, 0 of 934 on the minimum build and 0 of 2,176 on the partial build, 48 frames each, every frame equal to the model's. The framer with the flag section of 16 channels a cycle gave 108 of 2,975 and 89 of 2,277 on the default and partial builds | none (interface specification, Frame format) | `link_rate_sparse` |
+| The same, for chosen channel sets: one channel in each group of 16, the first or last channel alone, the last group of 16, every channel, keep-all at `W` = 1, none, records-only, and 3, 5 or 7 channels in each block of 32 with saturated and pile-up flags | 0 of 2,787 on the default build, 0 of 1,029 on the minimum build and 0 of 2,243 on the partial build, 68 frames each, every frame equal to the model's | none (interface specification, Frame format) | `link_rate_shapes` |
 | Frame volume with the optimal filter, 20% occupancy, `W` = 5, against the unsuppressed readout (every channel, every sample) | records-only 39.3 words an event, 13.2% of the 297 words of unsuppressed readout; OF with samples 102.4 words (34.5%); OF off 78.8 words (26.5%). On the minimum build 18.2%, 33.5% and 26.4% of 78 words | report | `of_volume` |
 | Bias and RMS of the optimal-filter energy and time against the injected amplitude and phase, baseline-free sets derived by the harness, baselines drifting by 20 counts | at phase 0, `A` within 0.14 counts of the amplitude with 1.52 to 1.59 counts RMS (1.573 expected from the noise), `tau` RMS 1.234 ns at 50 counts, 0.321 ns at 200 and 0.063 ns at 1,000; away from phase 0 the first-order filter is biased (table below) | report | `of_resolution` |
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
