@@ -267,7 +267,7 @@ the long runs among them. The layout tables name the RTL of each row.
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass on the netlist of the final RTL, 0 errors, and on that of `560a37a`. Before it, pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 1,008,746 cells, 213,706 registers, 1,707 clock gates, 241,801 um2 on the final RTL; 1,002,972 cells, 213,267 registers, 241,132 um2 before the present framer and filter; 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on `560a37a`, with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 35.6 ps on the final RTL, no failing end, worst path 26 cells from the link walker's queue read pointer to the packer's fill count; the synthesis tool's estimate of the layout meets 2272 ps with 7 ps. 118.4 ps with the present optimal filter and the earlier framer. -37.4 ps at 5 ends in the optimal filter's product stage before it. 11.9 ps on `560a37a`, no failing end; the synthesis tool's estimate of the layout meets 2272 ps with 46 ps, its latest path from a latency-buffer macro's read data to the buffer's uncorrectable flag. The first synthesis with the optimal filter (`25d68d9`) missed by 59.0 ps at 5 ends, all in the filter's segment add, from the valid and last flops through the pair decision that selects every bit of the add; the decision now leaves a flop of its own (`560a37a`). The unit's own synthesis had met 2272 ps with 67.7 ps on `25d68d9`, so the figure depends on the whole-chip run. 51.7 ps on `a394e41`, no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 11 of 11 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32 and 128 channels, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 51 s of processor time and 31 s of wall time in the CI run on `f1e0369`; the longest task took 39 s of processor time when run alone | all | `make formal` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 12 of 12 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32, 100 and 128 channels with its flag buffer whole whenever the flag section runs, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 51 s of processor time and 31 s of wall time in the CI run on `f1e0369`; the longest task took 39 s of processor time when run alone | all | `make formal` |
 | Deliberate one-line faults (mutants) | 100 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs, m76 to m85 from that of the trigger primitives and m86 to m104 from that of the optimal filter (six in the filter, five in its registers, eight on the changed lines of other units). The CI run on `f1e0369` gave 86 killed, 12 proved equivalent (m98 among them, on the trigger timing at reduced queue depth) and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 1,133 s of processor time and 170 s of wall time. Rows m09 and m19 follow their lines of the link packer and the APB block to their new places. On `ab969f8`, 81 rows: 68 killed, 11 proved, 2 waived. Lines that moved with the registered boundary inputs and the history's written flags are followed in the table, and m67, m69 and m75 are now killed first by the history checker's new assertion. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Optimal-filter resolution
