@@ -440,7 +440,6 @@ module dky_link_framer
   end
 
   assign flag_all = (SECTION_WORDS * LINK_W)'(flag_buffer_q);
-  // The buffer is formed before the section starts, and the wait for it only guards that
   assign frame_in_flags = (frame_state_q == FRAME_FLAGS);
   assign flag_push = frame_in_flags && packer_room && flag_formed_q;
 
