@@ -606,8 +606,10 @@ Readout
   register after each step. A word is written whole when the offset first reaches it and later
   blocks OR into it, so its padding needs no clear. The buffer is whole in cycle ``3 +
   FLAG_BLOCKS`` after the load, and the first flag word can be pushed in cycle ``4 +
-  BITMAP_WORDS`` at the earliest. The two counts are equal at every size, so the section pushes a
-  word in every cycle in which the packer has room. At 16 channels a cycle the buffer would be
+  BITMAP_WORDS`` at the earliest. The two counts are equal at every size, so the buffer is whole
+  exactly one cycle before the section can start and the section pushes a word in every cycle in
+  which the packer has room. A register added to the pick, close-up or placement would make the
+  section wait, and the checker's ``flags_formed_in_section`` would fire. At 16 channels a cycle the buffer would be
   whole only in cycle 11 at 128 channels, and the first flag word can be due in cycle 8.
 - The packer shifts each chunk in below the bits it holds, in an accumulator of four words, and
   takes a chunk while it holds fewer than three words. A whole word leaves for the output buffer
