@@ -509,7 +509,7 @@ formed ahead, was laid out on `ec5129b` and the optimal filter, with its product
 `b3e44a4`, whose filter file is the same. The link packer was laid out on `fdf06a8`, after its
 accumulator grew to four words, and the APB block on `37cbe88`, after it took an access phase
 held through reset. The final RTL differs from each of these commits only in the files of the
-other units laid out here and in comments of the optimal filter, and each closed on its first
+other units laid out here and in comments of the framer and the optimal filter, and each closed on its first
 layout. The optimal filter was first laid out on `560a37a`. The units whose files or package types changed with it (the link framer and walker,
 trigger timing, event builder, derandomizer, configuration registers, global registers and
 monitor) were laid out on `25d68d9`, whose RTL differs from the final one only in the optimal
@@ -684,5 +684,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Synthesis of the configuration registers alone | `make pnr-synth UNIT=dky_cfg_regs` reports -206.8 ps before layout on the final RTL (-345.6 ps on the RTL before the optimal filter), from ports that the unit constraints take at 0.4 of the period through the group loads and the sum of corrections. The routed unit meets setup with 132.5 ps at WC, and the whole-chip synthesis has no failing end. |
 | Mutant baselines taken from `make test` | `make mutants` takes the unmodified run of a named test from the results of `make test` where the same run passed there with the same digest of sources and simulator settings. The digest does not hold the simulator's version, so a results folder left by another version of the simulator with the same sources would be reused. |
 | Link rate where shipped channels share a lane | A lane's prefetcher reads one item a cycle from its memory, so where two shipped channels that follow each other in the payload sit in one lane the payload can fall to one item (14 bits) a cycle, below the 23.3 bits a cycle of ready on 8 of 11, as the interface specification states (Frame format). The smallest case seen is an event stored whole on the default build with `W` = 8 and channels 0, 12 and 24 (all of lane 0): 1 of 20 ready cycles from H0 to the last payload word without a word. With `W` = 3 and the 11 channels of lane 0 it was 3 of 26. A probe outside the suite on the default build, with the tower map and pulses on 0.4% of the channels, saw 1 such cycle in 4,182, in the one frame of 80 whose shipped channels 52 and 64 (lane 4) follow each other. Raising the rate would need a derandomizer memory that gives two items a read. |
+| Limits of the flag-section checks | The framer checker and its proof assert that the flag buffer is whole and holds two bits a shipped channel whenever the flag section runs, not the content of its words, which the scoreboard checks against the model in every frame of the top-level tests. The minimum build has one flag block, so a fault in how a later block joins a word can only show on the default and partial builds (`link_rate_shapes`, mutant m112). The buffer is whole exactly one cycle before the section can start, so the margin is that one cycle at every size. The flag section's word index is three bits wide, which holds the eight flag words of 128 channels and no more; no elaboration check guards a larger build. In a frame that ships no channel the last block still loads the last-word index, which nothing reads. |
+| Unread flops of the optimal filter's divider | The layout of the optimal filter removed 156 flops of the divider's step registers from which no path reaches an output, with their gates (355 cells in all). They draw no power in the routed unit, and the RTL keeps them. |
 | Limits of the APB tests | `apb_held_reset` starts the reset in the first access cycle of a global register and the second of a channel register, with `test_mode` low, and in the first cycle after reset checks only that `apb_pready` is low. The APB checker holds `apb_pwrite`, `apb_paddr` and, in a write, `apb_pwdata` and `apb_pstrb` through wait states, but not `apb_pprot`, which the block ignores and the checker does not take. |
 | Lane clock after a cut | The input capture checker asks the lane clock to run 10 cycles past the lane's last load and through a whole period after it, from a cycle-by-cycle reading of the lane pipeline that a probe outside the suite confirmed at every phase of the five periods after the feed stops. After a realigning strobe in the second period after the feed stops, the hit finder's clear of its over run, set up by the strobe's flush, waits for the next lane clock edge; that no sample reaches the finder before that edge is argued in the microarchitecture notes and not asserted by a checker. `realign_off` and `realign_off_sweep` check the updates that the cut leaves unmade against the specification's table, but not the rule for the second of two close updates at phases 1 and 2. |
