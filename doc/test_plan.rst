@@ -1395,7 +1395,7 @@ Verilator places its points in procedural code only, so ``dky_top``, the RAM and
 wrappers and the two packages, which hold instances, continuous assignments and types, have
 no points and are named apart in the summary.
 
-The table below is from the CI run on the final tree (``f1e0369``), over the 353 top-level runs
+The table below is from the CI run on the final tree (``d5da51f``), over the 359 top-level runs
 of the four builds in the test list and the seven unit runs. Earlier runs
 are described after the table. The release's CI run, over 201 top-level runs, hit 2,719 of
 2,730 lines (99.6%) and 781 of 796 branches (98.1%), with the lines of the excluded functions
@@ -1457,8 +1457,8 @@ two listed known issues.
      - 85 of 85 (100.0%)
      - 34 of 34 (100.0%)
    * - ``dky_link_framer``
-     - 258 of 260 (99.2%)
-     - 62 of 62 (100.0%)
+     - 316 of 318 (99.4%)
+     - 74 of 74 (100.0%)
    * - ``dky_link_packer``
      - 67 of 67 (100.0%)
      - 22 of 22 (100.0%)
@@ -1472,8 +1472,8 @@ two listed known issues.
      - 122 of 122 (100.0%)
      - 42 of 42 (100.0%)
    * - ``dky_optimal_filter``
-     - 277 of 277 (100.0%)
-     - 64 of 64 (100.0%)
+     - 303 of 303 (100.0%)
+     - 70 of 70 (100.0%)
    * - ``dky_pedestal_tracker``
      - 255 of 256 (99.6%)
      - 63 of 64 (98.4%)
@@ -1606,9 +1606,12 @@ are the body of ``set_word_width``, a constant function that sizes the ``OF_SET`
 elaboration and is not yet named in ``dv/coverage_exclusions.list``, so it counts as missed.
 The lowest file by branches is ``dky_lane_history`` at 96.0%.
 
-In the CI run on ``f1e0369`` (358 top-level and unit runs passed, the two listed known issues
-failing as listed) ``make coverage`` hit 3,584 of 3,608 lines (99.3%) and 1,002 of 1,010
-branches (99.2%), and all 232 cover points, with the same lowest files. The APB block's first
+In the CI run on ``d5da51f`` (364 top-level and unit runs passed, the two listed known issues
+failing as listed) ``make coverage`` hit 3,668 of 3,692 lines (99.3%) and 1,020 of 1,028
+branches (99.2%), and all 232 cover points, with the same lowest files. The link framer's flag
+buffer and close-up and the optimal filter's product tree are hit in every line and branch; the
+framer's two missed lines are its unreachable default state. In the CI run on ``f1e0369`` (358
+runs) it hit 3,584 of 3,608 lines and 1,002 of 1,010 branches. The APB block's first
 cycle after reset and the link packer's four-word accumulator are hit in every line and branch.
 
 Netlist tests

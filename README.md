@@ -227,10 +227,8 @@ The tools behind each step are listed in the tools notes in `tools/`.
 
 Only what was measured is listed, with the target or test that measured it. Each row names the
 RTL or the run that measured it. The coverage, formal and mutant rows and the run counts are
-from one run of `.ci/run` on a clean clone of `f1e0369`, the final RTL. The commits after it
-change documents only, but for `a0c286f`, which replaces five copies of the byte-lane mask of a
-write in the model and tests by one helper and was run in the tests that use it, not in
-`.ci/run`. The
+from one run of `.ci/run` on a clean clone of `d5da51f`, the final RTL. The commits after it
+change documents only. The
 simulation figures come from `make test` (the test named in the last column); the synthesis
 figures from `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). Rows
 that name the release RTL (`290a1ce`) or the pedestal-run RTL (`397fd81`, `495430c`) were not
@@ -257,7 +255,7 @@ the long runs among them. The layout tables name the RTL of each row.
 | Frame volume with the optimal filter, 20% occupancy, `W` = 5, against the unsuppressed readout (every channel, every sample) | records-only 39.3 words an event, 13.2% of the 297 words of unsuppressed readout; OF with samples 102.4 words (34.5%); OF off 78.8 words (26.5%). On the minimum build 18.2%, 33.5% and 26.4% of 78 words | report | `of_volume` |
 | Bias and RMS of the optimal-filter energy and time against the injected amplitude and phase, baseline-free sets derived by the harness, baselines drifting by 20 counts | at phase 0, `A` within 0.14 counts of the amplitude with 1.52 to 1.59 counts RMS (1.573 expected from the noise), `tau` RMS 1.234 ns at 50 counts, 0.321 ns at 200 and 0.063 ns at 1,000; away from phase 0 the first-order filter is biased (table below) | report | `of_resolution` |
 | Random configurations checked against the model | 60 of 60 runs in `make coverage` of the CI run on the RTL with the trigger primitives (seeds 1 to 20 of the default, minimum and partial builds), with the trigger primitives on and every word of their port checked. On the release tree (`bf09741`, RTL `290a1ce`), seeds 21 to 60 of the three builds passed 120 of 120 in `make long` in the simulator, with 439, 182 and 326 s of processor time for the default, minimum and partial builds, and 120 of 120 in plain Verilator (`make test-plain TEST_LIST=dv/tests/long.list`), with 151, 44 and 108 s. In the same runs `stress_mix` passed on seeds 3 to 30 of the minimum build and 1 to 5 of the default build in both simulators. With `throughput_long`, `hit_count_saturation` and the unit benches, `make long` passed 160 runs in 2,738 s of processor time and the plain run 160 in 649 s, and in both `pedestal_k12` failed as listed | at least 20 seeds a build | `random_config` |
-| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (358 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,584 of 3,608), 99.2% of branches (1,002 of 1,010), every unit file at 92.1% or more of its lines and 96.0% or more of its branches, by unit and by reason in the test plan; `dky_optimal_filter` at 100% of both, `dky_cfg_optimal_filter` at 92.1% of its lines (its missed lines are an unlisted constant function) and 100% of its branches. 3,579 of 3,603 lines and 1,000 of 1,008 branches on `f687491`, 99.3% and 99.0% of 3,210 lines and 924 branches on `ab969f8` | 90% each, in every unit file | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level run of the four builds in plain Verilator (364 passed, 0 failed, the 2 listed known issues failing as listed, as in `make test`), checkers, macro models and the listed constant functions left out | 99.3% of lines (3,668 of 3,692), 99.2% of branches (1,020 of 1,028), every unit file at 92.1% or more of its lines and 96.0% or more of its branches, by unit and by reason in the test plan; `dky_optimal_filter` at 100% of both, `dky_link_framer` at 99.4% of its lines (316 of 318, the unreachable default state) and 100% of its branches, `dky_cfg_optimal_filter` at 92.1% of its lines (its missed lines are an unlisted constant function) and 100% of its branches. 3,584 of 3,608 lines and 1,002 of 1,010 branches on `f1e0369`, 3,579 of 3,603 lines and 1,000 of 1,008 branches on `f687491`, 99.3% and 99.0% of 3,210 lines and 924 branches on `ab969f8` | 90% each, in every unit file | `make coverage` |
 | Cover points of the test plan, counted from the coverage data | 232 of 232 hit, none listed as not hit, the 27 of the optimal filter among them | every point hit or listed with its reason | `make coverage` |
 | Power, 20%-occupancy traffic with Poisson triggers at 1 MHz and ready on 8 of 11 cycles, 2,200 crossings | 50.808 mW with trigger primitives off and 52.675 mW with them on (lanes 28.3, latency-buffer macros 11.7 and 12.1, channel banks 2.9, derandomizer macros 2.3 and 2.8, input capture 1.6) on the RTL before the optimal filter (`a394e41`), not run since; synthesized netlist at the slow corner with ideal clocks, so no clock tree and no wires from layout. 51.0 mW on the RTL of the decimated pedestal run, 43.8 mW on the release RTL | at most 120 mW, routed | `make power` |
 | Power, PEDESTAL mode with no triggers over the same traffic, a pedestal run at `DECIM` 3 | 14.192 mW (lanes 5.1, latency-buffer macros 3.1 of leakage, channel banks 2.0, derandomizer macros 1.5), 27.9% of the run with trigger primitives off, the three runs reported in one `make power` on `a394e41`. 27.1% on the RTL of the decimated pedestal run, 73.9% on the release RTL without decimation | at most 45% of the run figure | `make power` |
@@ -267,8 +265,8 @@ the long runs among them. The layout tables name the RTL of each row.
 | Synthesized netlist from an unknown start, reset held 8 cycles, then 220 cycles of strobes | pass on the netlist of the final RTL, 0 errors, and on that of `560a37a`. Before it, pass: reset outputs zero and known from before the first clock edge to the release, a read of `ID` in reset not answered and one in the first cycle after it answered with the specified value, every control output known, 0 errors; netlist of the RTL before the optimal filter (`a394e41`), and before it of the release RTL | every control output known after reset; `apb_pready` and `link_valid` low in reset | `make netlist-test` |
 | Cells, registers, area | 1,008,746 cells, 213,706 registers, 1,707 clock gates, 241,801 um2 on the final RTL; 1,002,972 cells, 213,267 registers, 241,132 um2 before the present framer and filter; 1,027,152 cells, 213,233 registers, 1,707 clock gates, 242,443 um2 on `560a37a`, with the optimal filter; 947,209 cells, 201,636 registers, 1,695 clock gates, 232,712 um2 on `a394e41`, with the registered boundary inputs and one phase lock; 941,020 cells, 201,509 registers, 232,340 um2 with the trigger primitives and the phase lock's timing copy (`b9016e3`); on the release RTL (`290a1ce`) 905,701 cells, 194,048 flops and latches, 835 clock gates, 226,759 um2 (36 macros), by unit below | | `make synth` |
 | Worst setup slack in the synthesized netlist's timing check | 35.6 ps on the final RTL, no failing end, worst path 26 cells from the link walker's queue read pointer to the packer's fill count; the synthesis tool's estimate of the layout meets 2272 ps with 7 ps. 118.4 ps with the present optimal filter and the earlier framer. -37.4 ps at 5 ends in the optimal filter's product stage before it. 11.9 ps on `560a37a`, no failing end; the synthesis tool's estimate of the layout meets 2272 ps with 46 ps, its latest path from a latency-buffer macro's read data to the buffer's uncorrectable flag. The first synthesis with the optimal filter (`25d68d9`) missed by 59.0 ps at 5 ends, all in the filter's segment add, from the valid and last flops through the pair decision that selects every bit of the add; the decision now leaves a flop of its own (`560a37a`). The unit's own synthesis had met 2272 ps with 67.7 ps on `25d68d9`, so the figure depends on the whole-chip run. 51.7 ps on `a394e41`, no failing end, worst path 22 cells from the APB block's request register through the configuration address decode to a staged word of the global registers; the synthesis tool's estimate of the layout meets 2272 ps with 6 ps. No path from `adc_strobe` or the capture decode is among the worst ends. On `f0f25af`, which differs in two one-line enables, the same target gave 119.7 ps (worst end in a pedestal tracker, estimate 12 ps), and on `2aaa6e4` 120.8 ps, so the figure moves by tens of picoseconds from one synthesis to the next. With the phase lock's timing copy (`b9016e3`) 130.7 ps, and without the copy or the registers (`ee5da9a`) -128.2 ps at 67 ends, from `adc_strobe` through the capture net into the trigger timing. 11.4 ps on the release RTL (`290a1ce`) | 0 or more | `make synth` |
-| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 12 of 12 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32, 100 and 128 channels with its flag buffer whole whenever the flag section runs, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 51 s of processor time and 31 s of wall time in the CI run on `f1e0369`; the longest task took 39 s of processor time when run alone | all | `make formal` |
-| Deliberate one-line faults (mutants) | 100 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs, m76 to m85 from that of the trigger primitives and m86 to m104 from that of the optimal filter (six in the filter, five in its registers, eight on the changed lines of other units). The CI run on `f1e0369` gave 86 killed, 12 proved equivalent (m98 among them, on the trigger timing at reduced queue depth) and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 1,133 s of processor time and 170 s of wall time. Rows m09 and m19 follow their lines of the link packer and the APB block to their new places. On `ab969f8`, 81 rows: 68 killed, 11 proved, 2 waived. Lines that moved with the registered boundary inputs and the history's written flags are followed in the table, and m67, m69 and m75 are now killed first by the history checker's new assertion. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
+| Formal proofs (FIFO order and no loss, a tracked accept from its decision to its pop with its fields, the builder's descriptor order, one frame done for each descriptor the link framer takes, in order, TMR vote and scrub, SECDED single and double errors) | 12 of 12 tasks proved, unbounded or exhaustive: the accept queue at depths 2, 4 and 16, the descriptor queue at event-queue depths 2 and 4, the FIFO at 4 and 16, the link framer at 32, 100 and 128 channels with its flag buffer whole whenever the flag section runs, TMR and SECDED, the framer and trigger-timing harnesses with the new ports and the OF bit of each frame's done. 59 s of processor time and 23 s of wall time in the CI run on `d5da51f`; the longest task took 39 s of processor time when run alone | all | `make formal` |
+| Deliberate one-line faults (mutants) | 107 rows, at least two in every unit, among them m64 to m75 from the RTL of decimated pedestal runs, m76 to m85 from that of the trigger primitives, m86 to m104 from that of the optimal filter (six in the filter, five in its registers, eight on the changed lines of other units) and m105 to m112 (no m108) from the flag section formed ahead and the filter's product tree. The CI run on `d5da51f` gave 93 killed, 12 proved equivalent (m98 among them, on the trigger timing at reduced queue depth) and 2 waived (m40, m45, each with its reason), with every named test passing unmodified in `make test`, in 1,459 s of processor time and 275 s of wall time. On `f1e0369`, 100 rows: 86 killed, 12 proved, 2 waived. Rows m09 and m19 follow their lines of the link packer and the APB block to their new places. On `ab969f8`, 81 rows: 68 killed, 11 proved, 2 waived. Lines that moved with the registered boundary inputs and the history's written flags are followed in the table, and m67, m69 and m75 are now killed first by the history checker's new assertion. m80 is killed by a checker assertion on the unit's own rule, not at the ports (see the known issues and `dv/mutants/README.rst`) | all but two, each waived with a reason | `make mutants` |
 
 ### Optimal-filter resolution
 
@@ -654,7 +652,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | Frame-done chain | The frame done is an input of the trigger-timing proof, so that every pop gets exactly one frame done is assumed there. The builder, descriptor-queue FIFO and link framer proofs each prove their part of it. The wiring between these units, the lock step of the derandomizer's two descriptor FIFOs and that queue's clock gate are not proved, and are checked in simulation by `done_after_pop` and `outstanding_until_done`. Progress of the link framer within a bound was tried with abc pdr and left undecided after 20 minutes, so it is checked in simulation only. |
 | Netlist tests | The bound checkers bind to RTL modules, which the flat netlist does not keep, so `make netlist-test` checks only the ports. It runs one traffic test (`e2e_basic`, seed 1) and one reset bench, in the simulator alone, because plain Verilator has no unknown values. A planted XOR-to-XNOR fault in the link framer's arithmetic of a netlist copy was not caught by `e2e_basic`, and which gate it was is not on record. Of the framer's 28 XOR cells in its unit synthesis, 25 feed only the packer's CRC register and the others the top bits of the word and fill counts, the walker's queue count and the sequencer; the same changes made in RTL copies are caught (a CRC bit by `commit_channel`, the word count's top bit by `e2e_basic` and `windows` on the minimum build), so no mutant row was added for them. |
 | Cover points | The test plan's cover-point column was written as 167 cover points in the bound checkers and now names 232, and `make coverage` counts each from the coverage data; the optimal-filter checker holds four covergroups. `of_two_records` (two records closed in one cycle) is reached only at `W` = 1 with two adjacent shipped channels, by `of_windows` and the random configurations. The four points that no directed test hit before (`cal_while_pending`, `accept_soon_after_pause.after_off`, `l1a_with_resync` and `update_held.saturated`) are driven by the `cover_*` tests at their boundaries. Verilator 5.052 gives a covergroup that reads its module's signals directly the signals of one instance in every instance, so the pedestal tracker checker's covergroup, bound once per lane, takes its values through `sample()`, and its counts in earlier runs were those of one lane times the lane count. The other covergroups are in checkers bound once. `acquire_reload` is named in the test plan for `acq_reset_unmask`, whose run on seed 1 does not hit it; the `random_config` runs hit it. A commit in the scrub's cycle meets the scrub inside the channel bank, whose checker holds no covergroup, so `tmr_scrub` finds and drives that cycle but no point counts it. The commit's fallback to `2 * ORBIT_LEN` has no cover point; `commit_fallback` drives it and checks `B` against the model. |
-| Time of CI | `.ci/run` on a clean clone of `f1e0369` took 29.2 minutes of wall time on the 8-core build machine, beside the whole-chip synthesis and the netlist tests (load average 8 to 24), and about 12,630 s of processor time: the tests in the simulator with lint and elaboration 7,959 s (1,571 s of wall time), the coverage run 3,492 s (937 s), the mutants 1,133 s and the proofs 52 s. On a 2-core machine that is about 105 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `f687491`, with the optimal filter, took 47.7 minutes of wall time on the 8-core build machine, beside the routed power run and a plain Verilator run (load average about 20), and about 15,330 s of processor time: the tests in the simulator with lint and elaboration 10,263 s (2,614 s of wall time), the coverage run 3,786 s (1,267 s), the mutants 1,242 s and the proofs 39 s. On a 2-core machine that is about 128 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `ab969f8` took 43 minutes of wall time on the 8-core build machine, beside layout and power runs, and about 11,500 s of processor time in its four parts: the tests in the simulator with lint and elaboration 6,972 s (2,284 s of wall time), the coverage run 3,163 s, the mutants 1,316 s and the proofs 37 s. On a 2-core machine that is about 96 minutes, estimated from the processor time and not measured. Earlier: `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
+| Time of CI | `.ci/run` on a clean clone of `d5da51f` took 34.2 minutes of wall time on the 8-core build machine, with nothing else running but its own parts (load average up to 16), and about 15,235 s of processor time: the tests in the simulator with lint and elaboration 9,265 s (1,766 s of wall time), the coverage run 4,452 s (1,096 s), the mutants 1,459 s and the proofs 59 s. On a 2-core machine that is about 127 minutes, estimated from the processor time and not measured, over the 120 minutes that CI allows. Before it, `.ci/run` on a clean clone of `f1e0369` took 29.2 minutes of wall time on the 8-core build machine, beside the whole-chip synthesis and the netlist tests (load average 8 to 24), and about 12,630 s of processor time: the tests in the simulator with lint and elaboration 7,959 s (1,571 s of wall time), the coverage run 3,492 s (937 s), the mutants 1,133 s and the proofs 52 s. On a 2-core machine that is about 105 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `f687491`, with the optimal filter, took 47.7 minutes of wall time on the 8-core build machine, beside the routed power run and a plain Verilator run (load average about 20), and about 15,330 s of processor time: the tests in the simulator with lint and elaboration 10,263 s (2,614 s of wall time), the coverage run 3,786 s (1,267 s), the mutants 1,242 s and the proofs 39 s. On a 2-core machine that is about 128 minutes, estimated from the processor time and not measured. Before it, `.ci/run` on a clean clone of `ab969f8` took 43 minutes of wall time on the 8-core build machine, beside layout and power runs, and about 11,500 s of processor time in its four parts: the tests in the simulator with lint and elaboration 6,972 s (2,284 s of wall time), the coverage run 3,163 s, the mutants 1,316 s and the proofs 37 s. On a 2-core machine that is about 96 minutes, estimated from the processor time and not measured. Earlier: `.ci/run` on a clean clone of the release tree (`bf09741`) took 17.3 minutes of wall time on the 8-core build machine, at a load average of 10 to 19 (the synthesis and netlist tests of the release ran beside it for its first minutes), and 7,703 s of processor time: the tests in the simulator 3,999 s, the coverage run 2,688 s, the mutants 956 s and the proofs 55 s. That is under the 45 minutes asked for 8 cores. On a 2-core machine it comes to about 64 minutes, estimated from the processor time divided by two, since every part but the proofs runs many jobs and no job is longer than 191 s (`ped_accuracy`). The 2-core figure is an estimate and was not measured on a 2-core machine. The last whole run before, at a load average of about 23, took 51.0 minutes and 15,572 s; since then the longest runs were shortened with their checks kept, the mutants take their unmodified runs from `make test`, and the coverage build runs without the concurrent assertions. How much of the difference is the lower load was not measured. |
 | Synthesis and power of the synthesized netlist | `make synth` on the final RTL meets 2272 ps with 35.6 ps and no failing end, and the synthesis tool's own estimate of the layout only with 7 ps, on a path from the link walker's queue read pointer to the packer's fill count. The figure moves by tens of picoseconds from one synthesis to the next (118.4 ps with the present optimal filter and the earlier framer, 51.7 ps and 119.7 ps on two commits before the optimal filter that differ in two one-line enables). `make netlist-test` passed on the netlist of the final RTL (`e2e_basic` seed 1 with 118 frames, and the reset bench). `make power` (power of the synthesized netlist) was not run with the optimal filter; its last run is of `a394e41`. The routed power of every unit is measured on its final RTL (`make pnr-power`). These figures are of a netlist with ideal clocks and wires by fan-out. The routed units are timed in the layout tables and their power is in the routed power rows, and no timing run of the whole chip after layout exists. |
 | Simulation speed | With every checker bound the simulator runs the default build about 25 to 60 times slower than without checkers. Rewriting the checkers that are bound many times, so that one property covers every slot, doubled the speed (`e2e_basic` from 769 s to 350 s on a loaded machine); the cost grows with the number of assertion instances bound together. The remaining candidates are listed in the tools notes in `tools/`. |
 | Frame gaps under bursts | Builder writes win over prefetch reads in each lane's derandomizer memory, so under a sustained burst of events the words of a frame come with gaps. The link rate is met in the 1 MHz throughput run. |
