@@ -676,7 +676,7 @@ increments were changed (`ea6c8a6`), and now meets it with 14.5 ps.
 | ECC errors with the optimal filter | The model predicts no ECC error in a run with the optimal filter on. A frame with OF whose derandomizer item is uncorrectable would be mispredicted, since the model forms the record from the stored sample, not from the item as read. The rule that the items of a records-only frame set its ECC status bits is not modelled or driven by a test. |
 | Optimal filter in the random tests | The optimal filter is on in 7 of the 20 `random_config` seeds of each build, drawn by a generator of its own so that the other seeds keep their stimulus; some of them send few OF frames (default seed 6 none, because OF is switched off early). `random_pedestal_run` has no L1A and is unchanged, and `e2e_of` is the only traffic test with OF besides the directed `of_*` tests. |
 | Waiting for records | The OF section waits for each record without a bound. The link framer's progress assertion pauses while no record is valid, so a filter that never delivered one would hold the link without that assertion firing; the filter's checker asserts instead that every record is written 19 cycles after its channel's last item. That checker holds the latency as a constant and must change with the pipeline. |
-| Item path to the optimal filter | The items, `lf_of_frame_start` and `lf_of_active` leave the framer combinationally from the derandomizer's items, beside the existing pop path, and the record read mux of the filter (one of `NUM_CHANNELS` entries) is not registered before the framer. Both closed in the units' layouts (the framer with 83.0 ps at WC), which time the ports at their classes' share of the period; no layout of the two units together was made. |
+| Item path to the optimal filter | The items, `lf_of_frame_start` and `lf_of_active` leave the framer combinationally from the derandomizer's items, beside the existing pop path, and the record read mux of the filter (one of `NUM_CHANNELS` entries) is not registered before the framer. The filter registers the items as they come and looks up their sets in the next cycle. Both closed in the units' layouts (the framer with 90.5 ps at WC), which time the ports at their classes' share of the period; no layout of the two units together was made. In the whole-chip synthesis the items reached the filter at about 1,116 ps, past their class's 909 ps, which is why the lookup left the item cycle. |
 | Limits of the optimal-filter tests | `of_scrub` shows that a single upset in a coefficient, index or `OF_TIME_MIN` changes no record and is repaired within 256 cycles, not that a read without the vote would have changed one; the repairs took 11 to 72 cycles. `of_refused_writes` places writes at phases 0 and 1 of P(B) and one and two cycles after a frame's last word, not at every cycle. `of_baseline_drift` uses a linear drift, which adds the same to every pulse of one window length. `of_energy_edges` and `of_time_clamp` force full-range samples and rely on keep-all. The directed tests ran on seed 1 only. |
 | Proof of m98 | m98 is proved equivalent on the trigger timing with its twelve lanes, 128 crossings of latency and an accept queue of two entries, not the default 16; the argument does not depend on the depth. A proof at fewer lanes fails for a reason of its own: the queue storage has no reset, and synthesis ties the storage bits of absent lanes to 0 while the reference leaves them free (`dv/mutants/README.rst`). |
 | Synthesis of the configuration registers alone | `make pnr-synth UNIT=dky_cfg_regs` reports -206.8 ps before layout on the final RTL (-345.6 ps on the RTL before the optimal filter), from ports that the unit constraints take at 0.4 of the period through the group loads and the sum of corrections. The routed unit meets setup with 132.5 ps at WC, and the whole-chip synthesis has no failing end. |
