@@ -912,17 +912,16 @@ and 900:
 The link framer takes up to two items per cycle (28 bits of payload) from the prefetch queues
 and forms the flag section while the header and bitmap are sent, so with the serializer's ready
 on at most 8 of 11 cycles (10.24 Gb/s) the link, not the framer, sets the rate while the queues
-hold the items. When ``link_ready`` is high in 8 fixed cycles of every 11, every item of an event
-is stored before its H0 is sent and no other event is written to the derandomizer meanwhile,
-every cycle with ``link_ready`` high from H0 to the last payload word carries a word, whatever
-channels the event ships and whatever its window. In a frame without a payload (``n = 0`` or
-``H0[9]`` set) the same holds from H0 to the last word of the bitmap or flag section. The
-prefetcher reads one item a cycle from a lane's memory, so where two shipped channels that
-follow each other in the payload sit in one lane (``c`` and ``c + k * NUM_LANES`` with no
-shipped channel between them), the payload can fall to one item a cycle there and a ready cycle
-can carry no word. Ready
-cycles after the last payload word, before the OF records (which wait for the optimal filter's
-latency) and before T0, can carry no word. Builder writes have priority over prefetch reads in
+hold the items. The prefetcher reads one item a cycle from a lane's memory, so the queues keep
+up unless two shipped channels that follow each other in the payload sit in one lane (``c`` and
+``c + k * NUM_LANES`` with no shipped channel between them), where the payload can fall to one
+item a cycle. When ``link_ready`` is high in 8 fixed cycles of every 11, every item of an event
+is stored before its H0 is sent, no other event is written to the derandomizer meanwhile and no
+two such channels follow each other, every cycle with ``link_ready`` high from H0 to the last
+payload word carries a word, whatever its window and however many channels it ships. In a frame
+without a payload (``n = 0`` or ``H0[9]`` set) the same holds from H0 to the last word of the
+bitmap or flag section. Ready cycles after the last payload word, before the OF records (which
+wait for the optimal filter's latency) and before T0, can carry no word. Builder writes have priority over prefetch reads in
 each lane's single-port memory, so under a sustained burst of events the words of a frame can
 come with gaps (``link_valid`` low between words).
 
