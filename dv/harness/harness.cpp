@@ -72,10 +72,14 @@ TowerMap::TowerMap(const Params& params) {
   }
 }
 
-uint32_t TowerMap::neighbor_word(int channel, int word) const {
+uint32_t neighbor_entries_word(const std::vector<uint8_t>& entries, int word) {
   uint32_t value = 0;
-  for (int i = 0; i < 4; i++) value |= uint32_t(entries[size_t(channel)][size_t(4 * word + i)]) << (8 * i);
+  for (int i = 0; i < 4; i++) value |= uint32_t(entries[size_t(4 * word + i)]) << (8 * i);
   return value;
+}
+
+uint32_t TowerMap::neighbor_word(int channel, int word) const {
+  return neighbor_entries_word(entries[size_t(channel)], word);
 }
 
 // Entry i of EDGE_LEFT names row i of the first column, EDGE_RIGHT row i of the last

@@ -40,6 +40,9 @@ class Random {
 };
 
 // TOWER MAP
+// Word 0 or 1 of CH_NEIGHBORS from a channel's eight entries, entry 4 * word in its low byte
+uint32_t neighbor_entries_word(const std::vector<uint8_t>& entries, int word);
+
 class TowerMap {
  public:
   explicit TowerMap(const Params& params);

@@ -36,11 +36,9 @@ void write_map(Bench& bench, bool neighbours) {
       for (int step : {-1, 1, -4, 4})
         if (c + step >= 0 && c + step < params.channels) entries.push_back(uint8_t(c + step));
     entries.resize(8, 0xFF);
-    for (int word = 0; word < params.neighbors / 4; word++) {
-      uint32_t value = 0;
-      for (int i = 0; i < 4; i++) value |= uint32_t(entries[size_t(4 * word + i)]) << (8 * i);
-      bench.write(reg::channel(c, word ? reg::CH_NEIGHBORS_1 : reg::CH_NEIGHBORS_0), value);
-    }
+    for (int word = 0; word < params.neighbors / 4; word++)
+      bench.write(reg::channel(c, word ? reg::CH_NEIGHBORS_1 : reg::CH_NEIGHBORS_0),
+                  dky::neighbor_entries_word(entries, word));
   }
 }
 
