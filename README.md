@@ -228,7 +228,10 @@ The tools behind each step are listed in the tools notes in `tools/`.
 Only what was measured is listed, with the target or test that measured it. Each row names the
 RTL or the run that measured it. The coverage, formal and mutant rows and the run counts are
 from one run of `.ci/run` on a clean clone of `d5da51f`, the final RTL. The commits after it
-change documents only. The
+change documents only, but for `6cdb9bc`, which lets `link_rate_sparse` pack its neighbour
+entries with the harness's own function and was run in that test on the minimum and default
+builds in the simulator and on the minimum build in plain Verilator, with `e2e_basic` on the
+minimum build in both, not in `.ci/run`. The
 simulation figures come from `make test` (the test named in the last column); the synthesis
 figures from `make synth` (default build, ASAP7 slow corner, 2272 ps clock, no layout). Rows
 that name the release RTL (`290a1ce`) or the pedestal-run RTL (`397fd81`, `495430c`) were not
